@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# usage: draw.sh UNIT COUNT TEST FILE...
+# appends COUNT rows for UNIT to dv/mutants/mutants.tsv, half on control lines
+set -euo pipefail
+unit=$1
+count=$2
+test=$3
+shift 3
+table=dv/mutants/mutants.tsv
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+
+operators=(' == | != ' ' != | == ' ' && | || ' ' || | && ' "1'b1|1'b0" "1'b0|1'b1" ' + | - ' ' - | + ' ' & | | ' ' | | & ' ' ^ | | ' '~|' '!|')
+control_pattern='valid|ready|state|_en\b|enable|stall|flush|hold|req|grant|sel|busy|done|fire|alarm|halt|kill|hit|match|full|empty|pending'
+
+candidates() {
+  local file
+  for file in "$@"; do
+    grep -nE "(==|!=|&&|\|\||1'b[01]| \+ | - | & | \| | \^ |~|!)" "$file" |
+      grep -vE '^[0-9]+:\s*(//|input|output|localparam|parameter|`)' |
+      sed "s|^|$file:|"
+  done
+}
+
+pick() {
+  local kind=$1 want=$2
+  if [ "$kind" = control ]; then
+    candidates "$@" | grep -E "$control_pattern" || true
+  else
+    candidates "$@" | grep -vE "$control_pattern" || true
+  fi | shuf --random-source=<(yes "$unit-$kind") -n "$want"
+}
+
+next_id=$(($(wc -l < "$table")))
+half=$((count / 2))
+for kind in control data; do
+  want=$half
+  [ "$kind" = data ] && want=$((count - half))
+  while IFS= read -r hit; do
+    file=${hit%%:*}
+    rest=${hit#*:}
+    line=${rest%%:*}
+    text=${rest#*:}
+    old=
+    new=
+    for op in "${operators[@]}"; do
+      from=${op%%|*}
+      to=${op#*|}
+      if [[ "$text" == *"$from"* ]]; then
+        old=$from
+        new=$to
+        break
+      fi
+    done
+    [ -n "$old" ] || continue
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test" >> "$table"
+    next_id=$((next_id + 1))
+  done < <(pick "$kind" "$want" "$@")
+done

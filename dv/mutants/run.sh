@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# usage: run.sh BUILD_DIR [ID...]
+# applies each mutant to a copy of the tree and runs its test; a mutant must be killed
+set -uo pipefail
+build=${1:-build/mutants}
+shift || true
+table=dv/mutants/mutants.tsv
+root=$(pwd)
+mkdir -p "$build"
+killed=0
+survived=0
+waived=0
+while IFS=$'\t' read -r id unit file line kind old new test; do
+  [ "$id" = id ] && continue
+  if [ $# -gt 0 ] && [[ " $* " != *" $id "* ]]; then
+    continue
+  fi
+  if grep -qE "^$id\s" dv/mutants/waivers.tsv 2>/dev/null; then
+    echo "$id waived"
+    waived=$((waived + 1))
+    continue
+  fi
+  copy=$build/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$root" && tar cf - --exclude=./build --exclude=./.git .) | (cd "$copy" && tar xf -)
+  original=$(sed -n "${line}p" "$copy/$file")
+  mutated=${original/"$old"/"$new"}
+  if [ "$original" = "$mutated" ]; then
+    echo "$id line gone: $file:$line"
+    survived=$((survived + 1))
+    continue
+  fi
+  python3 - "$copy/$file" "$line" "$mutated" <<'PY'
+import sys
+path, line, text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split('\n')
+lines[line - 1] = text
+open(path, 'w').write('\n'.join(lines))
+PY
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -f rtl/cw_default.f --top-module cw_dcls_top > mutant_lint.log 2>&1); then
+    echo "$id does not build: $file:$line"
+    survived=$((survived + 1))
+    continue
+  fi
+  (cd "$copy" && timeout 1200 bash -c "$test" > mutant_test.log 2>&1)
+  status=$?
+  if [ "$status" -eq 0 ]; then
+    echo "$id survived: $file:$line '$old' -> '$new' ($test)"
+    survived=$((survived + 1))
+  elif [ "$status" -eq 124 ]; then
+    # a wall-clock time-out is not a kill
+    echo "$id timed out: $file:$line"
+    survived=$((survived + 1))
+  else
+    echo "$id killed"
+    killed=$((killed + 1))
+  fi
+  rm -rf "$copy"
+done < "$table"
+echo "mutants: $killed killed, $survived not killed, $waived waived"
+[ "$survived" -eq 0 ]
