@@ -1,3 +1,5 @@
+// every module that includes this file gets all of its constants, and most use only some
+// verilator lint_off UNUSEDPARAM
 // architectural word index used by the state tap and the restore port
 localparam CW_ARCH_IDX_W = 6;
 localparam [CW_ARCH_IDX_W-1:0] CW_ARCH_PC = 6'd0;
@@ -107,3 +109,4 @@ localparam [1:0] CW_PMP_A_NAPOT = 2'd3;
 localparam CW_REPLAY_KIND_W = 2;
 localparam [CW_REPLAY_KIND_W-1:0] CW_REPLAY_IRQ = 2'd0;
 localparam [CW_REPLAY_KIND_W-1:0] CW_REPLAY_DEBUG = 2'd1;
+// verilator lint_on UNUSEDPARAM

@@ -1,3 +1,5 @@
+// every module that includes this file gets all of its constants, and most use only some
+// verilator lint_off UNUSEDPARAM
 // fault sources, bit positions in FAULT_STATUS
 localparam CW_FAULT_SRC_W = 16;
 localparam CW_FAULT_TCM_CORR = 0;
@@ -43,3 +45,4 @@ localparam [2*CW_FAULT_SRC_W-1:0] CW_FAULT_CLASS_MAP = {
   CW_CLASS_CORRECTED,  // log corrected
   CW_CLASS_CORRECTED  // tcm corrected
 };
+// verilator lint_on UNUSEDPARAM

@@ -1,3 +1,5 @@
+// every module that includes this file gets all of its constants, and most use only some
+// verilator lint_off UNUSEDPARAM
 // build options
 `ifdef CW_NO_SPLIT
 localparam CW_HAS_SPLIT = 0;
@@ -92,3 +94,4 @@ localparam CW_CKPT_INTERVAL_MIN = 256;
 localparam CW_CKPT_INTERVAL_MAX = 4096;
 localparam CW_CKPT_FREEZE_MAX = 8;
 localparam CW_RECOVERY_MAX = 400;
+// verilator lint_on UNUSEDPARAM

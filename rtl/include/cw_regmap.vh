@@ -1,3 +1,5 @@
+// every module that includes this file gets all of its constants, and most use only some
+// verilator lint_off UNUSEDPARAM
 // register offsets within the 4 KiB register space
 localparam CW_REG_OFFSET_W = 12;
 localparam [CW_REG_OFFSET_W-1:0] CW_REG_ID = 12'h000;
@@ -83,3 +85,4 @@ localparam CW_IRQ_EN_RECOVERED = 1;
 // ECC_INJECT fields, applied to the next TCM window write
 localparam CW_INJECT_SINGLE = 0;
 localparam CW_INJECT_DOUBLE = 1;
+// verilator lint_on UNUSEDPARAM

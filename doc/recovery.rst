@@ -1,0 +1,690 @@
+Checkpoints
+-----------
+
+A checkpoint is the architectural state of the lockstep pair at an instruction
+boundary, taken only from compared values. The general-purpose registers come
+from the register shadow, which is written from the main core's retire port
+four cycles after each event, when the comparator has passed the cycle of that
+event. The PC, the CSRs, the step count and the LR reservation come from the
+state tap, which the core presents for one cycle at the boundary and which is
+verified through the state signature of that cycle. A checkpoint is identified
+by its step count (retirements plus trap entries, see `Step count`_), which is
+the ``ret_step`` of the first event after the boundary.
+
+Two things are latched for each checkpoint, at different times. The undo log
+position is latched at the boundary, while the core is frozen, so that every
+store performed after the boundary can be unwound. The replay log position is
+latched at validation, because the recorder trails retirement by four cycles
+and reaches the boundary only then.
+
+Checkpoint boundary
+~~~~~~~~~~~~~~~~~~~
+
+The checkpoint engine sends the core a request pulse. The core then freezes
+decode and execute at the next instruction boundary and lets the memory and
+writeback stages drain. An instruction in the memory stage that waits on an
+outside event is not drained. The boundary is placed before it, and it stays
+in the memory stage through the tap. Those instructions are a device access
+at the gate, ``wfi`` and a store that finds no free undo entry.
+
+.. list-table:: Boundary timing
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Rule
+     - Cycle
+     - Event
+   * - 1
+     - c
+     - A checkpoint cause arises (see `Checkpoint requests`_).
+   * - 2
+     - c+1
+     - First held cycle, or the cycle after the validation when a tapped
+       checkpoint still awaits it. No instruction enters the memory stage and
+       no trap is entered from here until the release.
+   * - 3
+     - b
+     - The first held cycle in which the writeback stage is empty and the
+       memory stage is empty or holds a waiting instruction. The core drives
+       the state tap, the engine copies it into the inactive CSR buffer and
+       latches the undo log position. ``ret_valid`` is low in this cycle.
+   * - 4
+     - b+1
+     - The core is released.
+   * - 5
+     - b+4
+     - Validation, when the alarm is low in this cycle (see `Validation`_).
+
+The freeze lasts from the first held cycle to cycle b and must not exceed 8
+cycles. It
+is normally the drain plus the tap cycle. ``CKPT_HOLD`` counts these cycles,
+and also the cycles in which a device access waits for validation beyond its
+own compare.
+
+Validation
+~~~~~~~~~~
+
+A checkpoint tapped in cycle b is validated in cycle b+4 exactly when the
+alarm is low in cycle b+4, that is, when no output of cycle b or of an
+earlier cycle has failed comparison. The outputs of cycle b include the state
+signature and the fold of the state tap. In that cycle the engine:
+
+* makes the buffer the newest checkpoint and the rollback target,
+* latches the replay log position,
+* switches the register shadow's checkpoint view to its current view,
+* frees the undo entries older than the undo position latched at the boundary
+  and the replay entries older than the replay position,
+* resets the interval counter and increments ``CKPT_COUNT``,
+* retires the gate record if it is tagged with an older checkpoint (see
+  `Gate record`_).
+
+No event after the boundary has been written to the shadow or the recorder by
+cycle b+4, because the first such event retires in cycle b+1 at the earliest
+and is written in cycle b+5 at the earliest. An alarm in cycle b+4 or earlier
+leaves the buffer invalid, and the older buffer stays the target.
+
+Checkpoint buffers
+~~~~~~~~~~~~~~~~~~
+
+There are two CSR buffers. One of them holds the newest validated checkpoint,
+and every tap is copied into the other one. After a functional reset buffer 0
+holds the reset image of the architectural state with step count zero and is
+valid and newest, so an alarm before the first validated checkpoint rolls back
+to the start of the program. Each buffer carries a checkpoint serial number
+that advances with every tap, and SECDED on every word.
+
+A new boundary is not taken while a tapped checkpoint awaits validation. A
+request that arrives in that time is held, and its pulse is sent in the
+validation cycle at the earliest, so the buffer freed by a validation is
+written in a later cycle and the next tap can never land in the buffer that is
+being validated.
+
+Checkpoint requests
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Checkpoint causes
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Cause
+     - Name
+     - Raised when
+   * - 1
+     - interval
+     - The instructions retired since the last validation reach
+       ``CKPT_INTERVAL`` (256 to 4,096). Trap entries are not counted.
+   * - 2
+     - device access
+     - The core presents a device access to the commit gate.
+   * - 3
+     - undo high-water
+     - A store leaves 254 or more entries in the undo log.
+   * - 4
+     - replay high-water
+     - An event leaves the replay log's reserved count at 62 or more (see
+       `Recording`_).
+   * - 5
+     - past the horizon
+     - Replay ends after a rollback, or the core resumes with no replay
+       because the target is already at the horizon.
+
+Causes that meet are merged. Every cause pending when the boundary is reached
+is served by that one boundary, and a cause that arrives while a checkpoint
+awaits validation is served by the next boundary.
+
+A request whose boundary falls at the step count of the newest validated
+checkpoint reuses that checkpoint. No tap is taken and nothing is validated.
+The core is released in the cycle after the boundary, and a device access that
+waits for its checkpoint may then be committed. Because a trap entry advances
+the step count, a device access that follows a faulted device access or an
+interrupt entry always gets a checkpoint of its own.
+
+A device access that has been presented to the gate blocks every later
+retirement until it retires or faults. A checkpoint request that arrives
+while an access is pending, committed or not, therefore reaches its boundary
+at the step count of the access's own checkpoint. If that checkpoint has been
+validated, the request is served by reuse. If it still awaits validation, the
+request is held until the validation and then reuses it.
+
+Gate record
+-----------
+
+When the gate commits a device access, it records the request (address, size,
+direction, write data and privilege) and tags the record with the serial
+number of the newest validated checkpoint, which is the checkpoint forced at
+the access's boundary. The response is added to the record when it arrives.
+An AXI error response and a bus timeout are recorded like data. The record
+carries SECDED. There is one record, and a new commit overwrites it. A new
+access is not committed while the response of an earlier access, committed
+before a rollback, is still outstanding, so a late response always lands in
+the record of its own access.
+
+The record is retired when a later checkpoint is validated. Such a checkpoint
+lies after the recorded access, because the access blocks retirement, so a
+rollback can never need the record again. Retiring it also keeps a wrapped
+serial number from ever matching a stale tag.
+
+After a rollback the record is armed exactly when it exists and its tag is
+the serial number of the rollback target, whether or not replay is active.
+The target then lies immediately before the recorded access, so that access is
+the first instruction after the resume.
+
+.. list-table:: First device access after a rollback
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Rule
+     - Record
+     - Outcome
+   * - 1
+     - armed, request equal
+     - Answered from the record without a bus transaction. If the response is
+       still outstanding, the access waits at the gate until it arrives. A
+       recorded error gives the same access fault as the first time.
+   * - 2
+     - armed, request different
+     - Escalation.
+   * - 3
+     - not armed
+     - A new access, which goes through the gate normally.
+
+While the record is armed, the core takes no live interrupt and no debug
+entry. The hold-off ends when the recorded access retires or faults. A live
+interrupt that became pending while the access waited before the alarm is
+therefore taken after the access, as it was the first time, and the
+interrupt handler's own device access can never meet the record of the
+interrupted one.
+
+Undo log
+--------
+
+Every DTCM store or AMO reads the old word for its SECDED merge. That read
+provides the undo entry, the DTCM word address and the old data with its own
+SECDED, which is appended in program order when the store is performed,
+before comparison. The log holds 256 entries.
+
+A store that leaves the log at or above its high-water mark raises a checkpoint
+request (see `Checkpoint requests`_). A store that finds no free entry waits in
+the memory stage, and a checkpoint boundary is placed before it, so the wait
+ends at the next validation. With the boundary timing above, at most one more
+store is performed after the high-water cause before the core is held, so a
+store waits only while a checkpoint is already under way.
+
+A rollback unwinds the log newest entry first, one entry per cycle, down to
+the target's undo position. Each old word is written back to the DTCM with
+fresh check bits. A single-bit error in an entry is corrected and reported as
+``LOG_CORR``. An uncorrectable entry escalates.
+
+Replay log
+----------
+
+The replay log holds the asynchronous events of the program since the newest
+validated checkpoint, each with the step count at which it happened, so that
+re-execution after a rollback sees them at the same step counts. It holds 64
+entries.
+
+.. list-table:: Replay entries
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Kind
+     - Recorded from
+     - Fields
+   * - interrupt
+     - A trap entry with ``ret_trap_kind`` 2.
+     - Step count, cause.
+   * - debug entry
+     - A trap entry with ``ret_trap_kind`` 3 caused by ``debug_req``.
+     - Step count.
+   * - input read
+     - A retirement with ``ret_input_read`` set.
+     - Step count, CSR (``time``, ``cycle``, ``mcycle`` or ``mip``), value.
+
+The step count of an entry is the ``ret_step`` of its event. Exceptions,
+``ebreak`` and every other synchronous event follow from the program and are
+not recorded.
+
+Recording
+~~~~~~~~~
+
+The recorder taps the verified retire stream. An event is written four cycles
+after its retirement when the comparator has passed its cycle, so an entry
+exists only for a compared event. The first failed compare stops the stream.
+No event that retired in the cycle of the failing output or later is written,
+even if its own compare passes. This matters when the main core's TCM write
+data is flipped and both cores then load and retire the same wrong value.
+
+The log's occupancy is counted when an event retires, not when it is written.
+These reserved entries are released again if an alarm discards the event. The
+high-water cause is taken from this reserved count. When it reaches 64, an
+input read waits as the oldest instruction, and interrupts and debug requests
+are not taken, until the next validation frees entries.
+
+Replay
+~~~~~~
+
+After a rollback the replayer presents the next entry to the main core, and
+two cycles later through the skew to the checker: its step count and kind, and
+the value of an input read. While replay is active:
+
+* an interrupt or debug entry is taken exactly when the core's step count
+  equals the recorded one,
+* an input read returns the recorded value,
+* live interrupts and debug requests are ignored, and ``wfi`` retires without
+  waiting,
+* the recorder writes nothing, and the log's verified position advances as
+  the replayed events pass the verified stream, so a checkpoint validated
+  during replay latches the right replay position.
+
+The horizon is the step count after the last event that passed comparison
+before the alarm. Replay ends when the core's step count reaches the horizon,
+and every entry must have been consumed by then. Recording resumes with the
+first event whose step count is at the horizon or beyond, after the last
+replayed entry. Live interrupts are then taken again, subject to the hold-off
+of an armed gate record.
+
+Cycle counter after a rollback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rollback restores ``mcycle`` exactly to its checkpoint value, like every
+other register. During replay, each replayed read of ``cycle`` or ``mcycle``
+also loads ``mcycle`` with the recorded value, and the counter counts on from
+there unless ``mcountinhibit.CY`` is set. Every read before the horizon returns
+its recorded value, and a later read sees a counter that has counted on from
+the last of them, so reads never go backwards. When ``mcountinhibit.CY`` is
+set, the counter does not move at all across a rollback. After a rollback
+``mcycle`` runs behind the clock by the cycles of the discarded stretch and of
+the rollback itself. ``time`` follows ``mtime`` and is not affected.
+``minstret`` is restored and counts the re-executed instructions again.
+
+Rollback
+--------
+
+An alarm in a build with the rollback path starts a rollback to the newest
+validated checkpoint.
+
+.. list-table:: Rollback sequence
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Step
+     - Cycle
+     - Action
+   * - 1
+     - T
+     - The alarm is high. The gate drops every access that has not been
+       committed. The shadow and the recorder stop. A tapped checkpoint that
+       awaits validation becomes invalid, and reserved replay entries of
+       unverified events are released. The main core is flushed and halted.
+       The horizon and the target are latched.
+   * - 2
+     - T+1
+     - ``FAULT_STATUS.ALARM`` and ``STATUS.ROLLBACK`` are set.
+   * - 3
+     - T+2
+     - The checker core is flushed and halted, through the skew.
+   * - 4
+     - from T+1
+     - The undo log is unwound down to the target's position. In parallel the
+       restore port writes the GPRs from the shadow's checkpoint view and the
+       CSR buffer into both cores, one word a cycle, with the data decoded
+       separately for each core. The shadow's current view is set back to the
+       checkpoint view.
+   * - 5
+     - after 4
+     - The replay log is rewound to the target's replay position. Replay is
+       set with the horizon when the target's step count is below it, and the
+       past-horizon cause is raised otherwise. The gate record is armed when
+       its tag is the target.
+   * - 6
+     - R
+     - Both cores resume from the restored PC. The comparators are masked
+       until both flushed cores have filled the output delay, and are armed
+       again as described in `Arming`_.
+   * - 7
+     - F
+     - The first retirement after the resume completes the rollback.
+       ``FAULT_STATUS.RECOVERED`` is set, ``ROLLBACK_COUNT`` increments,
+       ``LAST_RECOVERY`` is loaded and ``STATUS.ROLLBACK`` clears.
+       ``STATUS.REPLAY`` is set while replay is active.
+
+A committed device access whose response is still outstanding at the alarm is
+not waited for. It completes into the record, and its re-execution waits at
+the gate for that record (see `Gate record`_).
+
+Recovery time
+~~~~~~~~~~~~~
+
+The recovery time is the number of cycles from the alarm cycle T to the first
+retirement after the resume F, not counting the cycles in which that first
+instruction waits at the gate for the response of an access committed before
+the alarm. That wait is bounded by ``BUS_TIMEOUT``. ``LAST_RECOVERY`` holds
+the recovery time of the most recent completed rollback, counted the same way.
+
+The recovery time is at most 400 cycles with a full undo log of 256 entries.
+The unwind dominates at one entry per cycle, the restore of about 60 words
+runs in parallel, and the flush, resume and pipeline refill add a few cycles,
+so a full log takes about 270 cycles. The rollback controller counts the same
+cycles and escalates when its count passes 400.
+
+Recovery window
+~~~~~~~~~~~~~~~
+
+The recovery window opens with the alarm and closes when a checkpoint with a
+step count at or beyond the horizon is validated. The past-horizon cause
+requests that checkpoint as soon as replay ends. An alarm inside the window
+escalates, whether it arrives during the rollback, during replay or after it.
+
+Escalation
+----------
+
+Escalation sets ``FAULT_STATUS.ESCALATED``, which is fatal, so ``safe_state``
+is asserted. Rules 3 to 6 also set ``FAULT_STATUS.LOG_UNCORR``.
+
+.. list-table:: Escalation conditions
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - Condition
+   * - 1
+     - An alarm inside the recovery window, including during the rollback.
+   * - 2
+     - The rollback has not reached its first retirement after 400 counted
+       cycles (see `Recovery time`_).
+   * - 3
+     - An uncorrectable undo entry read by the unwind.
+   * - 4
+     - An uncorrectable replay entry read by the replayer.
+   * - 5
+     - An uncorrectable word of the gate record read to answer an access.
+   * - 6
+     - An uncorrectable word of the target CSR buffer or of the shadow's
+       checkpoint view read by the restore.
+   * - 7
+     - During replay, an input read whose next entry is not an input read of
+       the same step count, or an input read with no entry left.
+   * - 8
+     - During replay, a recorded interrupt or debug entry that the core does
+       not take at its step count, because it reaches a later step count first
+       or cannot take the entry there.
+   * - 9
+     - Replay reaches the horizon with entries not consumed.
+   * - 10
+     - While the gate record is armed, the first event after the resume is
+       not a device access, or is a device access that differs from the
+       record.
+
+Recovery corner cases
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - An alarm and an interrupt in the same cycle
+     - The alarm wins. A trap entry whose cycle is at or after the first
+       failed compare is never recorded and is discarded by the flush.
+       Because interrupt inputs are levels, the interrupt is taken again after
+       replay ends if its input is still asserted, at a step count at or
+       beyond the horizon. It was never verified, so no step count has to be
+       kept for it.
+   * - A mismatch during a checkpoint copy
+     - An alarm in cycles b to b+4 of a tap leaves that buffer invalid, and
+       the rollback goes to the newest validated checkpoint in the other
+       buffer. Nothing was
+       freed for the invalid checkpoint, so the undo and replay logs still
+       reach back to the target. A device access that waited for the invalid
+       checkpoint was not committed and is dropped. It runs again as a new
+       access, unless the record is armed because it belongs to the target.
+   * - A fault in the checker core only
+     - The alarm comes four cycles after the main core drove the compared
+       output, two cycles after the checker's divergence, and the outcome is
+       the same as for a fault in the main core.
+   * - An LR/SC reservation spanning a rollback
+     - The reservation (valid bit and address) is part of the state tap and
+       is restored with the checkpoint. A reservation set after the
+       checkpoint is lost with the rest of the discarded state. While the
+       cores run, nothing but the core changes DTCM data, so a re-executed SC
+       succeeds or fails as it did the first time.
+   * - An AXI error response on a device load at a forced checkpoint
+     - The error is recorded like data, and the load takes a load access
+       fault. The trap entry advances the step count, so a device access at
+       the start of the handler forces a checkpoint of its own. A rollback to
+       the load's checkpoint answers the re-executed load from the record
+       with the same access fault, and no bus transaction is issued.
+   * - A bus timeout on a committed access during a rollback
+     - The timeout completes the access with a recorded error, which the
+       re-executed access receives from the record.
+   * - ``rst_n`` during a rollback
+     - The functional reset goes ahead. A functional reset asserted between
+       T and F sets ``FAULT_STATUS.RB_INTERRUPTED`` in the power-on domain,
+       which is fatal. The DTCM can hold stores that were not unwound.
+   * - A build without the rollback path
+     - An alarm is fatal. ``FAULT_STATUS.ALARM``, ``ALARM_FATAL`` and
+       ``safe_state`` are set in cycle t+5, the cores are halted and the AXI
+       master is quiesced. There are no checkpoints, forced checkpoints or
+       gate records, and the gate commits a device access when its compare
+       has passed.
+
+Recovery protocol models
+------------------------
+
+The ordering and replay rules above were model-checked in Murphi before the
+RTL was written, with two models in ``dv/murphi``. ``make model`` runs both
+through ``dv/murphi/run_models.sh``, which fails if either model reports an
+error or a deadlock, or runs past five minutes. A model runs with every
+recovery rule of this section in force. Each rule that a review or a model
+rejected is kept as a constant that selects it, so setting that constant to
+false reproduces the counterexample. The collisions that each model must
+reach are written as cover properties, and a cover that is never reached fails
+the run as well. The run times were measured on an eight-thread machine shared
+with other jobs.
+
+.. list-table:: Models
+   :header-rows: 1
+   :widths: 16 44 14 14 12
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Run time
+   * - ``recovery_msg.m``
+     - Three AMOs on one DTCM word, then one device load and one input read,
+       one interrupt whose handler makes one device store, undo log of 2,
+       replay log of 2, two checkpoint buffers with a 2-bit serial number, up
+       to three events between retirement and comparison, one fault
+     - 89,130
+     - 145,003
+     - 2 s
+   * - ``recovery_pipe.m``
+     - Execute, memory and writeback stages with the four-cycle compare
+       pipeline, loads with an optional extra memory cycle, stores, device
+       accesses, input reads, ``wfi`` and trap entries, undo log of 3 with its
+       high-water mark at 1, one fault
+     - 365,737
+     - 2,155,209
+     - 94 s
+
+The message model treats the units as processes that exchange messages
+(retirements, requests, taps, commits, bus responses and the rollback steps),
+and a message that arrives in a state that does not expect it is an error. It
+checks that nothing uncompared is issued, that the device load and the
+handler's store are each issued exactly once over any rollback, that the DTCM
+word and the register equal the target checkpoint when the cores resume, that
+the shadow never holds an uncompared value, that an interrupt is re-executed
+at its original step count, that a single fault never escalates, and that the
+program always completes. The program sets ``mcountinhibit.CY``, and the model
+checks that ``mcycle`` stays at zero.
+
+The pipeline model runs cycle by cycle with the boundary timing, the
+validation rule and the lockstep detection timing of this specification. It
+checks that nothing retired at or after the first failed compare is written
+to the shadow or the recorder, that no event after a boundary is written
+before its validation, that the replay position at validation covers every
+entry before the boundary, that no undo entry after the boundary is freed, that
+the freeze never exceeds 8 cycles, that a tap never needs a third buffer, that
+a presented device access is never squashed, that a store waits for an undo
+entry only while a checkpoint is already under way, and that instructions keep
+retiring. Its longest freeze is 4 cycles.
+
+Neither model covers split mode, a second alarm, the bus timeout as a
+separate event from an error response, the LR/SC reservation, SECDED errors
+in the logs, the record or the buffers, or the recovery time. Debug entries
+follow the same rules as interrupts and are not modelled apart. The message
+model checks the cycle counter rule only with ``mcountinhibit.CY`` set. The
+pipeline model stops at the alarm and lets the compare pipeline drain, so the
+rollback and replay themselves are covered by the message model alone. It
+has no fetch or decode stage and no multiply or divide timing.
+
+.. list-table:: Rules settled by the models
+   :header-rows: 1
+   :widths: 22 12 40 26
+
+   * - Rejected rule
+     - Model
+     - Counterexample
+     - Rule adopted
+   * - Live interrupts enabled as soon as replay ends
+     - message
+     - Device load committed under the target, interrupt pending during its
+       wait, fault before its retirement is verified. The horizon equals the
+       target, the interrupt is taken first and the handler's store meets
+       the load's record.
+     - Hold-off while the record is armed
+   * - Reuse when nothing has retired
+     - message
+     - Device load at a forced checkpoint gets an error response, the handler
+       store reuses the checkpoint and overwrites the record, a later fault
+       re-executes the load against the store's record.
+     - Reuse only at an equal step count
+   * - Record tag compared without retiring the record
+     - message
+     - Handler store committed, four periodic checkpoints wrap the 2-bit
+       serial, a fault rolls back to a checkpoint whose serial equals the
+       stale tag, and the next load is compared with the store's record.
+     - Record retired at the next validation
+   * - ``mcycle`` restored with the elapsed cycles added
+     - message
+     - Any rollback with ``mcountinhibit.CY`` set moves ``mcycle``.
+     - Exact restore, loaded by replayed reads
+   * - Undo position latched at validation
+     - both
+     - A counter AMO right after the boundary is freed at validation and
+       stays applied after the rollback.
+     - Latched at the boundary
+   * - Replay position latched at the boundary
+     - pipeline
+     - An interrupt entry retiring within three cycles before the tap is not
+       yet recorded when the position is latched.
+     - Latched at validation
+   * - Verified stream continues after the alarm
+     - both
+     - Flipped AMO data. A later AMO to the same word, or a trap entry,
+       passes its own compare after the alarm and reaches the shadow or the
+       recorder.
+     - Stream stops at the first failed compare
+   * - Single untagged record
+     - message
+     - A periodic checkpoint after a committed access is the target, and the
+       stale record is armed. The next device access is compared with it and
+       escalates, or with no further access the hold-off keeps a pending
+       interrupt out for good.
+     - Tagged record
+   * - Recorder on during replay
+     - message
+     - Replayed interrupt is recorded again and the log overflows.
+     - Recorder off until the horizon
+   * - Boundary only after the memory stage drains
+     - pipeline
+     - ``wfi`` in the memory stage with no interrupt holds the freeze past
+       8 cycles.
+     - Boundary before a waiting instruction
+   * - New boundary while a tap awaits validation
+     - pipeline
+     - An undo high-water tap, then an interval request with nothing
+       retired, which reuses a checkpoint that is not yet valid.
+     - Request held until validation
+   * - Interrupt taken while a device access is presented
+     - pipeline
+     - The interrupt squashes a committed access, which runs again after
+       the handler.
+     - No trap while an access is presented
+
+Directed tests
+~~~~~~~~~~~~~~
+
+Each counterexample above becomes a directed top-level test. None of these
+tests has been written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 28 28 26
+
+   * - Test
+     - Setup
+     - Stimulus
+     - Expected outcome
+   * - ``rb_record_irq_holdoff``
+     - Periodic checkpoint validated, then a device load from a slow AXI
+       device.
+     - Timer interrupt asserted while the load waits, state flip in the main
+       core after the commit and before the load's retirement is compared.
+     - One AXI read. The load is answered from the record before the
+       interrupt is taken. The handler's device store is issued once. No
+       escalation.
+   * - ``rb_error_then_store``
+     - Device load at a forced checkpoint whose AXI response is SLVERR. The
+       handler's first instruction is a device store.
+     - State flip after the store's commit.
+     - The store gets its own checkpoint. One AXI read and one AXI write in
+       total. The retired stream matches the reference. No escalation.
+   * - ``rb_stale_record``
+     - Interrupt handler with a device store, then at least four periodic
+       checkpoints with no device access.
+     - State flip, then a device load after the resume.
+     - The load is a new access, issued once. No escalation.
+   * - ``rb_mcycle_inhibit``
+     - ``mcountinhibit.CY`` set, ``mcycle`` read before and after a flip.
+     - State flip in the middle of an interval.
+     - Every ``mcycle`` read returns the same value, before and after the
+       rollback.
+   * - ``rb_undo_after_boundary``
+     - DTCM counter AMO in the first instructions after a checkpoint.
+     - State flip later in the same interval.
+     - Final DTCM equals the fault-free run.
+   * - ``rb_replay_position``
+     - Interrupt taken within three cycles of a checkpoint tap.
+     - State flip after that checkpoint is validated.
+     - The interrupt is replayed at its original step count. No escalation.
+   * - ``rb_stream_stop``
+     - AMO on a DTCM word followed within three cycles by a load of the same
+       word.
+     - Flip of the main core's store data, then a second flip later.
+     - Registers after each rollback match the reference.
+   * - ``rb_untagged_record``
+     - Device store, then a periodic checkpoint.
+     - State flip in the periodic checkpoint's interval, then a device load.
+     - The load is issued as a new access. Each access is seen once on AXI.
+   * - ``rb_replay_high_water``
+     - Replay log near its high-water mark with interrupts in the interval.
+     - State flip late in the interval.
+     - The log does not grow during replay. No escalation.
+   * - ``ckpt_freeze_wfi``
+     - ``wfi`` in the memory stage with no interrupt pending.
+     - Interval request, then an interrupt tens of cycles later.
+     - The tap is taken before the ``wfi``. The freeze is at most 8 cycles.
+   * - ``ckpt_request_while_tapped``
+     - Periodic checkpoint boundary placed one instruction before a device
+       access.
+     - The device access is presented while the periodic tap awaits
+       validation.
+     - No second tap. The access reuses the periodic checkpoint after its
+       validation and is committed then. ``CKPT_COUNT`` increments once.
+   * - ``gate_irq_during_access``
+     - Device load from a slow AXI device.
+     - Interrupt and debug request asserted in every cycle of the wait.
+     - One AXI read. The trap is taken after the load retires.
