@@ -1,0 +1,282 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+
+// cycle model of the commit gate, written from the interface rules
+namespace gate {
+
+const uint32_t kRegsBase = 0x80020000u;
+const uint32_t kRegsMask = 0xFFFFF000u;
+const int kCompareLatency = 4;
+
+struct Request {
+  bool valid = false;
+  uint32_t addr = 0;
+  int size = 0;
+  bool write = false;
+  uint64_t wdata = 0;
+  bool priv = false;
+};
+
+struct Inputs {
+  bool rst_n = true;
+  uint32_t timeout = 64;
+  bool split = false;
+  bool cmp_armed = true;
+  bool cmp_alarm = false;
+  bool drop = false;
+  Request req;
+  bool ckpt_done = true;
+  uint32_t ckpt_tag = 0;
+  bool replay_arm = false;
+  uint32_t replay_tag = 0;
+  bool reg_req_ready = true;
+  bool reg_rsp_valid = false;
+  uint32_t reg_rsp_rdata = 0;
+  bool reg_rsp_err = false;
+  bool mst_req_ready = true;
+  bool mst_rsp_valid = false;
+  uint64_t mst_rsp_rdata = 0;
+  bool mst_rsp_err = false;
+};
+
+struct Record {
+  bool valid = false;
+  bool done = false;
+  Request req;
+  uint64_t rdata = 0;
+  bool err = false;
+  uint32_t tag = 0;
+};
+
+struct Outputs {
+  bool rsp_valid = false;
+  uint64_t rsp_rdata = 0;
+  bool rsp_err = false;
+  bool ckpt_req = false;
+  bool reg_valid = false;
+  uint32_t reg_addr = 0;
+  bool reg_write = false;
+  uint32_t reg_wdata = 0;
+  bool mst_valid = false;
+  Request mst;
+  bool timeout = false;
+  uint32_t timeout_addr = 0;
+  bool mismatch = false;
+  Record view;
+};
+
+enum class Phase { kIdle, kWaiting, kIssued, kFromRecord, kRefused };
+enum class Target { kNone, kReg, kAxi, kError };
+
+class Model {
+ public:
+  Outputs out;
+
+  void reset() {
+    out = Outputs();
+    phase_ = Phase::kIdle;
+    prev_valid_ = false;
+    prev_rsp_ = false;
+    bus_ = Target::kNone;
+    draining_ = false;
+    replay_armed_ = false;
+    stored_ = Record();
+    issues = 0;
+  }
+
+  // counts requests that left on the register or axi port
+  int issues = 0;
+
+  void step(uint64_t cycle, const Inputs& in) {
+    Outputs next = out;
+    next.rsp_valid = false;
+    next.rsp_rdata = 0;
+    next.rsp_err = false;
+    next.timeout = false;
+    next.mismatch = false;
+
+    const Request& req = in.req;
+    bool start = req.valid && (!prev_valid_ || prev_rsp_);
+    bool drop = in.drop || (!in.split && in.cmp_alarm);
+    next.ckpt_req = start && phase_ == Phase::kIdle;
+
+    // bus side
+    bool done = false;
+    uint64_t done_rdata = 0;
+    bool done_err = false;
+    if (bus_ == Target::kReg && in.reg_rsp_valid) {
+      done = true;
+      done_rdata = (bus_addr_ & 4) ? (uint64_t(in.reg_rsp_rdata) << 32) : in.reg_rsp_rdata;
+      done_err = in.reg_rsp_err;
+    } else if (bus_ == Target::kAxi && in.mst_rsp_valid) {
+      done = true;
+      done_rdata = in.mst_rsp_rdata;
+      done_err = in.mst_rsp_err;
+    } else if (bus_ == Target::kAxi && cycle == deadline_) {
+      done = true;
+      done_err = true;
+      next.timeout = true;
+      next.timeout_addr = bus_addr_;
+    } else if (bus_ == Target::kError) {
+      done = true;
+      done_err = true;
+    }
+    bool drain_next = draining_;
+    if (next.timeout) {
+      drain_next = true;
+    } else if (draining_ && in.mst_rsp_valid) {
+      drain_next = false;
+    }
+    if (out.reg_valid && in.reg_req_ready) next.reg_valid = false;
+    if (out.mst_valid && in.mst_req_ready) next.mst_valid = false;
+
+    // core side
+    bool issue = false;
+    bool commit_armed = false;
+    Target target = Target::kNone;
+    uint32_t commit_tag = 0;
+    switch (phase_) {
+      case Phase::kIdle:
+        if (start) {
+          phase_ = drop ? Phase::kRefused : Phase::kWaiting;
+          start_cycle_ = cycle;
+          split_ = in.split;
+          ckpt_seen_ = false;
+        }
+        break;
+      case Phase::kWaiting: {
+        bool ckpt_ok = ckpt_seen_ || in.ckpt_done;
+        commit_tag = ckpt_seen_ ? tag_ : in.ckpt_tag;
+        if (in.ckpt_done && !ckpt_seen_) {
+          ckpt_seen_ = true;
+          tag_ = in.ckpt_tag;
+        }
+        // the compare counts only where the comparator is armed
+        bool compared = split_ || (cycle >= start_cycle_ + kCompareLatency && in.cmp_armed);
+        if (!req.valid) {
+          phase_ = Phase::kIdle;
+        } else if (drop) {
+          phase_ = Phase::kRefused;
+        } else if (compared && ckpt_ok && (bus_ == Target::kNone || replay_armed_)) {
+          if (replay_armed_) {
+            commit_armed = true;
+            if (matches(req)) {
+              phase_ = Phase::kFromRecord;
+            } else {
+              next.mismatch = true;
+              phase_ = Phase::kRefused;
+            }
+          } else {
+            issue = true;
+            bool in_regs = (req.addr & kRegsMask) == kRegsBase;
+            bool reg_ok = req.size == 2 && (req.addr & 3) == 0;
+            target = in_regs ? (reg_ok ? Target::kReg : Target::kError)
+                             : (draining_ ? Target::kError : Target::kAxi);
+            phase_ = Phase::kIssued;
+          }
+        }
+        break;
+      }
+      case Phase::kIssued:
+        if (!req.valid) {
+          phase_ = Phase::kIdle;
+        } else if (done) {
+          next.rsp_valid = true;
+          next.rsp_rdata = done_rdata;
+          next.rsp_err = done_err;
+          phase_ = Phase::kIdle;
+        }
+        break;
+      case Phase::kFromRecord:
+        if (!req.valid) {
+          phase_ = Phase::kIdle;
+        } else if (out.view.done && !view_double) {
+          next.rsp_valid = true;
+          next.rsp_rdata = out.view.rdata;
+          next.rsp_err = out.view.err;
+          phase_ = Phase::kIdle;
+        } else if (view_double) {
+          next.mismatch = true;
+          phase_ = Phase::kRefused;
+        }
+        break;
+      case Phase::kRefused:
+        if (!req.valid) phase_ = Phase::kIdle;
+        break;
+    }
+
+    // replay arming
+    if (in.replay_arm) {
+      replay_armed_ = out.view.valid && !view_double && out.view.tag == in.replay_tag;
+      next.mismatch = view_double;
+    } else if (commit_armed) {
+      replay_armed_ = false;
+    }
+
+    // bus state and record
+    Record stored_next = stored_;
+    if (issue) {
+      issues += (target == Target::kReg || target == Target::kAxi) ? 1 : 0;
+      bus_ = target;
+      bus_addr_ = req.addr;
+      deadline_ = cycle + 1 + in.timeout;
+      if (target == Target::kReg) {
+        next.reg_valid = true;
+        next.reg_addr = req.addr & 0xFFF;
+        next.reg_write = req.write;
+        next.reg_wdata = uint32_t(req.wdata);
+      } else if (target == Target::kAxi) {
+        next.mst_valid = true;
+        next.mst = req;
+      }
+      stored_next.valid = true;
+      stored_next.done = false;
+      stored_next.req = req;
+      stored_next.rdata = 0;
+      stored_next.err = false;
+      stored_next.tag = commit_tag;
+    } else if (done) {
+      bus_ = Target::kNone;
+      stored_next.done = true;
+      stored_next.rdata = done_rdata;
+      stored_next.err = done_err;
+    }
+
+    // the read port shows the record one cycle after it is stored
+    next.view = stored_;
+    stored_ = stored_next;
+    draining_ = drain_next;
+
+    prev_valid_ = req.valid;
+    prev_rsp_ = out.rsp_valid;
+    out = next;
+  }
+
+  bool view_double = false;
+
+ private:
+  bool matches(const Request& req) const {
+    const Record& r = out.view;
+    return r.valid && !view_double && r.req.addr == req.addr && r.req.size == req.size &&
+           r.req.write == req.write && r.req.priv == req.priv &&
+           (!req.write || r.req.wdata == req.wdata);
+  }
+
+  Phase phase_ = Phase::kIdle;
+  bool prev_valid_ = false;
+  bool prev_rsp_ = false;
+  uint64_t start_cycle_ = 0;
+  bool split_ = false;
+  bool ckpt_seen_ = false;
+  uint32_t tag_ = 0;
+  Target bus_ = Target::kNone;
+  uint32_t bus_addr_ = 0;
+  uint64_t deadline_ = 0;
+  bool draining_ = false;
+  bool replay_armed_ = false;
+  Record stored_;
+};
+
+}  // namespace gate

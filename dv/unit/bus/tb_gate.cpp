@@ -1,0 +1,684 @@
+#include <deque>
+#include <memory>
+
+#include "Vcw_gate.h"
+#include "Vcw_gate___024root.h"
+#include "bus_tb.h"
+#include "gate_model.h"
+
+using gate::Inputs;
+using gate::Model;
+using gate::Request;
+
+namespace {
+
+struct AxiReply {
+  uint64_t due;
+  uint64_t rdata;
+  bool err;
+};
+
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vcw_gate> dut;
+  Model model;
+  Inputs in;
+  TestLog* log;
+  uint64_t cycle = 0;
+  std::mt19937 rng;
+
+  // environment: register block and axi master stand-ins
+  bool reg_reply_next = false;
+  uint32_t reg_reply_data = 0;
+  bool reg_reply_err = false;
+  std::deque<AxiReply> axi_replies;
+  int axi_latency = 3;
+  bool axi_err_next = false;
+  int axi_issued = 0;
+  int reg_issued = 0;
+  int responses = 0;
+  int timeouts = 0;
+  int mismatches = 0;
+  bool random_ready = false;
+
+  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed) {
+    context.reset(new VerilatedContext);
+    context->randReset(2);
+    context->fatalOnError(false);
+    dut.reset(new Vcw_gate(context.get()));
+    dut->rst_n = 1;
+    dut->clk = 0;
+    dut->eval();
+  }
+
+  ~Bench() { dut->final(); }
+
+  uint32_t rand(uint32_t n) { return n ? rng() % n : 0; }
+
+  void apply() {
+    dut->rst_n = in.rst_n;
+    dut->cfg_bus_timeout = in.timeout;
+    dut->cfg_split = in.split;
+    dut->cmp_armed = in.cmp_armed;
+    dut->cmp_alarm = in.cmp_alarm;
+    dut->gate_drop = in.drop;
+    dut->dev_req_valid = in.req.valid;
+    dut->dev_req_addr = in.req.valid ? in.req.addr : 0;
+    dut->dev_req_size = in.req.valid ? in.req.size : 0;
+    dut->dev_req_write = in.req.valid && in.req.write;
+    dut->dev_req_wdata = in.req.valid ? in.req.wdata : 0;
+    dut->dev_req_priv = in.req.valid && in.req.priv;
+    dut->gate_ckpt_done = in.ckpt_done;
+    dut->gate_ckpt_tag = in.ckpt_tag;
+    dut->gate_replay_arm = in.replay_arm;
+    dut->gate_replay_tag = in.replay_tag;
+    dut->reg_req_ready = in.reg_req_ready;
+    dut->reg_rsp_valid = in.reg_rsp_valid;
+    dut->reg_rsp_rdata = in.reg_rsp_rdata;
+    dut->reg_rsp_err = in.reg_rsp_err;
+    dut->mst_req_ready = in.mst_req_ready;
+    dut->mst_rsp_valid = in.mst_rsp_valid;
+    dut->mst_rsp_rdata = in.mst_rsp_rdata;
+    dut->mst_rsp_err = in.mst_rsp_err;
+  }
+
+  void compare() {
+    const gate::Outputs& e = model.out;
+    log->check(dut->dev_rsp_valid == e.rsp_valid, "cycle %lu dev_rsp_valid %d expected %d", cycle,
+               dut->dev_rsp_valid, e.rsp_valid);
+    if (e.rsp_valid) {
+      log->check(dut->dev_rsp_rdata == e.rsp_rdata && dut->dev_rsp_err == e.rsp_err,
+                 "cycle %lu response %016lx/%d expected %016lx/%d", cycle, dut->dev_rsp_rdata,
+                 dut->dev_rsp_err, e.rsp_rdata, e.rsp_err);
+    }
+    log->check(dut->gate_ckpt_req == e.ckpt_req, "cycle %lu ckpt_req %d expected %d", cycle,
+               dut->gate_ckpt_req, e.ckpt_req);
+    log->check(dut->reg_req_valid == e.reg_valid, "cycle %lu reg_req_valid %d expected %d", cycle,
+               dut->reg_req_valid, e.reg_valid);
+    if (e.reg_valid) {
+      log->check(dut->reg_req_addr == e.reg_addr && dut->reg_req_write == e.reg_write &&
+                     dut->reg_req_wdata == e.reg_wdata,
+                 "cycle %lu register request payload", cycle);
+    }
+    log->check(dut->mst_req_valid == e.mst_valid, "cycle %lu mst_req_valid %d expected %d", cycle,
+               dut->mst_req_valid, e.mst_valid);
+    if (e.mst_valid) {
+      log->check(dut->mst_req_addr == e.mst.addr && dut->mst_req_size == e.mst.size &&
+                     dut->mst_req_write == e.mst.write && dut->mst_req_wdata == e.mst.wdata &&
+                     dut->mst_req_priv == e.mst.priv,
+                 "cycle %lu axi request payload %08x expected %08x", cycle, dut->mst_req_addr,
+                 e.mst.addr);
+    }
+    log->check(dut->gate_timeout == e.timeout, "cycle %lu gate_timeout %d expected %d", cycle,
+               dut->gate_timeout, e.timeout);
+    if (e.timeout) {
+      log->check(dut->gate_timeout_addr == e.timeout_addr, "cycle %lu timeout address", cycle);
+    }
+    log->check(dut->gate_replay_mismatch == e.mismatch, "cycle %lu replay_mismatch %d expected %d",
+               cycle, dut->gate_replay_mismatch, e.mismatch);
+    log->check(dut->rec_valid == e.view.valid && dut->rec_done == e.view.done,
+               "cycle %lu record valid/done %d%d expected %d%d", cycle, dut->rec_valid,
+               dut->rec_done, e.view.valid, e.view.done);
+    if (e.view.valid) {
+      log->check(dut->rec_addr == e.view.req.addr && dut->rec_size == e.view.req.size &&
+                     dut->rec_write == e.view.req.write && dut->rec_wdata == e.view.req.wdata &&
+                     dut->rec_priv == e.view.req.priv && dut->rec_tag == e.view.tag,
+                 "cycle %lu record request fields", cycle);
+    }
+    if (e.view.done && !model.view_double) {
+      log->check(dut->rec_rdata == e.view.rdata && dut->rec_err == e.view.err,
+                 "cycle %lu record response %016lx/%d expected %016lx/%d", cycle, dut->rec_rdata,
+                 dut->rec_err, e.view.rdata, e.view.err);
+    }
+  }
+
+  // one clock: drive, compare, advance the model, then the edge
+  void tick() {
+    environment_before();
+    apply();
+    dut->clk = 0;
+    dut->eval();
+    if (in.rst_n) compare();
+    if (dut->dev_rsp_valid) responses++;
+    if (dut->gate_timeout) timeouts++;
+    if (dut->gate_replay_mismatch) mismatches++;
+    environment_after();
+    if (in.rst_n) {
+      model.step(cycle, in);
+    } else {
+      model.reset();
+    }
+    dut->clk = 1;
+    dut->eval();
+    sva_check(context.get(), log, cycle);
+    context->timeInc(1);
+    cycle++;
+  }
+
+  void environment_before() {
+    in.reg_rsp_valid = reg_reply_next;
+    in.reg_rsp_rdata = reg_reply_next ? reg_reply_data : 0;
+    in.reg_rsp_err = reg_reply_next && reg_reply_err;
+    reg_reply_next = false;
+    in.mst_rsp_valid = false;
+    in.mst_rsp_rdata = 0;
+    in.mst_rsp_err = false;
+    if (!axi_replies.empty() && axi_replies.front().due <= cycle) {
+      in.mst_rsp_valid = true;
+      in.mst_rsp_rdata = axi_replies.front().rdata;
+      in.mst_rsp_err = axi_replies.front().err;
+      axi_replies.pop_front();
+    }
+    if (random_ready) {
+      in.reg_req_ready = rand(4) != 0;
+      in.mst_req_ready = rand(3) != 0;
+    }
+  }
+
+  void environment_after() {
+    if (dut->reg_req_valid && in.reg_req_ready) {
+      reg_issued++;
+      reg_reply_next = true;
+      reg_reply_data = rng();
+      reg_reply_err = rand(8) == 0;
+    }
+    if (dut->mst_req_valid && in.mst_req_ready) {
+      axi_issued++;
+      uint64_t data = (uint64_t(rng()) << 32) | rng();
+      axi_replies.push_back({cycle + 1 + axi_latency, data, axi_err_next});
+    }
+  }
+
+  void reset(int cycles = 3) {
+    in = Inputs();
+    axi_replies.clear();
+    reg_reply_next = false;
+    in.rst_n = false;
+    for (int i = 0; i < cycles; i++) tick();
+    in.rst_n = true;
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+
+  // present a request and hold it until the response or the limit
+  int access(const Request& req, int limit = 400) {
+    in.req = req;
+    in.req.valid = true;
+    int before = responses;
+    int waited = 0;
+    while (responses == before && waited < limit) {
+      tick();
+      waited++;
+    }
+    in.req.valid = false;
+    return waited;
+  }
+};
+
+Request axi_read(uint32_t addr, int size = 3) {
+  Request r;
+  r.valid = true;
+  r.addr = addr;
+  r.size = size;
+  r.priv = true;
+  return r;
+}
+
+Request axi_write(uint32_t addr, uint64_t data, int size = 3) {
+  Request r = axi_read(addr, size);
+  r.write = true;
+  r.wdata = data;
+  return r;
+}
+
+// directed cases
+void test_issue_after_compare(TestLog& log, uint32_t seed) {
+  log.begin("issue_after_compare");
+  Bench b(&log, seed);
+  b.reset();
+  b.run(2);
+  uint64_t t = b.cycle;
+  b.in.req = axi_read(0x40000010);
+  uint64_t issue_cycle = 0;
+  for (int i = 0; i < 12; i++) {
+    b.tick();
+    if (b.dut->mst_req_valid && !issue_cycle) issue_cycle = b.cycle;
+  }
+  // outputs are read after the edge, so issue_cycle is the first cycle with valid high
+  log.check(issue_cycle == t + 5, "issued in cycle %lu, expected %lu", issue_cycle, t + 5);
+  log.check(b.responses == 1, "responses %d", b.responses);
+  b.in.req.valid = false;
+  b.run(4);
+  log.check(b.axi_issued == 1, "axi issues %d", b.axi_issued);
+  log.end();
+}
+
+void test_alarm_drops(TestLog& log, uint32_t seed) {
+  log.begin("alarm_at_t4_drops");
+  Bench b(&log, seed);
+  b.reset();
+  for (int when = 0; when <= 4; when++) {
+    b.in.req = axi_write(0x10000000 + when * 8, 0x1234 + when);
+    for (int i = 0; i < 10; i++) {
+      b.in.cmp_alarm = (i == when);
+      b.tick();
+    }
+    b.in.cmp_alarm = false;
+    b.in.req.valid = false;
+    b.run(3);
+  }
+  log.check(b.axi_issued == 0, "dropped requests issued %d times", b.axi_issued);
+  log.check(b.responses == 0, "dropped requests answered %d times", b.responses);
+  // the next request is served normally
+  b.access(axi_read(0x10000100));
+  b.run(3);
+  log.check(b.axi_issued == 1 && b.responses == 1, "after drops: issues %d responses %d",
+            b.axi_issued, b.responses);
+  // gate_drop from the top drops a waiting request too
+  b.in.req = axi_read(0x10000200);
+  b.tick();
+  b.in.drop = true;
+  b.tick();
+  b.in.drop = false;
+  b.run(8);
+  b.in.req.valid = false;
+  b.run(2);
+  log.check(b.axi_issued == 1, "gate_drop: issues %d", b.axi_issued);
+  log.end();
+}
+
+void test_committed_not_cancelled(TestLog& log, uint32_t seed) {
+  log.begin("committed_not_cancelled");
+  Bench b(&log, seed);
+  b.reset();
+  b.axi_latency = 20;
+  b.in.req = axi_write(0x20000008, 0xCAFE, 3);
+  b.run(8);
+  log.check(b.axi_issued == 1, "not issued before the alarm");
+  b.in.cmp_alarm = true;
+  b.in.drop = true;
+  b.tick();
+  b.in.cmp_alarm = false;
+  b.in.drop = false;
+  int waited = b.access(b.in.req);
+  log.check(b.responses == 1, "committed access answered %d times after %d cycles", b.responses,
+            waited);
+  log.check(b.axi_issued == 1, "axi issues %d", b.axi_issued);
+  log.end();
+}
+
+void test_one_outstanding(TestLog& log, uint32_t seed) {
+  log.begin("one_outstanding");
+  Bench b(&log, seed);
+  b.reset();
+  b.axi_latency = 30;
+  b.in.req = axi_read(0x30000000);
+  b.run(10);
+  // the core abandons the access, as after a flush, and presents another
+  b.in.req.valid = false;
+  b.run(2);
+  uint64_t second = b.cycle;
+  b.in.req = axi_read(0x30000040);
+  uint64_t second_issue = 0;
+  for (int i = 0; i < 60 && b.responses == 0; i++) {
+    b.tick();
+    if (b.axi_issued == 2 && !second_issue) second_issue = b.cycle;
+  }
+  log.check(second_issue > second + 25, "second access issued at %lu before the first finished",
+            second_issue);
+  log.check(b.responses == 1, "responses %d", b.responses);
+  log.end();
+}
+
+void test_timeout_and_late_response(TestLog& log, uint32_t seed) {
+  log.begin("timeout_late_response");
+  Bench b(&log, seed);
+  b.reset();
+  b.in.timeout = 16;
+  b.axi_latency = 60;
+  int first_wait = b.access(axi_read(0x50000000));
+  log.check(first_wait >= 16 && first_wait < 40, "timeout after %d cycles", first_wait);
+  // a new axi access before the late response drains: error, not issued
+  int issued = b.axi_issued;
+  b.run(1);
+  b.access(axi_read(0x50000100));
+  log.check(b.axi_issued == issued, "issued while draining");
+  // a register access goes through meanwhile
+  Request reg = axi_read(0x80020000, 2);
+  b.access(reg);
+  log.check(b.reg_issued == 1, "register access while draining not issued");
+  // the late response arrives and is dropped, then a new access gets its own data
+  while (!b.axi_replies.empty()) b.tick();
+  b.run(2);
+  b.axi_latency = 2;
+  int before = b.responses;
+  b.access(axi_read(0x50000200));
+  log.check(b.responses == before + 1 && b.axi_issued == issued + 1,
+            "fresh access after drain: responses %d issues %d", b.responses - before,
+            b.axi_issued - issued);
+  log.end();
+}
+
+void test_register_routing(TestLog& log, uint32_t seed) {
+  log.begin("register_routing");
+  Bench b(&log, seed);
+  b.reset();
+  b.access(axi_read(0x80020004, 2));
+  b.access(axi_write(0x80020008, 0x4C4F434B, 2));
+  b.access(axi_read(0x80020002, 1));
+  b.access(axi_read(0x80020008, 3));
+  b.access(axi_read(0x80020FFC, 2));
+  b.access(axi_read(0x80021000, 2));
+  b.run(3);
+  log.check(b.reg_issued == 3, "register issues %d", b.reg_issued);
+  log.check(b.axi_issued == 1, "axi issues %d", b.axi_issued);
+  log.end();
+}
+
+void test_checkpoint_hook(TestLog& log, uint32_t seed) {
+  log.begin("checkpoint_hook");
+  Bench b(&log, seed);
+  b.reset();
+  b.in.ckpt_done = false;
+  b.in.req = axi_read(0x60000000);
+  b.run(12);
+  log.check(b.axi_issued == 0, "issued before the checkpoint was validated");
+  b.in.ckpt_done = true;
+  b.in.ckpt_tag = 0x5A;
+  b.tick();
+  b.in.ckpt_done = false;
+  b.in.ckpt_tag = 0;
+  b.access(b.in.req);
+  b.run(3);
+  log.check(b.axi_issued == 1, "issues %d", b.axi_issued);
+  log.check(b.dut->rec_tag == 0x5A, "record tag %02x", b.dut->rec_tag);
+  log.end();
+}
+
+void test_record_secded(TestLog& log, uint32_t seed) {
+  log.begin("record_secded");
+  Bench b(&log, seed);
+  b.reset();
+  b.access(axi_write(0x70000010, 0x0123456789ABCDEFull));
+  b.run(3);
+  auto* root = b.dut->rootp;
+  root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_wdata_q ^= (1ull << 17);
+  b.run(3);
+  log.check(b.dut->rec_single && !b.dut->rec_double, "single flip flags %d%d", b.dut->rec_single,
+            b.dut->rec_double);
+  log.check(b.dut->rec_wdata == 0x0123456789ABCDEFull, "corrected wdata %016lx", b.dut->rec_wdata);
+  root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_rdata_q ^= (1ull << 3);
+  root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_rdata_q ^= (1ull << 40);
+  b.model.view_double = true;
+  b.run(3);
+  log.check(b.dut->rec_double, "double flip not flagged");
+  // a double error at replay arm escalates at once
+  b.in.replay_arm = true;
+  b.in.replay_tag = 0;
+  b.tick();
+  b.in.replay_arm = false;
+  b.run(2);
+  log.end();
+}
+
+void test_replay(TestLog& log, uint32_t seed) {
+  log.begin("replay_match_mismatch");
+  Bench b(&log, seed);
+  b.reset();
+  b.axi_latency = 25;
+  b.in.ckpt_tag = 0x21;
+  Request store = axi_write(0x90000020, 0xFEEDF00D, 2);
+  b.in.req = store;
+  b.run(10);
+  // alarm after commit, the core is flushed and re-executes the same store
+  b.in.cmp_alarm = true;
+  b.in.drop = true;
+  b.tick();
+  b.in.cmp_alarm = false;
+  b.in.drop = false;
+  b.run(3);
+  b.in.req.valid = false;
+  b.run(4);
+  b.in.replay_arm = true;
+  b.in.replay_tag = 0x21;
+  b.tick();
+  b.in.replay_arm = false;
+  b.in.ckpt_tag = 0x22;
+  b.run(2);
+  int waited = b.access(store);
+  log.check(b.responses == 1, "replayed access answered %d times", b.responses);
+  log.check(b.axi_issued == 1, "replayed access issued again (%d issues) after %d", b.axi_issued,
+            waited);
+
+  // tag other than the target: the access is new
+  b.run(3);
+  b.in.replay_arm = true;
+  b.in.replay_tag = 0x99;
+  b.tick();
+  b.in.replay_arm = false;
+  b.access(store);
+  log.check(b.axi_issued == 2, "unmatched tag did not issue the access");
+
+  // matching tag, different request: mismatch, nothing issued
+  b.run(3);
+  b.in.replay_arm = true;
+  b.in.replay_tag = 0x22;
+  b.tick();
+  b.in.replay_arm = false;
+  b.in.req = axi_write(0x90000020, 0xBAD, 2);
+  bool mismatch_seen = false;
+  for (int i = 0; i < 30; i++) {
+    b.tick();
+    mismatch_seen = mismatch_seen || b.dut->gate_replay_mismatch;
+  }
+  b.in.req.valid = false;
+  b.run(2);
+  log.check(mismatch_seen, "mismatch not reported");
+  log.check(b.axi_issued == 2, "mismatched access issued");
+  log.end();
+}
+
+void test_replay_corrected(TestLog& log, uint32_t seed) {
+  log.begin("replay_corrects_record");
+  Bench b(&log, seed);
+  b.reset();
+  b.axi_latency = 12;
+  b.in.ckpt_tag = 0x33;
+  Request load = axi_read(0x90000100);
+  b.in.req = load;
+  b.run(8);
+  b.in.cmp_alarm = true;
+  b.tick();
+  b.in.cmp_alarm = false;
+  b.run(2);
+  b.in.req.valid = false;
+  b.run(10);
+  log.check(b.responses == 0 && b.axi_issued == 1, "load answered before the flush");
+  uint64_t recorded = b.model.out.view.rdata;
+  // one flipped bit in the stored response is corrected on the way to the core
+  b.dut->rootp->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_rdata_q ^= (1ull << 9);
+  b.run(2);
+  log.check(b.dut->rec_single && b.dut->rec_rdata == recorded, "record not corrected");
+  b.in.replay_arm = true;
+  b.in.replay_tag = 0x33;
+  b.tick();
+  b.in.replay_arm = false;
+  b.in.req = load;
+  uint64_t answer = 0;
+  for (int i = 0; i < 20 && b.responses == 0; i++) {
+    b.tick();
+    if (b.dut->dev_rsp_valid) answer = b.dut->dev_rsp_rdata;
+  }
+  b.in.req.valid = false;
+  b.run(2);
+  log.check(b.responses == 1 && answer == recorded, "replayed load answered %016lx, recorded %016lx",
+            answer, recorded);
+  log.check(b.axi_issued == 1, "replayed load issued again");
+  log.end();
+}
+
+void test_split_mode(TestLog& log, uint32_t seed) {
+  log.begin("split_no_compare_wait");
+  Bench b(&log, seed);
+  b.reset();
+  b.in.split = true;
+  b.in.cmp_armed = false;
+  uint64_t t = b.cycle;
+  b.in.req = axi_read(0x40000000);
+  uint64_t issue_cycle = 0;
+  for (int i = 0; i < 6; i++) {
+    b.tick();
+    if (b.dut->mst_req_valid && !issue_cycle) issue_cycle = b.cycle;
+  }
+  log.check(issue_cycle == t + 2, "issued in cycle %lu, expected %lu", issue_cycle, t + 2);
+  b.in.req.valid = false;
+  b.run(10);
+  log.end();
+}
+
+void test_disarmed_waits(TestLog& log, uint32_t seed) {
+  log.begin("disarmed_comparator_waits");
+  Bench b(&log, seed);
+  b.reset();
+  b.in.cmp_armed = false;
+  b.in.req = axi_read(0x40000000);
+  b.run(12);
+  log.check(b.axi_issued == 0, "issued while the comparator was not armed");
+  uint64_t armed_at = b.cycle;
+  b.in.cmp_armed = true;
+  uint64_t issue_cycle = 0;
+  for (int i = 0; i < 6; i++) {
+    b.tick();
+    if (b.dut->mst_req_valid && !issue_cycle) issue_cycle = b.cycle;
+  }
+  log.check(issue_cycle == armed_at + 1, "issued in cycle %lu, armed in %lu", issue_cycle,
+            armed_at);
+  b.access(b.in.req);
+  b.run(3);
+  log.end();
+}
+
+void test_reset_mid_access(TestLog& log, uint32_t seed) {
+  log.begin("reset_mid_access");
+  Bench b(&log, seed);
+  b.reset();
+  b.axi_latency = 10;
+  b.in.req = axi_read(0x40000000);
+  b.run(7);
+  b.in.rst_n = false;
+  b.tick();
+  log.check(!b.dut->mst_req_valid && !b.dut->reg_req_valid, "request held in reset");
+  b.tick();
+  b.axi_replies.clear();
+  b.in.rst_n = true;
+  b.in.req.valid = false;
+  b.model.reset();
+  b.tick();
+  // first cycle after reset
+  b.access(axi_read(0x40000008));
+  log.check(b.responses == 1, "access after reset answered %d times", b.responses);
+  log.end();
+}
+
+// random traffic against the model
+void test_random(TestLog& log, uint32_t seed, int cycles) {
+  log.begin("random_seed_" + std::to_string(seed));
+  Bench b(&log, seed);
+  b.reset();
+  b.random_ready = true;
+  b.in.timeout = 16 + b.rand(24);
+  int gap = 0;
+  int flush_in = -1;
+  int presented = 0;
+  int held = 0;
+  bool copy_record = false;
+  for (int i = 0; i < cycles; i++) {
+    b.axi_latency = b.rand(10) == 0 ? 40 + b.rand(40) : b.rand(6);
+    if (b.rand(300) == 0) b.in.cmp_armed = !b.in.cmp_armed;
+    b.in.cmp_alarm = b.in.cmp_armed && b.rand(200) == 0;
+    b.in.drop = b.in.cmp_alarm;
+    b.in.ckpt_done = b.rand(3) != 0;
+    b.in.ckpt_tag = b.rand(256);
+    b.in.replay_arm = b.rand(150) == 0;
+    b.in.replay_tag = b.rand(256);
+    if (b.in.replay_arm && b.rand(2)) {
+      b.in.replay_tag = b.dut->rec_tag;
+      copy_record = true;
+    }
+    // a refused request would wait for escalation, so the driver gives up as a flush would
+    held = b.in.req.valid ? held + 1 : 0;
+    if (held > 300 && flush_in < 0) flush_in = 0;
+    if (b.in.cmp_alarm && b.in.req.valid) flush_in = 1 + b.rand(5);
+    if (flush_in == 0) {
+      b.in.req.valid = false;
+      gap = 2;
+    }
+    if (flush_in >= 0) flush_in--;
+    if (!b.in.req.valid) {
+      if (gap > 0) {
+        gap--;
+      } else {
+        Request r;
+        r.valid = true;
+        uint32_t pick = b.rand(8);
+        r.size = b.rand(4);
+        if (pick < 3) {
+          r.size = pick == 0 ? b.rand(4) : 2;
+          r.addr = 0x80020000u + (b.rand(0x400) << 2);
+        } else {
+          r.addr = (0x40000000u + (b.rand(0x10000) << 3)) & ~((1u << r.size) - 1);
+        }
+        r.write = b.rand(2);
+        r.wdata = r.write ? ((uint64_t(b.rng()) << 32) | b.rng()) : 0;
+        r.priv = b.rand(2);
+        if (copy_record && b.dut->rec_valid) {
+          r.addr = b.dut->rec_addr;
+          r.size = b.dut->rec_size;
+          r.write = b.dut->rec_write;
+          r.wdata = b.dut->rec_wdata;
+          r.priv = b.dut->rec_priv;
+          copy_record = false;
+        }
+        b.in.req = r;
+        presented++;
+      }
+    }
+    int before = b.responses;
+    b.tick();
+    if (b.responses != before) {
+      b.in.req.valid = false;
+      gap = b.rand(2) ? 0 : b.rand(4);
+    }
+  }
+  log.check(b.model.issues == b.axi_issued + b.reg_issued, "issue count %d expected %d",
+            b.axi_issued + b.reg_issued, b.model.issues);
+  std::printf("  %d presented, %d answered, %d axi, %d register, %d timeouts, %d mismatches\n",
+              presented, b.responses, b.axi_issued, b.reg_issued, b.timeouts, b.mismatches);
+  log.end();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = seed_from_args(argc, argv, 1);
+  TestLog log;
+  test_issue_after_compare(log, seed);
+  test_alarm_drops(log, seed);
+  test_committed_not_cancelled(log, seed);
+  test_one_outstanding(log, seed);
+  test_timeout_and_late_response(log, seed);
+  test_register_routing(log, seed);
+  test_checkpoint_hook(log, seed);
+  test_record_secded(log, seed);
+  test_replay(log, seed);
+  test_replay_corrected(log, seed);
+  test_split_mode(log, seed);
+  test_disarmed_waits(log, seed);
+  test_reset_mid_access(log, seed);
+  for (uint32_t s = 1; s <= 3; s++) test_random(log, seed * 100 + s, 20000);
+  return log.finish("tb_gate");
+}

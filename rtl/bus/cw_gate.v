@@ -1,0 +1,456 @@
+module cw_gate (
+    clk,
+    rst_n,
+    cfg_bus_timeout,
+    cfg_split,
+    cmp_armed,
+    cmp_alarm,
+    gate_drop,
+    dev_req_valid,
+    dev_req_addr,
+    dev_req_size,
+    dev_req_write,
+    dev_req_wdata,
+    dev_req_priv,
+    dev_rsp_valid,
+    dev_rsp_rdata,
+    dev_rsp_err,
+    gate_ckpt_req,
+    gate_ckpt_done,
+    gate_ckpt_tag,
+    gate_replay_arm,
+    gate_replay_tag,
+    gate_replay_mismatch,
+    rec_valid,
+    rec_done,
+    rec_addr,
+    rec_size,
+    rec_write,
+    rec_wdata,
+    rec_priv,
+    rec_rdata,
+    rec_err,
+    rec_tag,
+    rec_single,
+    rec_double,
+    reg_req_valid,
+    reg_req_ready,
+    reg_req_addr,
+    reg_req_write,
+    reg_req_wdata,
+    reg_rsp_valid,
+    reg_rsp_rdata,
+    reg_rsp_err,
+    mst_req_valid,
+    mst_req_ready,
+    mst_req_addr,
+    mst_req_size,
+    mst_req_write,
+    mst_req_wdata,
+    mst_req_priv,
+    mst_rsp_valid,
+    mst_rsp_rdata,
+    mst_rsp_err,
+    gate_timeout,
+    gate_timeout_addr
+);
+
+  // shared constant tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter TAG_W = 8;
+
+  localparam REG_DATA_W = 32;
+  localparam TIMER_W = 32;
+  localparam WAIT_W = 3;
+  localparam [WAIT_W-1:0] WAIT_COMPARE = CW_ALARM_LATENCY;
+
+  // core side states
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_WAIT = 3'd1;
+  localparam [STATE_W-1:0] ST_BUSY = 3'd2;
+  localparam [STATE_W-1:0] ST_REPLAY = 3'd3;
+  localparam [STATE_W-1:0] ST_DROP = 3'd4;
+
+  // bus side targets
+  localparam TARGET_W = 2;
+  localparam [TARGET_W-1:0] TGT_NONE = 2'd0;
+  localparam [TARGET_W-1:0] TGT_REG = 2'd1;
+  localparam [TARGET_W-1:0] TGT_MST = 2'd2;
+  localparam [TARGET_W-1:0] TGT_ERR = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [TIMER_W-1:0] cfg_bus_timeout;
+  input wire cfg_split;
+
+  // comparator and rollback control
+  input wire cmp_armed;
+  input wire cmp_alarm;
+  input wire gate_drop;
+
+  // main core device port
+  input wire dev_req_valid;
+  input wire [CW_ADDR_W-1:0] dev_req_addr;
+  input wire [CW_SIZE_W-1:0] dev_req_size;
+  input wire dev_req_write;
+  input wire [CW_XLEN-1:0] dev_req_wdata;
+  input wire dev_req_priv;
+  output reg dev_rsp_valid;
+  output reg [CW_XLEN-1:0] dev_rsp_rdata;
+  output reg dev_rsp_err;
+
+  // checkpoint hook
+  output reg gate_ckpt_req;
+  input wire gate_ckpt_done;
+  input wire [TAG_W-1:0] gate_ckpt_tag;
+
+  // replay from the record
+  input wire gate_replay_arm;
+  input wire [TAG_W-1:0] gate_replay_tag;
+  output wire gate_replay_mismatch;
+
+  // record read port, decoded
+  output wire rec_valid;
+  output wire rec_done;
+  output wire [CW_ADDR_W-1:0] rec_addr;
+  output wire [CW_SIZE_W-1:0] rec_size;
+  output wire rec_write;
+  output wire [CW_XLEN-1:0] rec_wdata;
+  output wire rec_priv;
+  output wire [CW_XLEN-1:0] rec_rdata;
+  output wire rec_err;
+  output wire [TAG_W-1:0] rec_tag;
+  output wire rec_single;
+  output wire rec_double;
+
+  // register block
+  output reg reg_req_valid;
+  input wire reg_req_ready;
+  output reg [CW_REG_OFFSET_W-1:0] reg_req_addr;
+  output reg reg_req_write;
+  output reg [REG_DATA_W-1:0] reg_req_wdata;
+  input wire reg_rsp_valid;
+  input wire [REG_DATA_W-1:0] reg_rsp_rdata;
+  input wire reg_rsp_err;
+
+  // axi master port
+  output reg mst_req_valid;
+  input wire mst_req_ready;
+  output reg [CW_ADDR_W-1:0] mst_req_addr;
+  output reg [CW_SIZE_W-1:0] mst_req_size;
+  output reg mst_req_write;
+  output reg [CW_XLEN-1:0] mst_req_wdata;
+  output reg mst_req_priv;
+  input wire mst_rsp_valid;
+  input wire [CW_XLEN-1:0] mst_rsp_rdata;
+  input wire mst_rsp_err;
+
+  // fault report
+  output reg gate_timeout;
+  output reg [CW_ADDR_W-1:0] gate_timeout_addr;
+
+  reg [STATE_W-1:0] gate_state_q;
+  reg [WAIT_W-1:0] gate_wait_q;
+  reg gate_split_q;
+  reg gate_ckpt_ok_q;
+  reg [TAG_W-1:0] gate_tag_q;
+
+  reg [TARGET_W-1:0] bus_target_q;
+  reg [CW_ADDR_W-1:0] bus_addr_q;
+  reg [TIMER_W-1:0] bus_timer_q;
+  reg bus_stale_q;
+
+  wire gate_new_req;
+  wire gate_drop_now;
+  wire gate_cmp_ok;
+  wire gate_ckpt_ready;
+  wire gate_bus_free;
+  wire gate_commit;
+  wire gate_replay_match;
+  wire gate_replay_armed;
+  wire gate_to_replay;
+  wire gate_to_issue;
+  wire gate_in_regs;
+  wire gate_reg_ok;
+  wire [TARGET_W-1:0] gate_target;
+
+  wire bus_reg_done;
+  wire bus_mst_done;
+  wire bus_err_done;
+  wire bus_expire;
+  wire bus_done;
+  wire [CW_XLEN-1:0] bus_rdata;
+  wire bus_err;
+  wire [CW_XLEN-1:0] bus_reg_lanes;
+
+  // presentation and compare wait
+  assign gate_new_req = (gate_state_q == ST_IDLE) && dev_req_valid && !dev_rsp_valid;
+  // while the comparator is not armed its alarm covers nothing, so a lockstep request waits
+  assign gate_drop_now = gate_drop || (!cfg_split && cmp_alarm);
+  assign gate_cmp_ok = gate_split_q || ((gate_wait_q == WAIT_COMPARE) && cmp_armed);
+  assign gate_ckpt_ready = (CW_HAS_ROLLBACK == 0) || gate_ckpt_ok_q || gate_ckpt_done;
+  assign gate_bus_free = (bus_target_q == TGT_NONE);
+
+  // a replayed access does not wait for the bus, because its original may still be outstanding
+  assign gate_commit = (gate_state_q == ST_WAIT) && dev_req_valid && !gate_drop_now &&
+      gate_cmp_ok && gate_ckpt_ready && (gate_bus_free || gate_replay_armed);
+  assign gate_to_replay = gate_commit && gate_replay_armed && gate_replay_match;
+  assign gate_to_issue = gate_commit && !gate_replay_armed;
+
+  // routing
+  assign gate_in_regs = (dev_req_addr[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
+      CW_REGS_BASE[CW_ADDR_W-1:CW_REG_OFFSET_W]);
+  assign gate_reg_ok = (dev_req_size == CW_SIZE_W32) && (dev_req_addr[1:0] == 2'b00);
+  assign gate_target = gate_in_regs ? (gate_reg_ok ? TGT_REG : TGT_ERR) :
+      (bus_stale_q ? TGT_ERR : TGT_MST);
+
+  // core side
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_state_q <= ST_IDLE;
+      gate_wait_q <= {WAIT_W{1'b0}};
+      gate_split_q <= 1'b0;
+      gate_ckpt_ok_q <= 1'b0;
+      gate_tag_q <= {TAG_W{1'b0}};
+      gate_ckpt_req <= 1'b0;
+    end else begin
+      gate_ckpt_req <= gate_new_req;
+      case (gate_state_q)
+        ST_IDLE: begin
+          if (gate_new_req) begin
+            gate_state_q <= gate_drop_now ? ST_DROP : ST_WAIT;
+            gate_wait_q <= {{(WAIT_W - 1) {1'b0}}, 1'b1};
+            gate_split_q <= cfg_split;
+            gate_ckpt_ok_q <= 1'b0;
+          end
+        end
+        ST_WAIT: begin
+          if (gate_wait_q != WAIT_COMPARE) begin
+            gate_wait_q <= gate_wait_q + 1'b1;
+          end
+          if (gate_ckpt_done && !gate_ckpt_ok_q) begin
+            gate_ckpt_ok_q <= 1'b1;
+            gate_tag_q <= gate_ckpt_tag;
+          end
+          if (!dev_req_valid) begin
+            gate_state_q <= ST_IDLE;
+          end else if (gate_drop_now) begin
+            gate_state_q <= ST_DROP;
+          end else if (gate_to_issue) begin
+            gate_state_q <= ST_BUSY;
+          end else if (gate_to_replay) begin
+            gate_state_q <= ST_REPLAY;
+          end else if (gate_commit) begin
+            gate_state_q <= ST_DROP;
+          end
+        end
+        ST_BUSY: begin
+          if (!dev_req_valid || bus_done) begin
+            gate_state_q <= ST_IDLE;
+          end
+        end
+        ST_REPLAY: begin
+          if (!dev_req_valid || (rec_done && !rec_double)) begin
+            gate_state_q <= ST_IDLE;
+          end else if (rec_double) begin
+            gate_state_q <= ST_DROP;
+          end
+        end
+        default: begin
+          if (!dev_req_valid) begin
+            gate_state_q <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // response to the core
+  assign bus_reg_lanes = bus_addr_q[2] ? {reg_rsp_rdata, {REG_DATA_W{1'b0}}} :
+      {{REG_DATA_W{1'b0}}, reg_rsp_rdata};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dev_rsp_valid <= 1'b0;
+      dev_rsp_rdata <= {CW_XLEN{1'b0}};
+      dev_rsp_err   <= 1'b0;
+    end else begin
+      dev_rsp_valid <= 1'b0;
+      dev_rsp_rdata <= {CW_XLEN{1'b0}};
+      dev_rsp_err   <= 1'b0;
+      if ((gate_state_q == ST_BUSY) && dev_req_valid && bus_done) begin
+        dev_rsp_valid <= 1'b1;
+        dev_rsp_rdata <= bus_rdata;
+        dev_rsp_err   <= bus_err;
+      end else if ((gate_state_q == ST_REPLAY) && dev_req_valid && rec_done && !rec_double) begin
+        dev_rsp_valid <= 1'b1;
+        dev_rsp_rdata <= rec_rdata;
+        dev_rsp_err   <= rec_err;
+      end
+    end
+  end
+
+  // bus side
+  assign bus_reg_done = (bus_target_q == TGT_REG) && reg_rsp_valid;
+  assign bus_mst_done = (bus_target_q == TGT_MST) && mst_rsp_valid;
+  assign bus_err_done = (bus_target_q == TGT_ERR);
+  assign bus_expire = (bus_target_q == TGT_MST) && !mst_rsp_valid && (bus_timer_q == {TIMER_W{1'b0}});
+  assign bus_done = bus_reg_done || bus_mst_done || bus_err_done || bus_expire;
+  assign bus_rdata = bus_reg_done ? bus_reg_lanes : (bus_mst_done ? mst_rsp_rdata : {CW_XLEN{1'b0}});
+  assign bus_err = bus_reg_done ? reg_rsp_err : (bus_mst_done ? mst_rsp_err : 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_target_q <= TGT_NONE;
+      bus_addr_q <= {CW_ADDR_W{1'b0}};
+      bus_timer_q <= {TIMER_W{1'b0}};
+      bus_stale_q <= 1'b0;
+      reg_req_valid <= 1'b0;
+      reg_req_addr <= {CW_REG_OFFSET_W{1'b0}};
+      reg_req_write <= 1'b0;
+      reg_req_wdata <= {REG_DATA_W{1'b0}};
+      mst_req_valid <= 1'b0;
+      mst_req_addr <= {CW_ADDR_W{1'b0}};
+      mst_req_size <= {CW_SIZE_W{1'b0}};
+      mst_req_write <= 1'b0;
+      mst_req_wdata <= {CW_XLEN{1'b0}};
+      mst_req_priv <= 1'b0;
+      gate_timeout <= 1'b0;
+      gate_timeout_addr <= {CW_ADDR_W{1'b0}};
+    end else begin
+      gate_timeout <= 1'b0;
+
+      if (reg_req_valid && reg_req_ready) begin
+        reg_req_valid <= 1'b0;
+      end
+      if (mst_req_valid && mst_req_ready) begin
+        mst_req_valid <= 1'b0;
+      end
+
+      // issue
+      if (gate_to_issue) begin
+        bus_target_q <= gate_target;
+        bus_addr_q   <= dev_req_addr;
+        bus_timer_q  <= cfg_bus_timeout;
+        if (gate_target == TGT_REG) begin
+          reg_req_valid <= 1'b1;
+          reg_req_addr  <= dev_req_addr[CW_REG_OFFSET_W-1:0];
+          reg_req_write <= dev_req_write;
+          reg_req_wdata <= dev_req_wdata[REG_DATA_W-1:0];
+        end
+        if (gate_target == TGT_MST) begin
+          mst_req_valid <= 1'b1;
+          mst_req_addr  <= dev_req_addr;
+          mst_req_size  <= dev_req_size;
+          mst_req_write <= dev_req_write;
+          mst_req_wdata <= dev_req_wdata;
+          mst_req_priv  <= dev_req_priv;
+        end
+      end else if (bus_done) begin
+        bus_target_q <= TGT_NONE;
+      end else if (bus_target_q == TGT_MST) begin
+        bus_timer_q <= bus_timer_q - 1'b1;
+      end
+
+      // timeout leaves the axi transaction open until its response drains
+      if (bus_expire) begin
+        bus_stale_q <= 1'b1;
+        gate_timeout <= 1'b1;
+        gate_timeout_addr <= bus_addr_q;
+      end else if (bus_stale_q && mst_rsp_valid) begin
+        bus_stale_q <= 1'b0;
+      end
+    end
+  end
+
+  // gate record and replay
+  generate
+    if (CW_HAS_ROLLBACK != 0) begin : g_record
+      reg replay_armed_q;
+      reg replay_mismatch_q;
+
+      cw_gate_rec #(
+          .TAG_W(TAG_W)
+      ) u_rec (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rec_commit(gate_to_issue),
+          .rec_commit_addr(dev_req_addr),
+          .rec_commit_size(dev_req_size),
+          .rec_commit_write(dev_req_write),
+          .rec_commit_wdata(dev_req_wdata),
+          .rec_commit_priv(dev_req_priv),
+          .rec_commit_tag(gate_ckpt_ok_q ? gate_tag_q : gate_ckpt_tag),
+          .rec_resp(bus_done),
+          .rec_resp_rdata(bus_rdata),
+          .rec_resp_err(bus_err),
+          .rec_valid(rec_valid),
+          .rec_done(rec_done),
+          .rec_addr(rec_addr),
+          .rec_size(rec_size),
+          .rec_write(rec_write),
+          .rec_wdata(rec_wdata),
+          .rec_priv(rec_priv),
+          .rec_rdata(rec_rdata),
+          .rec_err(rec_err),
+          .rec_tag(rec_tag),
+          .rec_single(rec_single),
+          .rec_double(rec_double)
+      );
+
+      // write data is compared for stores only
+      assign gate_replay_match = rec_valid && !rec_double && (rec_addr == dev_req_addr) &&
+          (rec_size == dev_req_size) && (rec_write == dev_req_write) &&
+          (rec_priv == dev_req_priv) && (!dev_req_write || (rec_wdata == dev_req_wdata));
+      assign gate_replay_armed = replay_armed_q;
+
+      // a double error at arm time cannot be trusted to name its tag, so it escalates at once
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          replay_armed_q <= 1'b0;
+          replay_mismatch_q <= 1'b0;
+        end else begin
+          replay_mismatch_q <= 1'b0;
+          if (gate_replay_arm) begin
+            replay_armed_q <= rec_valid && !rec_double && (rec_tag == gate_replay_tag);
+            replay_mismatch_q <= rec_double;
+          end else if (gate_commit && replay_armed_q) begin
+            replay_armed_q <= 1'b0;
+            replay_mismatch_q <= !gate_replay_match;
+          end else if ((gate_state_q == ST_REPLAY) && dev_req_valid && rec_double) begin
+            replay_mismatch_q <= 1'b1;
+          end
+        end
+      end
+
+      assign gate_replay_mismatch = replay_mismatch_q;
+    end else begin : g_no_record
+      assign rec_valid = 1'b0;
+      assign rec_done = 1'b0;
+      assign rec_addr = {CW_ADDR_W{1'b0}};
+      assign rec_size = {CW_SIZE_W{1'b0}};
+      assign rec_write = 1'b0;
+      assign rec_wdata = {CW_XLEN{1'b0}};
+      assign rec_priv = 1'b0;
+      assign rec_rdata = {CW_XLEN{1'b0}};
+      assign rec_err = 1'b0;
+      assign rec_tag = {TAG_W{1'b0}};
+      assign rec_single = 1'b0;
+      assign rec_double = 1'b0;
+      assign gate_replay_match = 1'b0;
+      assign gate_replay_armed = 1'b0;
+
+      assign gate_replay_mismatch = 1'b0;
+
+      wire unused_replay;
+      assign unused_replay = ^{gate_replay_arm, gate_replay_tag, gate_tag_q};
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,269 @@
+module cw_gate_rec (
+    clk,
+    rst_n,
+    rec_commit,
+    rec_commit_addr,
+    rec_commit_size,
+    rec_commit_write,
+    rec_commit_wdata,
+    rec_commit_priv,
+    rec_commit_tag,
+    rec_resp,
+    rec_resp_rdata,
+    rec_resp_err,
+    rec_valid,
+    rec_done,
+    rec_addr,
+    rec_size,
+    rec_write,
+    rec_wdata,
+    rec_priv,
+    rec_rdata,
+    rec_err,
+    rec_tag,
+    rec_single,
+    rec_double
+);
+
+  // shared constant tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter TAG_W = 8;
+
+  // record words, each with its own check byte
+  localparam WORD_W = 64;
+  localparam CHECK_W = 8;
+  localparam INDEX_W = 2;
+  localparam [INDEX_W-1:0] IDX_REQ = 2'd0;
+  localparam [INDEX_W-1:0] IDX_WDATA = 2'd1;
+  localparam [INDEX_W-1:0] IDX_RDATA = 2'd2;
+  localparam [INDEX_W-1:0] IDX_RSP = 2'd3;
+
+  // request word layout
+  localparam REQ_ADDR_LSB = 0;
+  localparam REQ_SIZE_LSB = CW_ADDR_W;
+  localparam REQ_WRITE_BIT = REQ_SIZE_LSB + CW_SIZE_W;
+  localparam REQ_PRIV_BIT = REQ_WRITE_BIT + 1;
+  localparam REQ_TAG_LSB = REQ_PRIV_BIT + 1;
+  localparam REQ_VALID_BIT = REQ_TAG_LSB + TAG_W;
+  localparam REQ_W = REQ_VALID_BIT + 1;
+
+  // response word layout
+  localparam RSP_DONE_BIT = 0;
+  localparam RSP_ERR_BIT = 1;
+  localparam RSP_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // write at commit
+  input wire rec_commit;
+  input wire [CW_ADDR_W-1:0] rec_commit_addr;
+  input wire [CW_SIZE_W-1:0] rec_commit_size;
+  input wire rec_commit_write;
+  input wire [CW_XLEN-1:0] rec_commit_wdata;
+  input wire rec_commit_priv;
+  input wire [TAG_W-1:0] rec_commit_tag;
+
+  // write at response
+  input wire rec_resp;
+  input wire [CW_XLEN-1:0] rec_resp_rdata;
+  input wire rec_resp_err;
+
+  // decoded view, one cycle behind the stored words
+  output reg rec_valid;
+  output reg rec_done;
+  output reg [CW_ADDR_W-1:0] rec_addr;
+  output reg [CW_SIZE_W-1:0] rec_size;
+  output reg rec_write;
+  output reg [CW_XLEN-1:0] rec_wdata;
+  output reg rec_priv;
+  output reg [CW_XLEN-1:0] rec_rdata;
+  output reg rec_err;
+  output reg [TAG_W-1:0] rec_tag;
+  output reg rec_single;
+  output reg rec_double;
+
+  reg rec_present_q;
+  reg [REQ_W-1:0] rec_req_q;
+  reg [CHECK_W-1:0] rec_req_check_q;
+  reg [WORD_W-1:0] rec_wdata_q;
+  reg [CHECK_W-1:0] rec_wdata_check_q;
+  reg [WORD_W-1:0] rec_rdata_q;
+  reg [CHECK_W-1:0] rec_rdata_check_q;
+  reg [RSP_W-1:0] rec_rsp_q;
+  reg [CHECK_W-1:0] rec_rsp_check_q;
+
+  wire [REQ_W-1:0] enc_req_word;
+  wire [WORD_W-1:0] enc_rdata_word;
+  wire [RSP_W-1:0] enc_rsp_word;
+  wire [CHECK_W-1:0] enc_req_check;
+  wire [CHECK_W-1:0] enc_wdata_check;
+  wire [CHECK_W-1:0] enc_rdata_check;
+  wire [CHECK_W-1:0] enc_rsp_check;
+
+  wire [WORD_W-1:0] dec_req_word;
+  wire [WORD_W-1:0] dec_wdata_word;
+  wire [WORD_W-1:0] dec_rdata_word;
+  wire [WORD_W-1:0] dec_rsp_word;
+  wire dec_req_single;
+  wire dec_wdata_single;
+  wire dec_rdata_single;
+  wire dec_rsp_single;
+  wire dec_req_double;
+  wire dec_wdata_double;
+  wire dec_rdata_double;
+  wire dec_rsp_double;
+
+  // encode
+  assign enc_req_word = {
+    1'b1, rec_commit_tag, rec_commit_priv, rec_commit_write, rec_commit_size, rec_commit_addr
+  };
+  assign enc_rdata_word = rec_commit ? {WORD_W{1'b0}} : rec_resp_rdata;
+  assign enc_rsp_word = rec_commit ? {RSP_W{1'b0}} : {rec_resp_err, 1'b1};
+
+  cw_secded_enc #(
+      .ADDR_W(INDEX_W)
+  ) u_enc_req (
+      .enc_data ({{(WORD_W - REQ_W) {1'b0}}, enc_req_word}),
+      .enc_addr (IDX_REQ),
+      .enc_check(enc_req_check)
+  );
+
+  cw_secded_enc #(
+      .ADDR_W(INDEX_W)
+  ) u_enc_wdata (
+      .enc_data (rec_commit_wdata),
+      .enc_addr (IDX_WDATA),
+      .enc_check(enc_wdata_check)
+  );
+
+  cw_secded_enc #(
+      .ADDR_W(INDEX_W)
+  ) u_enc_rdata (
+      .enc_data (enc_rdata_word),
+      .enc_addr (IDX_RDATA),
+      .enc_check(enc_rdata_check)
+  );
+
+  cw_secded_enc #(
+      .ADDR_W(INDEX_W)
+  ) u_enc_rsp (
+      .enc_data ({{(WORD_W - RSP_W) {1'b0}}, enc_rsp_word}),
+      .enc_addr (IDX_RSP),
+      .enc_check(enc_rsp_check)
+  );
+
+  // stored words
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_present_q <= 1'b0;
+      rec_req_q <= {REQ_W{1'b0}};
+      rec_req_check_q <= {CHECK_W{1'b0}};
+      rec_wdata_q <= {WORD_W{1'b0}};
+      rec_wdata_check_q <= {CHECK_W{1'b0}};
+      rec_rdata_q <= {WORD_W{1'b0}};
+      rec_rdata_check_q <= {CHECK_W{1'b0}};
+      rec_rsp_q <= {RSP_W{1'b0}};
+      rec_rsp_check_q <= {CHECK_W{1'b0}};
+    end else begin
+      if (rec_commit) begin
+        rec_present_q <= 1'b1;
+        rec_req_q <= enc_req_word;
+        rec_req_check_q <= enc_req_check;
+        rec_wdata_q <= rec_commit_wdata;
+        rec_wdata_check_q <= enc_wdata_check;
+      end
+      if (rec_commit || rec_resp) begin
+        rec_rdata_q <= enc_rdata_word;
+        rec_rdata_check_q <= enc_rdata_check;
+        rec_rsp_q <= enc_rsp_word;
+        rec_rsp_check_q <= enc_rsp_check;
+      end
+    end
+  end
+
+  // decode, only the single and double flags are reported
+  /* verilator lint_off PINCONNECTEMPTY */
+  cw_secded_dec #(
+      .ADDR_W(INDEX_W)
+  ) u_dec_req (
+      .dec_code({rec_req_check_q, {{(WORD_W - REQ_W) {1'b0}}, rec_req_q}}),
+      .dec_addr(IDX_REQ),
+      .dec_data(dec_req_word),
+      .dec_single(dec_req_single),
+      .dec_double(dec_req_double),
+      .dec_syndrome()
+  );
+
+  cw_secded_dec #(
+      .ADDR_W(INDEX_W)
+  ) u_dec_wdata (
+      .dec_code({rec_wdata_check_q, rec_wdata_q}),
+      .dec_addr(IDX_WDATA),
+      .dec_data(dec_wdata_word),
+      .dec_single(dec_wdata_single),
+      .dec_double(dec_wdata_double),
+      .dec_syndrome()
+  );
+
+  cw_secded_dec #(
+      .ADDR_W(INDEX_W)
+  ) u_dec_rdata (
+      .dec_code({rec_rdata_check_q, rec_rdata_q}),
+      .dec_addr(IDX_RDATA),
+      .dec_data(dec_rdata_word),
+      .dec_single(dec_rdata_single),
+      .dec_double(dec_rdata_double),
+      .dec_syndrome()
+  );
+
+  cw_secded_dec #(
+      .ADDR_W(INDEX_W)
+  ) u_dec_rsp (
+      .dec_code({rec_rsp_check_q, {{(WORD_W - RSP_W) {1'b0}}, rec_rsp_q}}),
+      .dec_addr(IDX_RSP),
+      .dec_data(dec_rsp_word),
+      .dec_single(dec_rsp_single),
+      .dec_double(dec_rsp_double),
+      .dec_syndrome()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // registered view, masked until the first commit because reset does not write valid check bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid <= 1'b0;
+      rec_done <= 1'b0;
+      rec_addr <= {CW_ADDR_W{1'b0}};
+      rec_size <= {CW_SIZE_W{1'b0}};
+      rec_write <= 1'b0;
+      rec_wdata <= {CW_XLEN{1'b0}};
+      rec_priv <= 1'b0;
+      rec_rdata <= {CW_XLEN{1'b0}};
+      rec_err <= 1'b0;
+      rec_tag <= {TAG_W{1'b0}};
+      rec_single <= 1'b0;
+      rec_double <= 1'b0;
+    end else begin
+      rec_valid <= rec_present_q && dec_req_word[REQ_VALID_BIT];
+      rec_done <= rec_present_q && dec_rsp_word[RSP_DONE_BIT];
+      rec_addr <= dec_req_word[REQ_ADDR_LSB+:CW_ADDR_W];
+      rec_size <= dec_req_word[REQ_SIZE_LSB+:CW_SIZE_W];
+      rec_write <= dec_req_word[REQ_WRITE_BIT];
+      rec_wdata <= dec_wdata_word;
+      rec_priv <= dec_req_word[REQ_PRIV_BIT];
+      rec_rdata <= dec_rdata_word;
+      rec_err <= dec_rsp_word[RSP_ERR_BIT];
+      rec_tag <= dec_req_word[REQ_TAG_LSB+:TAG_W];
+      rec_single <= rec_present_q &&
+          (dec_req_single || dec_wdata_single || dec_rdata_single || dec_rsp_single);
+      rec_double <= rec_present_q &&
+          (dec_req_double || dec_wdata_double || dec_rdata_double || dec_rsp_double);
+    end
+  end
+
+endmodule
