@@ -1,0 +1,229 @@
+module cw_top_chk (
+    clk,
+    por_rst_n,
+    func_quiesce,
+    func_rst_n,
+    check_rst_n,
+    main_in_bus,
+    check_in_bus,
+    main_out_bus,
+    main_out_d2,
+    main_dev_req_valid,
+    main_dev_rsp_valid,
+    main_dmem_req_valid,
+    main_dmem_req_region,
+    main_ctl_halt,
+    itcm_data_req_valid,
+    dtcm_data_req_valid,
+    itcm_data_rsp_valid,
+    dtcm_data_rsp_valid,
+    cmp_armed,
+    cmp_alarm,
+    cmp_alarm_event,
+    gate_reg_req_valid,
+    flt_status,
+    safe_state,
+    axi_awvalid,
+    axi_wvalid,
+    axi_bready,
+    axi_arvalid,
+    axi_rready
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_fault.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter CORE_IN_W = 1;
+  parameter MAIN_OUT_W = 1;
+
+  localparam AGE_W = 3;
+  localparam [AGE_W-1:0] AGE_COMPARE = CW_SKEW_CYCLES;
+  localparam [AGE_W-1:0] AGE_ALARM = CW_ALARM_LATENCY;
+
+  input wire clk;
+  input wire por_rst_n;
+  input wire func_quiesce;
+  // disable iff reads the reset as a level
+  /* verilator lint_off SYNCASYNCNET */
+  input wire func_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  input wire check_rst_n;
+  input wire [CORE_IN_W-1:0] main_in_bus;
+  input wire [CORE_IN_W-1:0] check_in_bus;
+  input wire [MAIN_OUT_W-1:0] main_out_bus;
+  input wire [MAIN_OUT_W-1:0] main_out_d2;
+  input wire main_dev_req_valid;
+  input wire main_dev_rsp_valid;
+  input wire main_dmem_req_valid;
+  input wire [CW_ADDR_W-CW_TCM_OFFSET_W-1:0] main_dmem_req_region;
+  input wire main_ctl_halt;
+  input wire itcm_data_req_valid;
+  input wire dtcm_data_req_valid;
+  input wire itcm_data_rsp_valid;
+  input wire dtcm_data_rsp_valid;
+  input wire cmp_armed;
+  input wire cmp_alarm;
+  input wire cmp_alarm_event;
+  input wire gate_reg_req_valid;
+  input wire [CW_FAULT_SRC_W-1:0] flt_status;
+  input wire safe_state;
+  input wire axi_awvalid;
+  input wire axi_wvalid;
+  input wire axi_bready;
+  input wire axi_arvalid;
+  input wire axi_rready;
+
+  // own record of the device request and of its compare
+  reg chk_presented_q;
+  reg [AGE_W-1:0] chk_age_q;
+  reg chk_armed_q;
+  reg chk_passed_q;
+  reg chk_awvalid_q;
+  reg chk_arvalid_q;
+  reg [CW_SKEW_CYCLES-1:0] chk_fill_q;
+  wire chk_passed;
+
+  always @(posedge clk or negedge func_rst_n) begin
+    if (!func_rst_n) begin
+      chk_presented_q <= 1'b0;
+      chk_age_q <= '0;
+      chk_armed_q <= 1'b0;
+      chk_passed_q <= 1'b0;
+      chk_awvalid_q <= 1'b0;
+      chk_arvalid_q <= 1'b0;
+      chk_fill_q <= '0;
+    end else begin
+      chk_awvalid_q <= axi_awvalid;
+      chk_arvalid_q <= axi_arvalid;
+      chk_fill_q <= {chk_fill_q[CW_SKEW_CYCLES-2:0], 1'b1};
+      if (!main_dev_req_valid || main_dev_rsp_valid) begin
+        chk_presented_q <= 1'b0;
+        chk_passed_q <= 1'b0;
+        chk_age_q <= '0;
+      end else begin
+        chk_presented_q <= 1'b1;
+        if (chk_age_q != AGE_ALARM) begin
+          chk_age_q <= chk_age_q + 1'b1;
+        end
+        if (chk_age_q == AGE_COMPARE) begin
+          chk_armed_q <= cmp_armed;
+        end
+        if (chk_passed) begin
+          chk_passed_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign chk_passed = chk_passed_q || (chk_presented_q && (chk_age_q == AGE_ALARM) && chk_armed_q && !cmp_alarm);
+
+  // nothing leaves the island before its compare has passed
+  a_ar_after_compare :
+  assert property (@(posedge clk) disable iff (!func_rst_n) axi_arvalid && !chk_arvalid_q |-> chk_passed);
+
+  a_aw_after_compare :
+  assert property (@(posedge clk) disable iff (!func_rst_n) axi_awvalid && !chk_awvalid_q |-> chk_passed);
+
+  a_reg_after_compare :
+  assert property (@(posedge clk) disable iff (!func_rst_n) gate_reg_req_valid |-> chk_passed);
+
+  // no valid and no ready on axi in reset
+  a_axi_quiet_in_reset :
+  assert property (@(posedge clk)
+      !func_rst_n |-> !(axi_awvalid || axi_wvalid || axi_arvalid || axi_bready || axi_rready));
+
+  // tcm data ports follow the main core's request and address alone
+  a_tcm_from_main :
+  assert property (@(posedge clk) disable iff (!func_rst_n)
+      (itcm_data_req_valid || dtcm_data_req_valid) == main_dmem_req_valid);
+
+  a_tcm_exclusive :
+  assert property (@(posedge clk) disable iff (!func_rst_n) !(itcm_data_req_valid && dtcm_data_req_valid));
+
+  a_dtcm_address :
+  assert property (@(posedge clk) disable iff (!func_rst_n)
+      dtcm_data_req_valid |-> main_dmem_req_region ==
+          CW_DTCM_BASE[CW_ADDR_W-1:CW_TCM_OFFSET_W]);
+
+  a_itcm_address :
+  assert property (@(posedge clk) disable iff (!func_rst_n)
+      itcm_data_req_valid |-> main_dmem_req_region ==
+          CW_ITCM_BASE[CW_ADDR_W-1:CW_TCM_OFFSET_W]);
+
+  a_tcm_responses_apart :
+  assert property (@(posedge clk) disable iff (!func_rst_n) !(itcm_data_rsp_valid && dtcm_data_rsp_valid));
+
+  // the checker sees every main input and the comparator every main output two cycles late
+  a_checker_inputs :
+  assert property (@(posedge clk) disable iff (!func_rst_n)
+      chk_fill_q[CW_SKEW_CYCLES-1] |-> check_in_bus == $past(
+      main_in_bus, CW_SKEW_CYCLES
+  ));
+
+  a_main_outputs :
+  assert property (@(posedge clk) disable iff (!func_rst_n)
+      chk_fill_q[CW_SKEW_CYCLES-1] |-> main_out_d2 == $past(
+      main_out_bus, CW_SKEW_CYCLES
+  ));
+
+  a_checker_reset :
+  assert property (@(posedge clk) disable iff (!func_rst_n) check_rst_n == chk_fill_q[CW_SKEW_CYCLES-1]);
+
+  // reset wrapper: the functional reset asserts only after a quiesce cycle
+  a_quiesce_before_reset :
+  assert property (@(posedge clk) disable iff (!por_rst_n) $past(
+      func_rst_n
+  ) && !func_rst_n |-> $past(
+      func_quiesce
+  ));
+
+  a_quiesce_in_reset :
+  assert property (@(posedge clk) !func_rst_n |-> func_quiesce);
+
+  // an alarm is fatal at once: status, safe state and halted cores in the next cycle
+  a_alarm_reported :
+  assert property (@(posedge clk) disable iff (!por_rst_n) $past(
+      cmp_alarm_event && !func_quiesce && func_rst_n
+  ) |-> flt_status[CW_FAULT_ALARM] && flt_status[CW_FAULT_ALARM_FATAL] && safe_state);
+
+  a_safe_state_halts :
+  assert property (@(posedge clk) disable iff (!func_rst_n) safe_state |-> main_ctl_halt);
+
+endmodule
+
+bind cw_dcls_top cw_top_chk #(
+    .CORE_IN_W (CORE_IN_W),
+    .MAIN_OUT_W(MAIN_OUT_W)
+) u_top_chk (
+    .clk                 (clk),
+    .por_rst_n           (por_rst_n),
+    .func_quiesce        (func_quiesce),
+    .func_rst_n          (func_rst_n),
+    .check_rst_n         (check_rst_n),
+    .main_in_bus         (main_in_bus),
+    .check_in_bus        (check_in_bus),
+    .main_out_bus        (main_out_bus),
+    .main_out_d2         (main_out_d2),
+    .main_dev_req_valid  (main_dev_req_valid),
+    .main_dev_rsp_valid  (main_dev_rsp_valid),
+    .main_dmem_req_valid (main_dmem_req_valid),
+    .main_dmem_req_region(main_dmem_req_addr[CW_ADDR_W-1:CW_TCM_OFFSET_W]),
+    .main_ctl_halt       (main_ctl_halt),
+    .itcm_data_req_valid (itcm_data_req_valid),
+    .dtcm_data_req_valid (dtcm_data_req_valid),
+    .itcm_data_rsp_valid (itcm_data_rsp_valid),
+    .dtcm_data_rsp_valid (dtcm_data_rsp_valid),
+    .cmp_armed           (cmp_armed),
+    .cmp_alarm           (cmp_alarm),
+    .cmp_alarm_event     (cmp_alarm_event),
+    .gate_reg_req_valid  (gate_reg_req_valid),
+    .flt_status          (flt_status),
+    .safe_state          (safe_state),
+    .axi_awvalid         (axi_awvalid),
+    .axi_wvalid          (axi_wvalid),
+    .axi_bready          (axi_bready),
+    .axi_arvalid         (axi_arvalid),
+    .axi_rready          (axi_rready)
+);

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# usage: dv/unit/lockstep/run.sh <build dir>
+set -u
+
+if [ $# -ne 1 ]; then
+  echo "usage: $0 <build dir>" >&2
+  exit 2
+fi
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=$(mkdir -p "$1" && cd "$1" && pwd)
+here=dv/unit/lockstep
+cd "$root"
+
+verilate() {
+  local name=$1
+  shift
+  rm -f "$out/$name.built"
+  verilator --cc --exe --build -j 4 -Wall -Wno-fatal --assert -CFLAGS -O1 -Mdir "$out/$name" "$@" \
+    >"$out/$name.log" 2>&1 || { echo "build of $name failed, see $out/$name.log"; return 1; }
+  touch "$out/$name.built"
+}
+
+harness=(-Irtl/include --public-flat-rw --top-module cw_lockstep_harness $here/cw_lockstep_harness.v
+  rtl/lockstep/cw_skew.v rtl/lockstep/cw_cmp_lane.v rtl/lockstep/cw_cmp_selftest.v rtl/lockstep/cw_cmp.v
+  dv/sva/cw_lockstep_chk.sv $here/tb_cmp.cpp -o tb_cmp)
+
+declare -A build_value=([default]=7 [no_split]=6 [no_rollback]=5 [no_periodic_selftest]=3)
+
+# the top-level builds take longest, so they run side by side
+pids=()
+verilate skew -Irtl/include -GWIDTH=100 rtl/lockstep/cw_skew.v $here/tb_skew.cpp -o tb_skew &
+pids+=($!)
+verilate rst rtl/common/cw_rst_sync.v $here/tb_rst.cpp -o tb_rst &
+pids+=($!)
+verilate cmp "${harness[@]}" &
+pids+=($!)
+verilate cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST "${harness[@]}" &
+pids+=($!)
+for build in "${!build_value[@]}"; do
+  verilate "smoke_$build" -f rtl/cw_$build.f -f dv/sva/cw_sva.f $here/smoke.vlt --top-module cw_dcls_top \
+    $here/tb_smoke.cpp -o tb_smoke &
+  pids+=($!)
+done
+status=0
+for pid in "${pids[@]}"; do
+  wait "$pid" || status=1
+done
+
+# a test whose build failed is reported as failing, never run from an older binary
+run() {
+  local name=$1
+  local build=$2
+  shift 2
+  if [ ! -e "$out/$build.built" ]; then
+    echo "FAIL $name, not built"
+    status=1
+  elif "$@" >"$out/$name.run.log" 2>&1; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name, see $out/$name.run.log"
+    tail -5 "$out/$name.run.log"
+    status=1
+  fi
+}
+
+run skew skew "$out/skew/tb_skew"
+run rst rst "$out/rst/tb_rst"
+run cmp cmp "$out/cmp/tb_cmp" +seed=1
+run cmp_seed2 cmp "$out/cmp/tb_cmp" +seed=2
+run cmp_no_periodic cmp_no_periodic "$out/cmp_no_periodic/tb_cmp" +seed=1
+for build in default no_split no_rollback no_periodic_selftest; do
+  run "smoke_$build" "smoke_$build" "$out/smoke_$build/tb_smoke" "+build=${build_value[$build]}"
+done
+
+exit $status

@@ -1,0 +1,419 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "Vcw_dcls_top.h"
+#include "Vcw_dcls_top___024root.h"
+#include "verilated.h"
+
+namespace {
+
+// register map and values from the interface specification
+constexpr uint32_t kApbItcm = 0x00000;
+constexpr uint32_t kApbRegs = 0x20000;
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegBuild = 0x004;
+constexpr uint32_t kRegCtrl = 0x00C;
+constexpr uint32_t kRegStatus = 0x010;
+constexpr uint32_t kRegFaultStatus = 0x04C;
+constexpr uint32_t kRegSelftestStatus = 0x07C;
+constexpr uint32_t kRegFaultFirst = 0x054;
+constexpr int kFaultAlarm = 2;
+constexpr int kFaultAlarmFatal = 14;
+constexpr uint32_t kIdValue = 0x43570100;
+constexpr uint32_t kStatusInitDone = 1u << 0;
+constexpr uint32_t kCtrlRun = 1u << 0;
+constexpr uint32_t kSelftestBootDone = 1u << 0;
+constexpr uint32_t kSelftestFail = 1u << 1;
+
+constexpr uint32_t kOutBase = 0x60000000;
+constexpr uint32_t kInAddr = 0x60001000;
+constexpr uint64_t kInValue = 0x1122334455667788ull;
+constexpr uint32_t kCopyAddr = 0x60000100;
+constexpr int kLoopCount = 3;
+
+// a write-data bit of the device lane in the main output copy, counted from the
+// low end of {fetch, data, dev, retire, sig, ckpt, status}: status 5, ckpt 66,
+// sig 64 and retire 302 bits lie below dev, whose lowest bit is priv
+constexpr int kDevWdataBitIndex = 5 + 66 + 64 + 302 + 1 + 9;
+constexpr int kDevWdataWord = kDevWdataBitIndex / 32;
+constexpr int kDevWdataBit = kDevWdataBitIndex % 32;
+
+int failures = 0;
+uint64_t cycle = 0;
+
+void fail(const std::string &what) {
+  if (failures < 30) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
+  failures++;
+}
+
+// rv64 encodings
+uint32_t enc_i(int32_t imm, int rs1, int funct3, int rd, int opcode) {
+  return ((uint32_t)(imm & 0xfff) << 20) | (rs1 << 15) | (funct3 << 12) | (rd << 7) | opcode;
+}
+uint32_t enc_s(int32_t imm, int rs2, int rs1, int funct3, int opcode) {
+  return ((uint32_t)((imm >> 5) & 0x7f) << 25) | (rs2 << 20) | (rs1 << 15) | (funct3 << 12) |
+         ((imm & 0x1f) << 7) | opcode;
+}
+uint32_t enc_b(int32_t imm, int rs2, int rs1, int funct3) {
+  return ((uint32_t)((imm >> 12) & 1) << 31) | (((imm >> 5) & 0x3f) << 25) | (rs2 << 20) | (rs1 << 15) |
+         (funct3 << 12) | (((imm >> 1) & 0xf) << 8) | (((imm >> 11) & 1) << 7) | 0x63;
+}
+uint32_t addi(int rd, int rs1, int32_t imm) { return enc_i(imm, rs1, 0, rd, 0x13); }
+uint32_t slli(int rd, int rs1, int shamt) { return enc_i(shamt, rs1, 1, rd, 0x13); }
+uint32_t lui(int rd, uint32_t upper) { return (upper << 12) | (rd << 7) | 0x37; }
+uint32_t orr(int rd, int rs1, int rs2) { return (rs2 << 20) | (rs1 << 15) | (6 << 12) | (rd << 7) | 0x33; }
+uint32_t ld(int rd, int rs1, int32_t imm) { return enc_i(imm, rs1, 3, rd, 0x03); }
+uint32_t sd(int rs2, int rs1, int32_t imm) { return enc_s(imm, rs2, rs1, 3, 0x23); }
+uint32_t bne(int rs1, int rs2, int32_t offset) { return enc_b(offset, rs2, rs1, 1); }
+uint32_t jal(int rd, int32_t offset) {
+  return ((uint32_t)((offset >> 20) & 1) << 31) | (((offset >> 1) & 0x3ff) << 21) |
+         (((offset >> 11) & 1) << 20) | (((offset >> 12) & 0xff) << 12) | (rd << 7) | 0x6f;
+}
+
+std::vector<uint32_t> program() {
+  std::vector<uint32_t> code = {
+      addi(5, 0, 1),        // t0 = 1
+      slli(5, 5, 31),       // t0 = 0x8000_0000
+      lui(6, 0x10),         // t1 = 0x1_0000
+      orr(5, 5, 6),         // t0 = dtcm base
+      lui(7, kOutBase >> 12),  // t2 = output base on axi
+      addi(8, 0, 0),        // s0 = 0
+      addi(9, 0, kLoopCount),  // s1 = loop count
+      // loop: count, store to the dtcm, load back, store to axi
+      addi(8, 8, 1),
+      sd(8, 5, 0),
+      ld(10, 5, 0),
+      sd(10, 7, 0),
+      addi(7, 7, 8),
+      bne(8, 9, -20),
+      // one axi load copied to another axi address
+      lui(12, kInAddr >> 12),
+      ld(11, 12, 0),
+      lui(13, kCopyAddr >> 12),
+      sd(11, 13, kCopyAddr & 0xfff),
+      jal(0, 0),
+  };
+  return code;
+}
+
+struct AxiWrite {
+  uint32_t addr;
+  int size;
+  uint64_t data;
+  uint8_t strb;
+};
+
+class Bench {
+ public:
+  Bench() : top_(&context_) {
+    top_.clk = 0;
+    top_.por_n = 1;
+    top_.rst_n = 1;
+    top_.eval();
+  }
+
+  Vcw_dcls_top &top() { return top_; }
+  VerilatedContext &context() { return context_; }
+
+  void tick() {
+    drive_axi();
+    top_.clk = 0;
+    top_.eval();
+    sample_axi();
+    if (top_.safe_state && !safe_seen_ && !safe_expected) {
+      safe_seen_ = true;
+      fail("safe state entered");
+    }
+    top_.clk = 1;
+    top_.eval();
+    cycle++;
+  }
+
+  // apb transfer, setup then access until pready
+  uint32_t apb(bool write, uint32_t addr, uint32_t data, bool *slverr = nullptr) {
+    top_.apb_psel = 1;
+    top_.apb_penable = 0;
+    top_.apb_pwrite = write;
+    top_.apb_paddr = addr;
+    top_.apb_pwdata = data;
+    top_.apb_pstrb = write ? 0xf : 0;
+    top_.apb_pprot = 0;
+    tick();
+    top_.apb_penable = 1;
+    int wait = 0;
+    while (true) {
+      top_.clk = 0;
+      top_.eval();
+      if (top_.apb_pready) break;
+      tick();
+      if (++wait > 1000) {
+        fail("apb transfer never completed");
+        break;
+      }
+    }
+    uint32_t rdata = top_.apb_prdata;
+    if (slverr) *slverr = top_.apb_pslverr;
+    tick();
+    top_.apb_psel = 0;
+    top_.apb_penable = 0;
+    return rdata;
+  }
+
+  const std::vector<AxiWrite> &writes() const { return writes_; }
+  int reads() const { return reads_; }
+  bool write_waiting() const { return !b_queue_.empty(); }
+  void set_b_delay(int cycles) { b_delay_ = cycles; }
+  void clear_log() {
+    writes_.clear();
+    reads_ = 0;
+  }
+
+ private:
+  void drive_axi() {
+    top_.axi_awready = 1;
+    top_.axi_wready = 1;
+    top_.axi_arready = 1;
+    top_.axi_bvalid = !b_queue_.empty() && b_queue_.front().second <= cycle;
+    top_.axi_bid = b_queue_.empty() ? 0 : b_queue_.front().first;
+    top_.axi_bresp = 0;
+    top_.axi_rvalid = !r_queue_.empty();
+    top_.axi_rid = r_queue_.empty() ? 0 : r_queue_.front().first;
+    top_.axi_rdata = r_queue_.empty() ? 0 : r_queue_.front().second;
+    top_.axi_rresp = 0;
+    top_.axi_rlast = 1;
+  }
+
+  void sample_axi() {
+    if (top_.axi_bvalid && top_.axi_bready) b_queue_.pop_front();
+    if (top_.axi_rvalid && top_.axi_rready) r_queue_.pop_front();
+    if (top_.axi_awvalid && top_.axi_awready) aw_queue_.push_back({top_.axi_awaddr, top_.axi_awsize, top_.axi_awid});
+    if (top_.axi_wvalid && top_.axi_wready) {
+      if (!top_.axi_wlast) fail("wlast low on a single beat");
+      w_queue_.push_back({top_.axi_wdata, (uint8_t)top_.axi_wstrb});
+    }
+    while (!aw_queue_.empty() && !w_queue_.empty()) {
+      Address aw = aw_queue_.front();
+      aw_queue_.pop_front();
+      auto w = w_queue_.front();
+      w_queue_.pop_front();
+      if (top_.axi_awlen != 0 || top_.axi_awburst != 1) fail("aw not a single incr beat");
+      writes_.push_back({aw.addr, aw.size, w.first, w.second});
+      b_queue_.push_back({aw.id, cycle + b_delay_});
+    }
+    if (top_.axi_arvalid && top_.axi_arready) {
+      reads_++;
+      if (top_.axi_araddr != kInAddr || top_.axi_arsize != 3) fail("unexpected axi read");
+      r_queue_.push_back({top_.axi_arid, kInValue});
+    }
+    // the interconnect is drained together with the island's reset
+    if (!top_.por_n || !top_.rst_n) {
+      aw_queue_.clear();
+      w_queue_.clear();
+      b_queue_.clear();
+      r_queue_.clear();
+    }
+  }
+
+  struct Address {
+    uint32_t addr;
+    int size;
+    uint32_t id;
+  };
+
+  VerilatedContext context_;
+  Vcw_dcls_top top_;
+  std::deque<Address> aw_queue_;
+  std::deque<std::pair<uint64_t, uint8_t>> w_queue_;
+  std::deque<std::pair<uint32_t, uint64_t>> b_queue_;
+  std::deque<std::pair<uint32_t, uint64_t>> r_queue_;
+  std::vector<AxiWrite> writes_;
+  int reads_ = 0;
+  int b_delay_ = 0;
+  bool safe_seen_ = false;
+
+ public:
+  bool safe_expected = false;
+};
+
+void run_program(Bench &bench, const char *label) {
+  bench.clear_log();
+  bench.apb(true, kApbRegs + kRegCtrl, kCtrlRun);
+  uint64_t run_cycle = cycle;
+  size_t expected_writes = kLoopCount + 1;
+  while (cycle - run_cycle < 20000 && bench.writes().size() < expected_writes) bench.tick();
+  for (int i = 0; i < 200; i++) bench.tick();
+  std::printf("%s: %zu axi writes, %d axi reads, %llu cycles\n", label, bench.writes().size(), bench.reads(),
+              (unsigned long long)(cycle - run_cycle));
+
+  // expected traffic from the program itself
+  std::vector<AxiWrite> expected;
+  for (int i = 0; i < kLoopCount; i++) expected.push_back({kOutBase + 8u * i, 3, (uint64_t)(i + 1), 0xff});
+  expected.push_back({kCopyAddr, 3, kInValue, 0xff});
+  if (bench.writes().size() != expected.size()) fail("axi write count " + std::to_string(bench.writes().size()));
+  for (size_t i = 0; i < expected.size() && i < bench.writes().size(); i++) {
+    const AxiWrite &got = bench.writes()[i];
+    const AxiWrite &want = expected[i];
+    if (got.addr != want.addr || got.size != want.size || got.data != want.data || got.strb != want.strb) {
+      char text[160];
+      std::snprintf(text, sizeof text, "write %zu: addr %08x size %d data %016llx strb %02x", i, got.addr, got.size,
+                    (unsigned long long)got.data, got.strb);
+      fail(text);
+    }
+  }
+  if (bench.reads() != 1) fail("axi read count " + std::to_string(bench.reads()));
+}
+
+// rst_n alone for some cycles; an apb access is started in the first cycle after it
+void functional_reset(Bench &bench, int cycles, const char *label) {
+  auto &top = bench.top();
+  top.rst_n = 0;
+  for (int i = 0; i < 4; i++) bench.tick();
+  bool slverr = false;
+  bench.apb(false, kApbRegs + kRegFaultStatus, 0, &slverr);
+  if (slverr) fail(std::string("FAULT_STATUS refused in functional reset, ") + label);
+  bench.apb(false, kApbRegs + kRegCtrl, 0, &slverr);
+  if (!slverr) fail(std::string("CTRL answered in functional reset, ") + label);
+  bench.apb(false, kApbItcm, 0, &slverr);
+  if (!slverr) fail(std::string("window answered in functional reset, ") + label);
+  for (int i = 0; i < cycles; i++) bench.tick();
+  top.rst_n = 1;
+  uint32_t faults = bench.apb(false, kApbRegs + kRegFaultStatus, 0, &slverr);
+  if (slverr || faults != 0) fail(std::string("first access after rst_n failed, ") + label);
+  for (int i = 0; i < 8; i++) bench.tick();
+  uint32_t status = bench.apb(false, kApbRegs + kRegStatus, 0, &slverr);
+  if (slverr || !(status & kStatusInitDone)) fail(std::string("tcm not ready after rst_n, ") + label);
+  if (bench.apb(false, kApbRegs + kRegCtrl, 0) & kCtrlRun) fail("run bit survived rst_n");
+}
+
+// the first device store of a new run is presented in cycle t; one write-data bit
+// of the main output copy is flipped as it enters the second skew stage in t+1,
+// so the comparator sees it in t+2. The alarm must follow in t+4, the safe state
+// in t+5, and the gate must drop the store, so nothing reaches axi.
+void inject_alarm(Bench &bench) {
+  auto &top = bench.top();
+  auto *root = top.rootp;
+  functional_reset(bench, 4, "before the alarm run");
+  bench.clear_log();
+  bench.apb(true, kApbRegs + kRegCtrl, kCtrlRun);
+  uint64_t start = cycle;
+  top.clk = 0;
+  top.eval();
+  while (!root->cw_dcls_top__DOT__main_dev_req_valid && cycle - start < 5000) {
+    bench.tick();
+    top.clk = 0;
+    top.eval();
+  }
+  if (!root->cw_dcls_top__DOT__main_dev_req_valid) {
+    fail("no device request in the alarm run");
+    return;
+  }
+  uint64_t drive = cycle;
+  bench.tick();
+
+  // the flip breaks the skew's own delay rule on purpose
+  bench.context().assertOn(false);
+  bench.safe_expected = true;
+  root->cw_dcls_top__DOT__u_main_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q[kDevWdataWord] ^=
+      1u << kDevWdataBit;
+  uint64_t alarm_cycle = 0, safe_cycle = 0;
+  for (int i = 0; i < 400; i++) {
+    top.clk = 0;
+    top.eval();
+    if (root->cw_dcls_top__DOT__cmp_alarm && !alarm_cycle) alarm_cycle = cycle;
+    if (top.safe_state && !safe_cycle) safe_cycle = cycle;
+    bench.tick();
+  }
+  if (alarm_cycle != drive + 4) fail("alarm not exactly 4 cycles after the drive");
+  if (safe_cycle != drive + 5) fail("safe state not in the cycle after the alarm");
+  if (!bench.writes().empty() || bench.reads() != 0) fail("an uncompared device access reached axi");
+  uint32_t faults = bench.apb(false, kApbRegs + kRegFaultStatus, 0);
+  uint32_t expected = (1u << kFaultAlarm) | (1u << kFaultAlarmFatal);
+  if (faults != expected) fail("FAULT_STATUS after the alarm reads " + std::to_string(faults));
+  uint32_t first = bench.apb(false, kApbRegs + kRegFaultFirst, 0);
+  if (first != (1u << kFaultAlarmFatal)) fail("FAULT_FIRST after the alarm reads " + std::to_string(first));
+  std::printf("alarm %llu cycles after the drive, safe state after %llu, %zu axi writes\n",
+              (unsigned long long)(alarm_cycle - drive), (unsigned long long)(safe_cycle - drive),
+              bench.writes().size());
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t expected_build = 0x7;
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]).rfind("+build=", 0) == 0) expected_build = std::strtoul(argv[i] + 7, nullptr, 0);
+
+  Bench bench;
+  auto &top = bench.top();
+
+  // power-on reset
+  top.por_n = 0;
+  top.rst_n = 0;
+  for (int i = 0; i < 8; i++) bench.tick();
+  top.por_n = 1;
+  top.rst_n = 1;
+  for (int i = 0; i < 4; i++) bench.tick();
+
+  // tcm initialization
+  uint32_t status = 0;
+  for (int i = 0; i < 400; i++) {
+    status = bench.apb(false, kApbRegs + kRegStatus, 0);
+    if (status & kStatusInitDone) break;
+    for (int j = 0; j < 16; j++) bench.tick();
+  }
+  if (!(status & kStatusInitDone)) fail("tcm initialization never finished");
+  std::printf("init done at cycle %llu\n", (unsigned long long)cycle);
+
+  uint32_t id = bench.apb(false, kApbRegs + kRegId, 0);
+  uint32_t build = bench.apb(false, kApbRegs + kRegBuild, 0);
+  if (id != kIdValue) fail("ID reads " + std::to_string(id));
+  if (build != expected_build) fail("BUILD reads " + std::to_string(build));
+
+  uint32_t selftest = bench.apb(false, kApbRegs + kRegSelftestStatus, 0);
+  if (!(selftest & kSelftestBootDone) || (selftest & kSelftestFail)) fail("boot self-test not passed");
+
+  // program through the window, read back
+  std::vector<uint32_t> code = program();
+  for (size_t i = 0; i < code.size(); i++) {
+    bool slverr = false;
+    bench.apb(true, kApbItcm + 4 * i, code[i], &slverr);
+    if (slverr) fail("window write refused");
+  }
+  for (size_t i = 0; i < code.size(); i++) {
+    uint32_t word = bench.apb(false, kApbItcm + 4 * i, 0);
+    if (word != code[i]) fail("window read back differs at word " + std::to_string(i));
+  }
+
+  // run and check the traffic the program must produce
+  run_program(bench, "first run");
+  uint32_t faults = bench.apb(false, kApbRegs + kRegFaultStatus, 0);
+  if (faults != 0) fail("FAULT_STATUS reads " + std::to_string(faults));
+
+  // functional reset alone: power-on registers answer, functional ones refuse
+  functional_reset(bench, 6, "idle");
+  if (bench.apb(false, kApbItcm + 4, 0) != code[1]) fail("itcm lost its contents over rst_n");
+
+  // functional reset while a write waits for its response, then a clean run
+  bench.set_b_delay(60);
+  bench.clear_log();
+  bench.apb(true, kApbRegs + kRegCtrl, kCtrlRun);
+  uint64_t start = cycle;
+  while (!bench.write_waiting() && cycle - start < 5000) bench.tick();
+  if (!bench.write_waiting()) fail("no axi write in flight for the reset");
+  for (int i = 0; i < 10; i++) bench.tick();
+  functional_reset(bench, 6, "axi write in flight");
+  bench.set_b_delay(0);
+  run_program(bench, "run after reset");
+  faults = bench.apb(false, kApbRegs + kRegFaultStatus, 0);
+  if (faults != 0) fail("FAULT_STATUS reads " + std::to_string(faults) + " after the resets");
+
+  // alarm while the first device store waits at the gate
+  inject_alarm(bench);
+  std::printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,265 @@
+module cw_cmp_selftest (
+    clk,
+    rst_n,
+    st_mask,
+    st_lane_a,
+    st_lane_b,
+    st_rail_a,
+    st_rail_b_n,
+    st_period,
+    st_inject_a,
+    st_inject_b,
+    st_inject_bit,
+    st_window_a,
+    st_window_b,
+    st_fault,
+    st_busy,
+    st_status
+);
+
+  // shared constant tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter LANES = 7;
+  parameter BIT_W = 9;
+
+  localparam LANE_W = 3;
+  localparam [LANE_W-1:0] LAST_LANE = LANES - 1;
+  localparam PERIOD_W = 32;
+  localparam STATUS_W = 32;
+  localparam PASS_W = 16;
+
+  // side under test
+  localparam SIDE_A = 1'b0;
+  localparam SIDE_B = 1'b1;
+
+  // SELFTEST_STATUS fields
+  localparam STATUS_BOOT_DONE = 0;
+  localparam STATUS_FAIL = 1;
+  localparam STATUS_BUSY = 2;
+  localparam STATUS_PERIODIC = 3;
+  localparam STATUS_FAIL_LANE_LSB = 4;
+  localparam STATUS_FAIL_SIDE = 7;
+  localparam STATUS_NEXT_LANE_LSB = 8;
+  localparam STATUS_NEXT_SIDE = 11;
+  localparam STATUS_PASS_LSB = 16;
+
+  input wire clk;
+  input wire rst_n;
+
+  // comparator state
+  input wire st_mask;
+  input wire [LANES-1:0] st_lane_a;
+  input wire [LANES-1:0] st_lane_b;
+  input wire st_rail_a;
+  input wire st_rail_b_n;
+  input wire [PERIOD_W-1:0] st_period;
+
+  // injection and alarm steering
+  output reg [LANES-1:0] st_inject_a;
+  output reg [LANES-1:0] st_inject_b;
+  output reg [BIT_W-1:0] st_inject_bit;
+  output wire st_window_a;
+  output wire st_window_b;
+
+  // result
+  output reg st_fault;
+  output wire st_busy;
+  output wire [STATUS_W-1:0] st_status;
+
+  reg st_boot_done_q;
+  reg st_pending_q;
+  reg st_side_q;
+  reg [LANE_W-1:0] st_lane_q;
+  reg st_fail_q;
+  reg st_fail_side_q;
+  reg [LANE_W-1:0] st_fail_lane_q;
+  reg [PASS_W-1:0] st_pass_count_q;
+
+  reg st_step1_q;
+  reg st_step2_q;
+  reg st_lane_ok_q;
+  reg st_enable1_q;
+  reg st_enable2_q;
+  reg [CW_SKEW_CYCLES-1:0] st_fill_q;
+
+  wire [LANES-1:0] st_lane_select;
+  wire st_armed;
+  wire st_step0;
+  wire st_in_flight;
+  wire st_issue;
+  wire st_rail_fired;
+  wire st_other_fired;
+  wire st_step_pass;
+  wire st_step_done;
+  wire st_last_step;
+  wire st_periodic_due;
+  wire st_periodic_on;
+
+  // own copy of the arming, so a dead arming flop in either comparator fails its steps
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_fill_q <= {CW_SKEW_CYCLES{1'b0}};
+    end else if (st_mask) begin
+      st_fill_q <= {CW_SKEW_CYCLES{1'b0}};
+    end else begin
+      st_fill_q <= {st_fill_q[CW_SKEW_CYCLES-2:0], 1'b1};
+    end
+  end
+
+  assign st_armed = st_fill_q[CW_SKEW_CYCLES-1] & ~st_mask;
+
+  // step issue
+  assign st_step0 = |{st_inject_a, st_inject_b};
+  assign st_in_flight = st_step0 | st_step1_q | st_step2_q;
+  assign st_issue = (~st_boot_done_q | st_pending_q) & st_armed & ~st_in_flight;
+
+  genvar select;
+  generate
+    for (select = 0; select < LANES; select = select + 1) begin : g_select
+      assign st_lane_select[select] = (st_lane_q == select);
+    end
+  endgenerate
+
+  // injection is registered, so the lane compares it in the next cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_inject_a <= {LANES{1'b0}};
+      st_inject_b <= {LANES{1'b0}};
+    end else begin
+      st_inject_a <= (st_issue && st_side_q == SIDE_A) ? st_lane_select : {LANES{1'b0}};
+      st_inject_b <= (st_issue && st_side_q == SIDE_B) ? st_lane_select : {LANES{1'b0}};
+    end
+  end
+
+  // step pipeline: lane flag one cycle after the inject, rail two cycles after
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_step1_q   <= 1'b0;
+      st_step2_q   <= 1'b0;
+      st_lane_ok_q <= 1'b0;
+      st_enable1_q <= 1'b0;
+      st_enable2_q <= 1'b0;
+    end else begin
+      st_step1_q   <= st_step0;
+      st_step2_q   <= st_step1_q;
+      st_lane_ok_q <= |(st_lane_select & ((st_side_q == SIDE_A) ? st_lane_a : st_lane_b));
+      st_enable1_q <= st_step0 & st_armed;
+      st_enable2_q <= st_enable1_q & ~st_mask;
+    end
+  end
+
+  // the rail under test is excluded from the alarm and the pair check in this cycle only
+  assign st_window_a = st_step2_q & (st_side_q == SIDE_A);
+  assign st_window_b = st_step2_q & (st_side_q == SIDE_B);
+
+  // step result
+  assign st_rail_fired = (st_side_q == SIDE_A) ? st_rail_a : ~st_rail_b_n;
+  assign st_other_fired = (st_side_q == SIDE_A) ? ~st_rail_b_n : st_rail_a;
+  assign st_step_pass = st_lane_ok_q & st_rail_fired;
+
+  // a masked rail or a real mismatch in the same compare voids the step, which is
+  // then issued again; a real difference on the flipped bit would cancel the flip
+  assign st_step_done = st_step2_q & st_enable2_q & ~st_other_fired;
+  assign st_last_step = (st_side_q == SIDE_B) && (st_lane_q == LAST_LANE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_fault <= 1'b0;
+    end else begin
+      st_fault <= st_step_done & ~st_step_pass;
+    end
+  end
+
+  // lane pointer, lanes of A then of B; the flipped bit moves on after every pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_side_q <= SIDE_A;
+      st_lane_q <= {LANE_W{1'b0}};
+      st_inject_bit <= {BIT_W{1'b0}};
+      st_boot_done_q <= 1'b0;
+      st_pass_count_q <= {PASS_W{1'b0}};
+    end else if (st_step_done) begin
+      if (st_last_step) begin
+        st_side_q <= SIDE_A;
+        st_lane_q <= {LANE_W{1'b0}};
+        st_inject_bit <= st_inject_bit + 1'b1;
+        st_boot_done_q <= 1'b1;
+        if (~&st_pass_count_q) begin
+          st_pass_count_q <= st_pass_count_q + 1'b1;
+        end
+      end else if (st_lane_q == LAST_LANE) begin
+        st_side_q <= SIDE_B;
+        st_lane_q <= {LANE_W{1'b0}};
+      end else begin
+        st_lane_q <= st_lane_q + 1'b1;
+      end
+    end
+  end
+
+  // first failure
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_fail_q <= 1'b0;
+      st_fail_side_q <= SIDE_A;
+      st_fail_lane_q <= {LANE_W{1'b0}};
+    end else if (st_step_done && !st_step_pass && !st_fail_q) begin
+      st_fail_q <= 1'b1;
+      st_fail_side_q <= st_side_q;
+      st_fail_lane_q <= st_lane_q;
+    end
+  end
+
+  // periodic steps
+  generate
+    if (CW_HAS_PERIODIC_SELFTEST != 0) begin : g_periodic
+      reg [PERIOD_W-1:0] st_period_count_q;
+
+      assign st_periodic_on  = st_boot_done_q & (st_period != {PERIOD_W{1'b0}});
+      assign st_periodic_due = st_periodic_on & (st_period_count_q >= st_period);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_period_count_q <= {PERIOD_W{1'b0}};
+        end else if (st_issue || !st_periodic_on) begin
+          st_period_count_q <= {{(PERIOD_W - 1) {1'b0}}, 1'b1};
+        end else if (!st_periodic_due) begin
+          st_period_count_q <= st_period_count_q + 1'b1;
+        end
+      end
+    end else begin : g_no_periodic
+      // the period register has no effect in this build
+      wire st_period_unused = |st_period;
+
+      assign st_periodic_on  = 1'b0;
+      assign st_periodic_due = 1'b0;
+    end
+  endgenerate
+
+  // a voided step stays pending and is issued again
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_pending_q <= 1'b0;
+    end else if (st_step_done) begin
+      st_pending_q <= 1'b0;
+    end else if (st_periodic_due) begin
+      st_pending_q <= 1'b1;
+    end
+  end
+
+  assign st_busy = ~st_boot_done_q | st_in_flight;
+
+  assign st_status[STATUS_BOOT_DONE] = st_boot_done_q;
+  assign st_status[STATUS_FAIL] = st_fail_q;
+  assign st_status[STATUS_BUSY] = st_busy;
+  assign st_status[STATUS_PERIODIC] = st_periodic_on;
+  assign st_status[STATUS_FAIL_SIDE-1:STATUS_FAIL_LANE_LSB] = st_fail_lane_q;
+  assign st_status[STATUS_FAIL_SIDE] = st_fail_side_q;
+  assign st_status[STATUS_NEXT_SIDE-1:STATUS_NEXT_LANE_LSB] = st_lane_q;
+  assign st_status[STATUS_NEXT_SIDE] = st_side_q;
+  assign st_status[STATUS_PASS_LSB-1:STATUS_NEXT_SIDE+1] = {(STATUS_PASS_LSB - STATUS_NEXT_SIDE - 1) {1'b0}};
+  assign st_status[STATUS_W-1:STATUS_PASS_LSB] = st_pass_count_q;
+
+endmodule

@@ -1,0 +1,25 @@
+module cw_tap_fold (
+    fold_tap,
+    fold_value
+);
+
+  // shared constant tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_arch.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [CW_TAP_W-1:0] fold_tap;
+  output reg [CW_XLEN-1:0] fold_value;
+
+  integer word;
+
+  // every tap bit reaches exactly one fold bit, so any single difference shows
+  always @(*) begin
+    fold_value = {CW_XLEN{1'b0}};
+    for (word = 0; word < CW_TAP_WORDS; word = word + 1) begin
+      fold_value = fold_value ^ fold_tap[word*CW_XLEN+:CW_XLEN];
+    end
+  end
+
+endmodule
