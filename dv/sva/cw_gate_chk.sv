@@ -71,6 +71,7 @@ module cw_gate_chk (
   reg chk_mst_hold_q;
   reg chk_reg_open_q;
   reg chk_mst_open_q;
+  reg [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_held_q;
 
   wire chk_first = dev_req_valid && (chk_age_q == {AGE_W{1'b0}});
   wire chk_alarm_now = chk_alarm_q || cmp_alarm;
@@ -82,6 +83,9 @@ module cw_gate_chk (
   wire [CW_REG_OFFSET_W+32:0] chk_reg_payload = {reg_req_addr, reg_req_write, reg_req_wdata};
   wire [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_mst_payload = {
     mst_req_addr, mst_req_size, mst_req_write, mst_req_wdata, mst_req_priv
+  };
+  wire [CW_REG_OFFSET_W+32:0] chk_held_reg = {
+    chk_held_q[CW_SIZE_W+CW_XLEN+2+:CW_REG_OFFSET_W], chk_held_q[CW_XLEN+1], chk_held_q[32:1]
   };
   wire chk_reg_issue = reg_req_valid && !chk_reg_hold_q;
   wire chk_mst_issue = mst_req_valid && !chk_mst_hold_q;
@@ -95,7 +99,11 @@ module cw_gate_chk (
       chk_mst_hold_q <= 1'b0;
       chk_reg_open_q <= 1'b0;
       chk_mst_open_q <= 1'b0;
+      chk_held_q <= {(CW_ADDR_W + CW_SIZE_W + CW_XLEN + 2) {1'b0}};
     end else begin
+      if (chk_first) begin
+        chk_held_q <= chk_dev_payload;
+      end
       if (!dev_req_valid || dev_rsp_valid) begin
         chk_age_q   <= {AGE_W{1'b0}};
         chk_pass_q  <= 1'b0;
@@ -123,10 +131,14 @@ module cw_gate_chk (
   end
 
   // verilog_format: off
-  // the core holds its request until the response
-  a_dev_stable :
+  // what leaves is the payload presented first, whatever the core drives later
+  a_reg_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (dev_req_valid && !dev_rsp_valid && !chk_first) |-> $stable(chk_dev_payload));
+      chk_reg_issue |-> (chk_reg_payload == $past(chk_held_reg)));
+
+  a_mst_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_mst_issue |-> (chk_mst_payload == $past(chk_held_q)));
 
   // nothing leaves before its compare passed
   a_reg_compared :

@@ -181,6 +181,8 @@ module cw_axi_master (
   wire [CW_STRB_W-1:0] wr_mask;
   wire [CW_AXI_DATA_W-1:0] wr_lanes;
 
+  wire [PORTS-1:0] b_open;
+  wire [PORTS-1:0] r_open;
   wire b_fire;
   wire r_fire;
   wire b_port;
@@ -293,13 +295,18 @@ module cw_axi_master (
     end
   end
 
-  // responses, routed by id
-  assign axi_bready = |(slot_busy_q & slot_write_q);
-  assign axi_rready = |(slot_busy_q & ~slot_write_q);
+  // responses
+  assign b_open = slot_busy_q & slot_write_q;
+  assign r_open = slot_busy_q & ~slot_write_q;
+  assign axi_bready = |b_open;
+  assign axi_rready = |r_open;
   assign b_fire = axi_bvalid && axi_bready;
   assign r_fire = axi_rvalid && axi_rready;
-  assign b_port = (CW_HAS_SPLIT != 0) && (axi_bid == CW_AXI_ID_CORE1);
-  assign r_port = (CW_HAS_SPLIT != 0) && (axi_rid == CW_AXI_ID_CORE1);
+
+  // the id decides only while both cores wait on one channel, which needs split mode, so
+  // lockstep responses reach port 0 whatever id the interconnect returns
+  assign b_port = (&b_open) ? (axi_bid == CW_AXI_ID_CORE1) : b_open[1];
+  assign r_port = (&r_open) ? (axi_rid == CW_AXI_ID_CORE1) : r_open[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

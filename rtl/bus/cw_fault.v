@@ -73,9 +73,9 @@ module cw_fault (
   reg react_expire_q;
   reg [DATA_W-1:0] errpin_count_q;
 
-  reg [CW_FAULT_SRC_W-1:0] class_corrected;
-  reg [CW_FAULT_SRC_W-1:0] class_recovered;
-  reg [CW_FAULT_SRC_W-1:0] class_fatal;
+  wire [CW_FAULT_SRC_W-1:0] class_corrected;
+  wire [CW_FAULT_SRC_W-1:0] class_recovered;
+  wire [CW_FAULT_SRC_W-1:0] class_fatal;
 
   wire [CW_FAULT_SRC_W-1:0] src_all;
   wire [CW_FAULT_SRC_W-1:0] status_next;
@@ -85,16 +85,17 @@ module cw_fault (
   wire src_corr_count;
   wire [DATA_W-1:0] errpin_count_next;
 
-  integer source;
+  genvar source;
 
-  // class masks from the class map
-  always @(*) begin
-    for (source = 0; source < CW_FAULT_SRC_W; source = source + 1) begin
-      class_corrected[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_CORRECTED);
-      class_recovered[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_RECOVERED);
-      class_fatal[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_FATAL);
+  // class masks from the class map, as assignments because an always block that reads only
+  // constants never runs in an event-driven simulator
+  generate
+    for (source = 0; source < CW_FAULT_SRC_W; source = source + 1) begin : g_class
+      assign class_corrected[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_CORRECTED);
+      assign class_recovered[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_RECOVERED);
+      assign class_fatal[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_FATAL);
     end
-  end
+  endgenerate
 
   assign src_all = src_fault | ({{(CW_FAULT_SRC_W - 1) {1'b0}}, react_expire_q} << CW_FAULT_REACTION) |
       ({{(CW_FAULT_SRC_W - 1) {1'b0}}, flt_safe_req} << CW_FAULT_SAFE_REQ);

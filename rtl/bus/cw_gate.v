@@ -161,6 +161,13 @@ module cw_gate (
   reg gate_ckpt_ok_q;
   reg [TAG_W-1:0] gate_tag_q;
 
+  // request as first presented
+  reg [CW_ADDR_W-1:0] gate_addr_q;
+  reg [CW_SIZE_W-1:0] gate_size_q;
+  reg gate_write_q;
+  reg [CW_XLEN-1:0] gate_wdata_q;
+  reg gate_priv_q;
+
   reg [TARGET_W-1:0] bus_target_q;
   reg [CW_ADDR_W-1:0] bus_addr_q;
   reg [TIMER_W-1:0] bus_timer_q;
@@ -184,6 +191,7 @@ module cw_gate (
   wire bus_mst_done;
   wire bus_err_done;
   wire bus_expire;
+  wire bus_unsent;
   wire bus_done;
   wire [CW_XLEN-1:0] bus_rdata;
   wire bus_err;
@@ -204,9 +212,9 @@ module cw_gate (
   assign gate_to_issue = gate_commit && !gate_replay_armed;
 
   // routing
-  assign gate_in_regs = (dev_req_addr[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
+  assign gate_in_regs = (gate_addr_q[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
       CW_REGS_BASE[CW_ADDR_W-1:CW_REG_OFFSET_W]);
-  assign gate_reg_ok = (dev_req_size == CW_SIZE_W32) && (dev_req_addr[1:0] == 2'b00);
+  assign gate_reg_ok = (gate_size_q == CW_SIZE_W32) && (gate_addr_q[1:0] == 2'b00);
   assign gate_target = gate_in_regs ? (gate_reg_ok ? TGT_REG : TGT_ERR) :
       (bus_stale_q ? TGT_ERR : TGT_MST);
 
@@ -219,8 +227,24 @@ module cw_gate (
       gate_ckpt_ok_q <= 1'b0;
       gate_tag_q <= {TAG_W{1'b0}};
       gate_ckpt_req <= 1'b0;
+      gate_addr_q <= {CW_ADDR_W{1'b0}};
+      gate_size_q <= {CW_SIZE_W{1'b0}};
+      gate_write_q <= 1'b0;
+      gate_wdata_q <= {CW_XLEN{1'b0}};
+      gate_priv_q <= 1'b0;
     end else begin
       gate_ckpt_req <= gate_new_req;
+
+      // latch the request when it is presented, because the compare that passes at the commit
+      // covers that cycle only. a later change of the live request raises its own alarm.
+      if (gate_new_req) begin
+        gate_addr_q  <= dev_req_addr;
+        gate_size_q  <= dev_req_size;
+        gate_write_q <= dev_req_write;
+        gate_wdata_q <= dev_req_wdata;
+        gate_priv_q  <= dev_req_priv;
+      end
+
       case (gate_state_q)
         ST_IDLE: begin
           if (gate_new_req) begin
@@ -301,6 +325,7 @@ module cw_gate (
   assign bus_mst_done = (bus_target_q == TGT_MST) && mst_rsp_valid;
   assign bus_err_done = (bus_target_q == TGT_ERR);
   assign bus_expire = (bus_target_q == TGT_MST) && !mst_rsp_valid && (bus_timer_q == {TIMER_W{1'b0}});
+  assign bus_unsent = gate_drop && mst_req_valid && !mst_req_ready;
   assign bus_done = bus_reg_done || bus_mst_done || bus_err_done || bus_expire;
   assign bus_rdata = bus_reg_done ? bus_reg_lanes : (bus_mst_done ? mst_rsp_rdata : {CW_XLEN{1'b0}});
   assign bus_err = bus_reg_done ? reg_rsp_err : (bus_mst_done ? mst_rsp_err : 1'b1);
@@ -336,21 +361,21 @@ module cw_gate (
       // issue
       if (gate_to_issue) begin
         bus_target_q <= gate_target;
-        bus_addr_q   <= dev_req_addr;
+        bus_addr_q   <= gate_addr_q;
         bus_timer_q  <= cfg_bus_timeout;
         if (gate_target == TGT_REG) begin
           reg_req_valid <= 1'b1;
-          reg_req_addr  <= dev_req_addr[CW_REG_OFFSET_W-1:0];
-          reg_req_write <= dev_req_write;
-          reg_req_wdata <= dev_req_wdata[REG_DATA_W-1:0];
+          reg_req_addr  <= gate_addr_q[CW_REG_OFFSET_W-1:0];
+          reg_req_write <= gate_write_q;
+          reg_req_wdata <= gate_wdata_q[REG_DATA_W-1:0];
         end
         if (gate_target == TGT_MST) begin
           mst_req_valid <= 1'b1;
-          mst_req_addr  <= dev_req_addr;
-          mst_req_size  <= dev_req_size;
-          mst_req_write <= dev_req_write;
-          mst_req_wdata <= dev_req_wdata;
-          mst_req_priv  <= dev_req_priv;
+          mst_req_addr  <= gate_addr_q;
+          mst_req_size  <= gate_size_q;
+          mst_req_write <= gate_write_q;
+          mst_req_wdata <= gate_wdata_q;
+          mst_req_priv  <= gate_priv_q;
         end
       end else if (bus_done) begin
         bus_target_q <= TGT_NONE;
@@ -358,11 +383,14 @@ module cw_gate (
         bus_timer_q <= bus_timer_q - 1'b1;
       end
 
-      // timeout leaves the axi transaction open until its response drains
+      // a timeout leaves the axi transaction open until its response drains. a request that the
+      // quiesced master never took did not reach the bus, so its expiry is not reported.
       if (bus_expire) begin
-        bus_stale_q <= 1'b1;
-        gate_timeout <= 1'b1;
-        gate_timeout_addr <= bus_addr_q;
+        bus_stale_q  <= 1'b1;
+        gate_timeout <= !bus_unsent;
+        if (!bus_unsent) begin
+          gate_timeout_addr <= bus_addr_q;
+        end
       end else if (bus_stale_q && mst_rsp_valid) begin
         bus_stale_q <= 1'b0;
       end
@@ -381,11 +409,11 @@ module cw_gate (
           .clk(clk),
           .rst_n(rst_n),
           .rec_commit(gate_to_issue),
-          .rec_commit_addr(dev_req_addr),
-          .rec_commit_size(dev_req_size),
-          .rec_commit_write(dev_req_write),
-          .rec_commit_wdata(dev_req_wdata),
-          .rec_commit_priv(dev_req_priv),
+          .rec_commit_addr(gate_addr_q),
+          .rec_commit_size(gate_size_q),
+          .rec_commit_write(gate_write_q),
+          .rec_commit_wdata(gate_wdata_q),
+          .rec_commit_priv(gate_priv_q),
           .rec_commit_tag(gate_ckpt_ok_q ? gate_tag_q : gate_ckpt_tag),
           .rec_resp(bus_done),
           .rec_resp_rdata(bus_rdata),
@@ -405,9 +433,9 @@ module cw_gate (
       );
 
       // write data is compared for stores only
-      assign gate_replay_match = rec_valid && !rec_double && (rec_addr == dev_req_addr) &&
-          (rec_size == dev_req_size) && (rec_write == dev_req_write) &&
-          (rec_priv == dev_req_priv) && (!dev_req_write || (rec_wdata == dev_req_wdata));
+      assign gate_replay_match = rec_valid && !rec_double && (rec_addr == gate_addr_q) &&
+          (rec_size == gate_size_q) && (rec_write == gate_write_q) &&
+          (rec_priv == gate_priv_q) && (!gate_write_q || (rec_wdata == gate_wdata_q));
       assign gate_replay_armed = replay_armed_q;
 
       // a double error at arm time cannot be trusted to name its tag, so it escalates at once

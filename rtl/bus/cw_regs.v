@@ -135,7 +135,7 @@ module cw_regs (
   input wire [DATA_W-1:0] flt_corr_count;
   input wire [CW_ADDR_W-1:0] flt_ecc_addr;
   input wire [CW_ADDR_W-1:0] flt_bus_addr;
-  output reg [CW_FAULT_SRC_W-1:0] flt_clear;
+  output wire [CW_FAULT_SRC_W-1:0] flt_clear;
   output reg flt_ack;
   output reg flt_safe_req;
   output reg wdg_kick;
@@ -372,8 +372,13 @@ module cw_regs (
   end
 
   assign apb_reg_rdata = acc_err ? {DATA_W{1'b0}} : acc_rdata;
-  assign apb_reg_err   = acc_err;
-  assign acc_do_write  = acc_valid && acc_write && !acc_err;
+  assign apb_reg_err = acc_err;
+  assign acc_do_write = acc_valid && acc_write && !acc_err;
+
+  // the clear reaches fault collection in the write cycle, so a report in that cycle wins and
+  // a core access served one cycle later sees the cleared bits
+  assign flt_clear = (acc_do_write && (acc_addr == CW_REG_FAULT_STATUS)) ?
+      acc_wdata[CW_FAULT_SRC_W-1:0] : {CW_FAULT_SRC_W{1'b0}};
 
   // gate responses
   always @(posedge clk or negedge rst_n) begin
@@ -418,12 +423,10 @@ module cw_regs (
       cfg_selftest_period <= CW_SELFTEST_PERIOD_RESET;
       last_recovery_q <= {DATA_W{1'b0}};
       selftest_status_q <= {DATA_W{1'b0}};
-      flt_clear <= {CW_FAULT_SRC_W{1'b0}};
       flt_ack <= 1'b0;
       flt_safe_req <= 1'b0;
       wdg_kick <= 1'b0;
     end else begin
-      flt_clear <= {CW_FAULT_SRC_W{1'b0}};
       flt_ack <= 1'b0;
       flt_safe_req <= 1'b0;
       wdg_kick <= 1'b0;
@@ -458,7 +461,6 @@ module cw_regs (
           CW_REG_REACT_TIMEOUT: cfg_react_timeout <= acc_wdata;
           CW_REG_ERRPIN_PERIOD: cfg_errpin_period <= acc_wdata;
           CW_REG_FAULT_IRQ_EN: cfg_irq_en <= acc_wdata[IRQ_EN_W-1:0];
-          CW_REG_FAULT_STATUS: flt_clear <= acc_wdata[CW_FAULT_SRC_W-1:0];
           CW_REG_FAULT_ACK: flt_ack <= 1'b1;
           CW_REG_SELFTEST_PERIOD: cfg_selftest_period <= acc_wdata;
           CW_REG_SAFE_REQ: flt_safe_req <= (acc_wdata == CW_SAFE_REQ_KEY);

@@ -35,7 +35,10 @@ module cw_wdg (
   // the window opens when run is set, so a long reload in functional reset cannot expire it
   assign wdg_on = cfg_wdg_en && cfg_run && !wdg_safe;
   assign wdg_kick_early = wdg_active_q && wdg_kick && (wdg_count_q < cfg_wdg_min);
-  assign wdg_late = wdg_active_q && !wdg_kick && (wdg_count_q >= cfg_wdg_max);
+
+  // the count is zero in the cycle the window opens, where only a maximum of zero expires
+  assign wdg_late = !wdg_kick && (wdg_active_q ? (wdg_count_q >= cfg_wdg_max) :
+      (cfg_wdg_max == {DATA_W{1'b0}}));
 
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
@@ -48,15 +51,13 @@ module cw_wdg (
       if (!wdg_on) begin
         wdg_active_q <= 1'b0;
         wdg_count_q  <= {DATA_W{1'b0}};
-      end else if (!wdg_active_q) begin
-        wdg_active_q <= 1'b1;
-        wdg_count_q  <= {{(DATA_W - 1) {1'b0}}, 1'b1};
       end else if (wdg_kick_early || wdg_late) begin
         wdg_active_q <= 1'b0;
         wdg_fault <= 1'b1;
         wdg_safe <= 1'b1;
-      end else if (wdg_kick) begin
-        wdg_count_q <= {{(DATA_W - 1) {1'b0}}, 1'b1};
+      end else if (!wdg_active_q || wdg_kick) begin
+        wdg_active_q <= 1'b1;
+        wdg_count_q  <= {{(DATA_W - 1) {1'b0}}, 1'b1};
       end else begin
         wdg_count_q <= wdg_count_q + 1'b1;
       end

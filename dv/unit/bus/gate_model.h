@@ -83,6 +83,7 @@ class Model {
     draining_ = false;
     replay_armed_ = false;
     stored_ = Record();
+    held_ = Request();
     issues = 0;
   }
 
@@ -97,13 +98,15 @@ class Model {
     next.timeout = false;
     next.mismatch = false;
 
-    const Request& req = in.req;
-    bool start = req.valid && (!prev_valid_ || prev_rsp_);
+    // the gate serves the payload it saw at presentation, later changes are the comparator's
+    const Request& req = (phase_ == Phase::kIdle) ? in.req : held_;
+    bool start = in.req.valid && (!prev_valid_ || prev_rsp_);
     bool drop = in.drop || (!in.split && in.cmp_alarm);
     next.ckpt_req = start && phase_ == Phase::kIdle;
 
     // bus side
     bool done = false;
+    bool expire = false;
     uint64_t done_rdata = 0;
     bool done_err = false;
     if (bus_ == Target::kReg && in.reg_rsp_valid) {
@@ -117,14 +120,16 @@ class Model {
     } else if (bus_ == Target::kAxi && cycle == deadline_) {
       done = true;
       done_err = true;
-      next.timeout = true;
-      next.timeout_addr = bus_addr_;
+      // a request the quiesced master never took did not reach the bus, so nothing is reported
+      next.timeout = !(in.drop && out.mst_valid && !in.mst_req_ready);
+      next.timeout_addr = next.timeout ? bus_addr_ : out.timeout_addr;
+      expire = true;
     } else if (bus_ == Target::kError) {
       done = true;
       done_err = true;
     }
     bool drain_next = draining_;
-    if (next.timeout) {
+    if (expire) {
       drain_next = true;
     } else if (draining_ && in.mst_rsp_valid) {
       drain_next = false;
@@ -144,6 +149,7 @@ class Model {
           start_cycle_ = cycle;
           split_ = in.split;
           ckpt_seen_ = false;
+          held_ = req;
         }
         break;
       case Phase::kWaiting: {
@@ -155,7 +161,7 @@ class Model {
         }
         // the compare counts only where the comparator is armed
         bool compared = split_ || (cycle >= start_cycle_ + kCompareLatency && in.cmp_armed);
-        if (!req.valid) {
+        if (!in.req.valid) {
           phase_ = Phase::kIdle;
         } else if (drop) {
           phase_ = Phase::kRefused;
@@ -180,7 +186,7 @@ class Model {
         break;
       }
       case Phase::kIssued:
-        if (!req.valid) {
+        if (!in.req.valid) {
           phase_ = Phase::kIdle;
         } else if (done) {
           next.rsp_valid = true;
@@ -190,7 +196,7 @@ class Model {
         }
         break;
       case Phase::kFromRecord:
-        if (!req.valid) {
+        if (!in.req.valid) {
           phase_ = Phase::kIdle;
         } else if (out.view.done && !view_double) {
           next.rsp_valid = true;
@@ -203,7 +209,7 @@ class Model {
         }
         break;
       case Phase::kRefused:
-        if (!req.valid) phase_ = Phase::kIdle;
+        if (!in.req.valid) phase_ = Phase::kIdle;
         break;
     }
 
@@ -249,7 +255,7 @@ class Model {
     stored_ = stored_next;
     draining_ = drain_next;
 
-    prev_valid_ = req.valid;
+    prev_valid_ = in.req.valid;
     prev_rsp_ = out.rsp_valid;
     out = next;
   }
@@ -277,6 +283,7 @@ class Model {
   bool draining_ = false;
   bool replay_armed_ = false;
   Record stored_;
+  Request held_;
 };
 
 }  // namespace gate

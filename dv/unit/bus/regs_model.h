@@ -132,7 +132,6 @@ class Model {
   bool wdg_active, wdg_safe, wdg_fault;
   uint32_t wdg_count;
   // pulses produced by a register write, seen by their consumers in the next cycle
-  uint32_t clear_pulse;
   bool ack_pulse, safe_pulse, kick_pulse;
 
   void power_on() {
@@ -154,7 +153,6 @@ class Model {
     react_left = errpin_count = 0;
     wdg_active = wdg_safe = wdg_fault = false;
     wdg_count = 0;
-    clear_pulse = 0;
     ack_pulse = safe_pulse = kick_pulse = false;
     functional_reset();
   }
@@ -240,7 +238,9 @@ class Model {
     // faults see the pulses of the previous write
     uint32_t src = in.src | (wdg_fault ? 1u << kWatchdog : 0) | (react_expire ? 1u << kReaction : 0) |
                    (safe_pulse ? 1u << kSafeReqSrc : 0);
-    uint32_t status_next = (status & ~clear_pulse) | src;
+    // a clear takes effect in its own write cycle, and a new report of the same cycle wins
+    bool clear_now = access && write && !r.err && off == kFaultStatus;
+    uint32_t status_next = (status & ~(clear_now ? wdata & 0xFFFFu : 0u)) | src;
     bool irq_next = ((status_next & kCorrectedMask) && (irq_en & 1)) ||
                     ((status_next & kRecoveredMask) && (irq_en & 2));
     uint32_t fatal = src & kFatalMask;
@@ -298,17 +298,18 @@ class Model {
     uint32_t wdg_count_next = wdg_count;
     bool wdg_fault_next = false;
     bool wdg_safe_next = wdg_safe;
+    // the count is zero in the cycle the window opens, so a maximum of zero expires there
+    bool wdg_early = wdg_active && kick_pulse && wdg_count < wdg_min;
+    bool wdg_late = !kick_pulse && (wdg_active ? wdg_count >= wdg_max : wdg_max == 0);
     if (!wdg_on) {
       wdg_active_next = false;
       wdg_count_next = 0;
-    } else if (!wdg_active) {
-      wdg_active_next = true;
-      wdg_count_next = 1;
-    } else if ((kick_pulse && wdg_count < wdg_min) || (!kick_pulse && wdg_count >= wdg_max)) {
+    } else if (wdg_early || wdg_late) {
       wdg_active_next = false;
       wdg_fault_next = true;
       wdg_safe_next = true;
-    } else if (kick_pulse) {
+    } else if (!wdg_active || kick_pulse) {
+      wdg_active_next = true;
       wdg_count_next = 1;
     } else {
       wdg_count_next = wdg_count + 1;
@@ -321,7 +322,6 @@ class Model {
     if (in.recovery_valid) last_recovery = in.recovery_cycles;
 
     // write effects
-    clear_pulse = 0;
     ack_pulse = safe_pulse = kick_pulse = false;
     if (inject_taken) ecc_inject = 0;
     if (access && write) {
@@ -350,7 +350,6 @@ class Model {
         case kReactTimeout: react_timeout = wdata; break;
         case kErrpinPeriod: errpin_period = wdata; break;
         case kFaultIrqEn: irq_en = wdata & 3; break;
-        case kFaultStatus: clear_pulse = wdata & 0xFFFF; break;
         case kFaultAck: ack_pulse = true; break;
         case kSelftestPeriod: selftest_period = wdata; break;
         case kEccInject: ecc_inject = wdata & 3; break;

@@ -52,5 +52,33 @@ for bench in "${benches[@]}"; do
     failed=$((failed + bench_failed))
   done
 done
+# icarus is event driven, so it also shows a block that nothing wakes
+name=iv_fault
+if ! iverilog -g2005 -Irtl/include -o "$build/$name.vvp" rtl/bus/*.v $secded \
+  dv/unit/bus/cw_fault_iv_tb.v >"$build/$name.log" 2>&1; then
+  echo "$name: build failed, see $build/$name.log"
+  status=1
+  failed=$((failed + 1))
+else
+  if grep -E "never trigger" "$build/$name.log"; then
+    status=1
+    failed=$((failed + 1))
+  fi
+  vvp -n "$build/$name.vvp" >"$build/$name.out" 2>&1 || status=1
+  grep -E "^FAIL|^  \[" "$build/$name.out" || true
+  result="$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed$" "$build/$name.out" || true)"
+  if [ -z "$result" ]; then
+    echo "$name: did not finish, see $build/$name.out"
+    status=1
+    failed=$((failed + 1))
+  else
+    echo "$result"
+    read -r _ bench_passed _ bench_failed _ <<<"${result//,/}"
+    passed=$((passed + bench_passed))
+    failed=$((failed + bench_failed))
+    [ "$bench_failed" -eq 0 ] || status=1
+  fi
+fi
+
 echo "bus: $passed passed, $failed failed"
 exit $status

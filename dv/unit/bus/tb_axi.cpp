@@ -63,6 +63,9 @@ class Bench {
   int faults = 0;
   uint32_t fault_addr_expected = 0;
   bool fault_expected_next = false;
+  // in lockstep every response belongs to port 0, whatever id the slave returns
+  bool lockstep = false;
+  int reply_id = -1;
 
   Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed) {
     context.reset(new VerilatedContext);
@@ -145,7 +148,7 @@ class Bench {
   Reply make_reply(int id, bool write, uint32_t addr) {
     Reply r;
     r.due = cycle + 1 + rand(max_latency);
-    r.id = id;
+    r.id = reply_id >= 0 ? reply_id : id;
     r.write = write;
     r.addr = addr;
     r.rdata = write ? 0 : ((uint64_t(rng()) << 32) | rng());
@@ -153,7 +156,7 @@ class Bench {
     return r;
   }
 
-  int port_of(int id) { return id == 1 ? 1 : 0; }
+  int port_of(int id) { return (!lockstep && id == 1) ? 1 : 0; }
 
   void check_channels() {
     // request acceptance
@@ -313,6 +316,25 @@ void test_random(TestLog& log, uint32_t seed, int ready, int latency, bool split
   log.end();
 }
 
+void test_lockstep_response_id(TestLog& log, uint32_t seed) {
+  log.begin("lockstep_response_id_ignored");
+  Bench b(&log, seed);
+  b.port_enabled[1] = false;
+  b.lockstep = true;
+  b.reset();
+  for (int id : {1, 5, 15, 0, 1}) {
+    b.reply_id = id;
+    int before = b.completed[0];
+    for (int i = 0; i < 400; i++) b.tick();
+    log.check(b.completed[0] - before > 20, "response id %d: %d transactions completed", id,
+              b.completed[0] - before);
+  }
+  b.port_enabled[0] = false;
+  for (int i = 0; i < 100; i++) b.tick();
+  log.check(!b.waiting[0] && !b.presenting[0], "transaction left open");
+  log.end();
+}
+
 void test_quiesce(TestLog& log, uint32_t seed) {
   log.begin("quiesce");
   Bench b(&log, seed);
@@ -352,6 +374,7 @@ int main(int argc, char** argv) {
   test_random(log, seed * 10 + 1, 100, 1, false);
   test_random(log, seed * 10 + 2, 60, 6, true);
   test_random(log, seed * 10 + 3, 25, 12, true);
+  test_lockstep_response_id(log, seed);
   test_quiesce(log, seed);
   test_reset_mid_traffic(log, seed);
   return log.finish("tb_axi");

@@ -297,6 +297,24 @@ void test_watchdog_bounds(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+// without a kick the timeout is in cycle s + WDG_MAX, also for the smallest maxima
+void test_watchdog_small_max(TestLog& log, uint32_t seed) {
+  log.begin("watchdog_small_max");
+  for (uint32_t wmax : {0u, 1u, 2u}) {
+    RegsBench b(&log, seed + wmax);
+    b.power_on_reset();
+    b.reg_write(regs::kWdgMax, wmax);
+    b.reg_write(regs::kWdgCtrl, 1);
+    b.start_run();
+    int safe_after = cycles_to_safe(b, 20);
+    log.check(safe_after == int(wmax), "WDG_MAX %u: expiry %d cycles after run", wmax, safe_after);
+    b.idle(3);
+    log.check(b.dut->wdg_safe, "WDG_MAX %u: own safe path not asserted", wmax);
+    b.reg_read(regs::kFaultStatus);
+  }
+  log.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -310,5 +328,6 @@ int main(int argc, char** argv) {
   test_counters_saturate(log, seed);
   test_watchdog(log, seed);
   test_watchdog_bounds(log, seed);
+  test_watchdog_small_max(log, seed);
   return log.finish("tb_fault");
 }

@@ -256,6 +256,65 @@ void test_issue_after_compare(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+// a field of the held request changes after presentation, as a flipped bit in the main core would
+Request changed_field(const Request& r, int field) {
+  Request c = r;
+  switch (field) {
+    case 0: c.addr ^= 0x8; break;
+    case 1: c.write = !c.write; break;
+    case 2: c.size = c.size == 3 ? 2 : 3; break;
+    case 3: c.wdata ^= 1ull << 5; break;
+    default: c.priv = !c.priv; break;
+  }
+  return c;
+}
+
+void test_payload_latched(TestLog& log, uint32_t seed) {
+  log.begin("payload_latched_at_presentation");
+  const char* names[] = {"addr", "write", "size", "wdata", "priv"};
+  for (int to_regs = 0; to_regs < 2; to_regs++) {
+    for (int field = 0; field < 5; field++) {
+      for (int delay = 1; delay <= 3; delay++) {
+        Bench b(&log, seed);
+        b.reset();
+        Request first = to_regs ? axi_write(0x80020010, 0x5A5AC3C3, 2)
+                                : axi_write(0x40000010, 0x0123456789ABCDEFull, 3);
+        b.in.req = first;
+        bool seen = false;
+        for (int i = 0; i < 40 && b.responses == 0; i++) {
+          if (i == delay) b.in.req = changed_field(first, field);
+          b.tick();
+          if (!seen && to_regs && b.dut->reg_req_valid) {
+            seen = true;
+            log.check(b.dut->reg_req_addr == (first.addr & 0xFFF) && b.dut->reg_req_write &&
+                          b.dut->reg_req_wdata == uint32_t(first.wdata),
+                      "%s changed at t+%d: register request %03x/%d/%08x", names[field], delay,
+                      b.dut->reg_req_addr, b.dut->reg_req_write, b.dut->reg_req_wdata);
+          }
+          if (!seen && !to_regs && b.dut->mst_req_valid) {
+            seen = true;
+            log.check(b.dut->mst_req_addr == first.addr && b.dut->mst_req_write &&
+                          b.dut->mst_req_size == first.size && b.dut->mst_req_wdata == first.wdata &&
+                          b.dut->mst_req_priv == first.priv,
+                      "%s changed at t+%d: axi request %08x/%d/%d/%016lx/%d", names[field], delay,
+                      b.dut->mst_req_addr, b.dut->mst_req_write, b.dut->mst_req_size,
+                      b.dut->mst_req_wdata, b.dut->mst_req_priv);
+          }
+        }
+        log.check(seen && b.responses == 1, "%s changed at t+%d: issued %d, responses %d",
+                  names[field], delay, seen, b.responses);
+        b.in.req.valid = false;
+        b.run(3);
+        log.check(b.dut->rec_valid && b.dut->rec_addr == first.addr &&
+                      b.dut->rec_write == first.write && b.dut->rec_size == first.size &&
+                      b.dut->rec_wdata == first.wdata && b.dut->rec_priv == first.priv,
+                  "%s changed at t+%d: record holds %08x", names[field], delay, b.dut->rec_addr);
+      }
+    }
+  }
+  log.end();
+}
+
 void test_alarm_drops(TestLog& log, uint32_t seed) {
   log.begin("alarm_at_t4_drops");
   Bench b(&log, seed);
@@ -359,6 +418,31 @@ void test_timeout_and_late_response(TestLog& log, uint32_t seed) {
   log.check(b.responses == before + 1 && b.axi_issued == issued + 1,
             "fresh access after drain: responses %d issues %d", b.responses - before,
             b.axi_issued - issued);
+  log.end();
+}
+
+void test_quiesced_no_timeout(TestLog& log, uint32_t seed) {
+  log.begin("quiesced_access_no_timeout");
+  Bench b(&log, seed);
+  b.reset();
+  b.in.timeout = 16;
+  b.in.req = axi_read(0x40000020);
+  // committed, then the safe state quiesces the master before it takes the request
+  for (int i = 0; i < 12 && !b.dut->mst_req_valid; i++) b.tick();
+  log.check(b.dut->mst_req_valid, "access not committed");
+  b.in.drop = true;
+  b.in.mst_req_ready = false;
+  bool error_seen = false;
+  for (int i = 0; i < 40 && b.responses == 0; i++) {
+    b.tick();
+    error_seen = error_seen || (b.dut->dev_rsp_valid && b.dut->dev_rsp_err);
+  }
+  log.check(b.responses == 1 && error_seen, "responses %d, error %d", b.responses, error_seen);
+  log.check(b.timeouts == 0, "timeout reported for an access that never reached the bus");
+  b.in.req.valid = false;
+  b.run(20);
+  log.check(b.timeouts == 0 && b.axi_issued == 0, "timeouts %d, issues %d", b.timeouts,
+            b.axi_issued);
   log.end();
 }
 
@@ -667,10 +751,12 @@ int main(int argc, char** argv) {
   uint32_t seed = seed_from_args(argc, argv, 1);
   TestLog log;
   test_issue_after_compare(log, seed);
+  test_payload_latched(log, seed);
   test_alarm_drops(log, seed);
   test_committed_not_cancelled(log, seed);
   test_one_outstanding(log, seed);
   test_timeout_and_late_response(log, seed);
+  test_quiesced_no_timeout(log, seed);
   test_register_routing(log, seed);
   test_checkpoint_hook(log, seed);
   test_record_secded(log, seed);

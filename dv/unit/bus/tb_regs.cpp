@@ -297,6 +297,59 @@ void test_w1c_against_fault(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+void test_w1c_in_write_cycle(TestLog& log, uint32_t seed) {
+  log.begin("w1c_takes_effect_in_write_cycle");
+  RegsBench b(&log, seed);
+  b.power_on_reset();
+  const uint32_t corr = 1u << regs::kTcmCorr;
+  const uint32_t bus = 1u << regs::kBusError;
+  b.in.src = corr | bus;
+  b.tick();
+  b.idle(2);
+  // a new report of the same source in the cycle the clear takes effect wins
+  b.psel = true;
+  b.pwrite = true;
+  b.pstrb = 0xF;
+  b.paddr = RegsBench::kRegsBase + regs::kFaultStatus;
+  b.pwdata = corr | bus;
+  b.in.src = corr;
+  b.tick();
+  b.penable = true;
+  b.tick();
+  b.psel = false;
+  b.penable = false;
+  b.idle(2);
+  uint32_t status = b.reg_read(regs::kFaultStatus).rdata;
+  log.check(status == corr, "status %04x after clear and new fault, expected %04x", status, corr);
+  // a core read beside the apb clear is served a cycle later and sees the cleared bit
+  b.in.src = bus;
+  b.tick();
+  b.idle(2);
+  b.psel = true;
+  b.pwrite = true;
+  b.pstrb = 0xF;
+  b.paddr = RegsBench::kRegsBase + regs::kFaultStatus;
+  b.pwdata = bus;
+  b.core_valid = true;
+  b.core_write = false;
+  b.core_addr = regs::kFaultStatus;
+  b.tick();
+  b.penable = true;
+  b.tick();
+  log.check(b.core_granted, "core read not granted in the access phase");
+  b.core_valid = false;
+  b.psel = false;
+  b.penable = false;
+  b.drive();
+  b.dut->clk = 0;
+  b.dut->eval();
+  log.check(b.dut->reg0_rsp_valid && (b.dut->reg0_rsp_rdata & bus) == 0,
+            "core read beside the clear returned %08x", b.dut->reg0_rsp_rdata);
+  b.tick();
+  b.idle(2);
+  log.end();
+}
+
 void test_two_cores(TestLog& log, uint32_t seed) {
   log.begin("two_cores_and_apb");
   RegsBench b(&log, seed);
@@ -405,6 +458,7 @@ int main(int argc, char** argv) {
   test_reset_mid_window(log, seed);
   test_apb_core_same_cycle(log, seed);
   test_w1c_against_fault(log, seed);
+  test_w1c_in_write_cycle(log, seed);
   test_two_cores(log, seed);
   test_random_traffic(log, seed * 7 + 1);
   test_random_traffic(log, seed * 7 + 2);
