@@ -347,6 +347,13 @@ module cw_dcls_top (
   wire cmp_rail_a;
   wire cmp_rail_b_n;
   wire cmp_alarm;
+  wire cmp_alarm_unit;
+  wire cmp_window_a;
+  wire cmp_window_b;
+  wire cmp_pass_commit;
+  wire cmp_pass_drop;
+  wire gate_cmp_armed;
+  wire gate_cmp_alarm;
   wire cmp_pair_fault;
   wire cmp_selftest_fault;
   wire cmp_selftest_busy;
@@ -555,7 +562,7 @@ module cw_dcls_top (
   assign main_cfg_boot_addr = cfg_boot_addr;
   assign main_cfg_debug_addr = cfg_debug_addr;
   assign main_cfg_hart_id = {CW_XLEN{1'b0}};
-  assign main_ctl_halt = ~cfg_run | flt_halt;
+  assign main_ctl_halt = ~cfg_run | safe_state;
   assign main_ctl_flush = 1'b0;
 
   // recovery ports idle without a rollback controller
@@ -928,12 +935,38 @@ module cw_dcls_top (
       .cmp_armed          (cmp_armed),
       .cmp_rail_a         (cmp_rail_a),
       .cmp_rail_b_n       (cmp_rail_b_n),
-      .cmp_alarm          (cmp_alarm),
+      .cmp_alarm          (cmp_alarm_unit),
+      .cmp_window_a       (cmp_window_a),
+      .cmp_window_b       (cmp_window_b),
       .cmp_pair_fault     (cmp_pair_fault),
       .cmp_selftest_fault (cmp_selftest_fault),
       .cmp_selftest_busy  (cmp_selftest_busy),
       .cmp_selftest_status(cmp_selftest_status)
   );
+
+  // the gate sees two copies of the compare result, each built from both rails, so that one
+  // stuck net cannot let an uncompared access out
+  cw_cmp_pass u_pass_commit (
+      .pass_rail_a  (cmp_rail_a),
+      .pass_rail_b_n(cmp_rail_b_n),
+      .pass_window_a(cmp_window_a),
+      .pass_window_b(cmp_window_b),
+      .pass_ok      (cmp_pass_commit)
+  );
+
+  cw_cmp_pass u_pass_drop (
+      .pass_rail_a  (cmp_rail_a),
+      .pass_rail_b_n(cmp_rail_b_n),
+      .pass_window_a(cmp_window_a),
+      .pass_window_b(cmp_window_b),
+      .pass_ok      (cmp_pass_drop)
+  );
+
+  assign gate_cmp_armed = cmp_armed & cmp_pass_commit;
+  assign gate_cmp_alarm = ~cmp_pass_drop;
+
+  // either copy raises the alarm
+  assign cmp_alarm = ~cmp_pass_commit | ~cmp_pass_drop;
 
   // an alarm that persists over several cycles is one event
   always @(posedge clk or negedge func_rst_n) begin
@@ -1090,9 +1123,9 @@ module cw_dcls_top (
       .rst_n               (func_rst_n),
       .cfg_bus_timeout     (cfg_bus_timeout),
       .cfg_split           (1'b0),
-      .cmp_armed           (cmp_armed),
-      .cmp_alarm           (cmp_alarm),
-      .gate_drop           (flt_halt),
+      .cmp_armed           (gate_cmp_armed),
+      .cmp_alarm           (gate_cmp_alarm),
+      .gate_drop           (safe_state),
       .dev_req_valid       (main_dev_req_valid),
       .dev_req_addr        (main_dev_req_addr),
       .dev_req_size        (main_dev_req_size),
@@ -1146,7 +1179,7 @@ module cw_dcls_top (
   cw_axi_master u_axi (
       .clk           (clk),
       .rst_n         (func_rst_n),
-      .mst_quiesce   (flt_quiesce),
+      .mst_quiesce   (safe_state),
       .mst0_req_valid(gate_mst_req_valid),
       .mst0_req_ready(gate_mst_req_ready),
       .mst0_req_addr (gate_mst_req_addr),
@@ -1385,15 +1418,17 @@ module cw_dcls_top (
   );
 
   // outputs with no consumer in lockstep: hart 1 inputs, the second gate ports,
-  // the recovery taps, the raw rails and the split and checkpoint settings
+  // the recovery taps, the split and checkpoint settings, the comparator's own combined alarm
+  // and the aggregator's halt and quiesce, which the safe-state output replaces
   wire unused_outputs = &{
     1'b0,
     irq_ext[1],
     irq_timer[1],
     irq_soft[1],
     debug_req[1],
-    cmp_rail_a,
-    cmp_rail_b_n,
+    cmp_alarm_unit,
+    flt_halt,
+    flt_quiesce,
     itcm_undo_valid,
     itcm_undo_addr,
     itcm_undo_data,
@@ -1433,7 +1468,8 @@ module cw_dcls_top (
     cfg_ckpt_interval
   };
 
-  // the watchdog reaches the safe-state pin on its own path
+  // the watchdog reaches the safe state on its own path, and the halt, the gate drop and the
+  // master quiesce all follow this output, so none of them lags the pin by a cycle
   assign safe_state = flt_safe_state | wdg_safe;
 
 endmodule

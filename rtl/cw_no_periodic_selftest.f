@@ -9,4 +9,5 @@ rtl/lockstep/cw_tap_fold.v
 rtl/lockstep/cw_cmp_lane.v
 rtl/lockstep/cw_cmp_selftest.v
 rtl/lockstep/cw_cmp.v
+rtl/lockstep/cw_cmp_pass.v
 rtl/cw_dcls_top.v

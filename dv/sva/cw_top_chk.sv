@@ -21,6 +21,7 @@ module cw_top_chk (
     cmp_alarm,
     cmp_alarm_event,
     gate_reg_req_valid,
+    gate_mst_req_valid,
     flt_status,
     safe_state,
     axi_awvalid,
@@ -67,6 +68,7 @@ module cw_top_chk (
   input wire cmp_alarm;
   input wire cmp_alarm_event;
   input wire gate_reg_req_valid;
+  input wire gate_mst_req_valid;
   input wire [CW_FAULT_SRC_W-1:0] flt_status;
   input wire safe_state;
   input wire axi_awvalid;
@@ -191,6 +193,18 @@ module cw_top_chk (
   a_safe_state_halts :
   assert property (@(posedge clk) disable iff (!func_rst_n) safe_state |-> main_ctl_halt);
 
+  // from the first safe-state cycle the gate commits nothing and the master grants nothing
+  a_safe_state_no_issue :
+  assert property (@(posedge clk) disable iff (!func_rst_n) safe_state |=> !$rose(
+      gate_reg_req_valid
+  ) && !$rose(
+      gate_mst_req_valid
+  ) && !$rose(
+      axi_arvalid
+  ) && !$rose(
+      axi_awvalid
+  ));
+
 endmodule
 
 bind cw_dcls_top cw_top_chk #(
@@ -219,6 +233,7 @@ bind cw_dcls_top cw_top_chk #(
     .cmp_alarm           (cmp_alarm),
     .cmp_alarm_event     (cmp_alarm_event),
     .gate_reg_req_valid  (gate_reg_req_valid),
+    .gate_mst_req_valid  (gate_mst_req_valid),
     .flt_status          (flt_status),
     .safe_state          (safe_state),
     .axi_awvalid         (axi_awvalid),

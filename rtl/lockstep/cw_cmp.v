@@ -21,6 +21,8 @@ module cw_cmp (
     cmp_rail_a,
     cmp_rail_b_n,
     cmp_alarm,
+    cmp_window_a,
+    cmp_window_b,
     cmp_pair_fault,
     cmp_selftest_fault,
     cmp_selftest_busy,
@@ -51,7 +53,6 @@ module cw_cmp (
   localparam LANE_STATUS = 6;
   localparam SIDES = 2;
   localparam [SIDES-1:0] RAIL_INVERT = 2'b10;
-  localparam BIT_W = 9;
   localparam PERIOD_W = 32;
   localparam SELFTEST_STATUS_W = 32;
 
@@ -82,6 +83,8 @@ module cw_cmp (
   output wire cmp_rail_a;
   output wire cmp_rail_b_n;
   output wire cmp_alarm;
+  output wire cmp_window_a;
+  output wire cmp_window_b;
   output reg cmp_pair_fault;
 
   // self-test
@@ -91,13 +94,11 @@ module cw_cmp (
 
   wire [LANES-1:0] cmp_inject_a;
   wire [LANES-1:0] cmp_inject_b;
-  wire [BIT_W-1:0] cmp_inject_bit;
+  wire cmp_round_done;
   wire [SIDES*LANES-1:0] cmp_inject;
   wire [SIDES*LANES-1:0] cmp_lane_q;
   wire [SIDES-1:0] cmp_armed_side;
   wire [SIDES-1:0] cmp_rail_side;
-  wire cmp_window_a;
-  wire cmp_window_b;
 
   assign cmp_inject = {cmp_inject_b, cmp_inject_a};
 
@@ -124,93 +125,86 @@ module cw_cmp (
       assign cmp_armed_side[side] = cmp_fill_q[CW_SKEW_CYCLES-1] & ~cmp_mask;
 
       cw_cmp_lane #(
-          .WIDTH(FETCH_W),
-          .BIT_W(BIT_W)
+          .WIDTH(FETCH_W)
       ) u_lane_fetch (
           .clk            (clk),
           .rst_n          (rst_n),
           .lane_main      (cmp_main_fetch),
           .lane_check     (cmp_check_fetch),
           .lane_inject    (cmp_inject[side*LANES+LANE_FETCH]),
-          .lane_inject_bit(cmp_inject_bit),
+          .lane_advance   (cmp_round_done),
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_FETCH])
       );
 
       cw_cmp_lane #(
-          .WIDTH(DATA_W),
-          .BIT_W(BIT_W)
+          .WIDTH(DATA_W)
       ) u_lane_data (
           .clk            (clk),
           .rst_n          (rst_n),
           .lane_main      (cmp_main_data),
           .lane_check     (cmp_check_data),
           .lane_inject    (cmp_inject[side*LANES+LANE_DATA]),
-          .lane_inject_bit(cmp_inject_bit),
+          .lane_advance   (cmp_round_done),
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_DATA])
       );
 
       cw_cmp_lane #(
-          .WIDTH(DEV_W),
-          .BIT_W(BIT_W)
+          .WIDTH(DEV_W)
       ) u_lane_dev (
           .clk            (clk),
           .rst_n          (rst_n),
           .lane_main      (cmp_main_dev),
           .lane_check     (cmp_check_dev),
           .lane_inject    (cmp_inject[side*LANES+LANE_DEV]),
-          .lane_inject_bit(cmp_inject_bit),
+          .lane_advance   (cmp_round_done),
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_DEV])
       );
 
       cw_cmp_lane #(
-          .WIDTH(RETIRE_W),
-          .BIT_W(BIT_W)
+          .WIDTH(RETIRE_W)
       ) u_lane_retire (
           .clk            (clk),
           .rst_n          (rst_n),
           .lane_main      (cmp_main_retire),
           .lane_check     (cmp_check_retire),
           .lane_inject    (cmp_inject[side*LANES+LANE_RETIRE]),
-          .lane_inject_bit(cmp_inject_bit),
+          .lane_advance   (cmp_round_done),
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_RETIRE])
       );
 
       cw_cmp_lane #(
-          .WIDTH(SIG_W),
-          .BIT_W(BIT_W)
+          .WIDTH(SIG_W)
       ) u_lane_sig (
           .clk            (clk),
           .rst_n          (rst_n),
           .lane_main      (cmp_main_sig),
           .lane_check     (cmp_check_sig),
           .lane_inject    (cmp_inject[side*LANES+LANE_SIG]),
-          .lane_inject_bit(cmp_inject_bit),
+          .lane_advance   (cmp_round_done),
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_SIG])
       );
 
       cw_cmp_lane #(
-          .WIDTH(CKPT_W),
-          .BIT_W(BIT_W)
+          .WIDTH(CKPT_W)
       ) u_lane_ckpt (
           .clk            (clk),
           .rst_n          (rst_n),
           .lane_main      (cmp_main_ckpt),
           .lane_check     (cmp_check_ckpt),
           .lane_inject    (cmp_inject[side*LANES+LANE_CKPT]),
-          .lane_inject_bit(cmp_inject_bit),
+          .lane_advance   (cmp_round_done),
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_CKPT])
       );
 
       cw_cmp_lane #(
-          .WIDTH(STATUS_W),
-          .BIT_W(BIT_W)
+          .WIDTH(STATUS_W)
       ) u_lane_status (
           .clk            (clk),
           .rst_n          (rst_n),
           .lane_main      (cmp_main_status),
           .lane_check     (cmp_check_status),
           .lane_inject    (cmp_inject[side*LANES+LANE_STATUS]),
-          .lane_inject_bit(cmp_inject_bit),
+          .lane_advance   (cmp_round_done),
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_STATUS])
       );
 
@@ -247,8 +241,7 @@ module cw_cmp (
   end
 
   cw_cmp_selftest #(
-      .LANES(LANES),
-      .BIT_W(BIT_W)
+      .LANES(LANES)
   ) u_selftest (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -260,7 +253,7 @@ module cw_cmp (
       .st_period    (cmp_selftest_period),
       .st_inject_a  (cmp_inject_a),
       .st_inject_b  (cmp_inject_b),
-      .st_inject_bit(cmp_inject_bit),
+      .st_round_done(cmp_round_done),
       .st_window_a  (cmp_window_a),
       .st_window_b  (cmp_window_b),
       .st_fault     (cmp_selftest_fault),

@@ -9,7 +9,7 @@ module cw_cmp_selftest (
     st_period,
     st_inject_a,
     st_inject_b,
-    st_inject_bit,
+    st_round_done,
     st_window_a,
     st_window_b,
     st_fault,
@@ -23,7 +23,6 @@ module cw_cmp_selftest (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter LANES = 7;
-  parameter BIT_W = 9;
 
   localparam LANE_W = 3;
   localparam [LANE_W-1:0] LAST_LANE = LANES - 1;
@@ -60,7 +59,7 @@ module cw_cmp_selftest (
   // injection and alarm steering
   output reg [LANES-1:0] st_inject_a;
   output reg [LANES-1:0] st_inject_b;
-  output reg [BIT_W-1:0] st_inject_bit;
+  output wire st_round_done;
   output wire st_window_a;
   output wire st_window_b;
 
@@ -114,7 +113,7 @@ module cw_cmp_selftest (
   // step issue
   assign st_step0 = |{st_inject_a, st_inject_b};
   assign st_in_flight = st_step0 | st_step1_q | st_step2_q;
-  assign st_issue = (~st_boot_done_q | st_pending_q) & st_armed & ~st_in_flight;
+  assign st_issue = (~st_boot_done_q | st_pending_q | st_periodic_due) & st_armed & ~st_in_flight;
 
   genvar select;
   generate
@@ -173,19 +172,20 @@ module cw_cmp_selftest (
     end
   end
 
-  // lane pointer, lanes of A then of B; the flipped bit moves on after every pass
+  // each lane moves its own flipped bit on when a round completes
+  assign st_round_done = st_step_done & st_last_step;
+
+  // lane pointer, lanes of A then of B
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_side_q <= SIDE_A;
       st_lane_q <= {LANE_W{1'b0}};
-      st_inject_bit <= {BIT_W{1'b0}};
       st_boot_done_q <= 1'b0;
       st_pass_count_q <= {PASS_W{1'b0}};
     end else if (st_step_done) begin
       if (st_last_step) begin
         st_side_q <= SIDE_A;
         st_lane_q <= {LANE_W{1'b0}};
-        st_inject_bit <= st_inject_bit + 1'b1;
         st_boot_done_q <= 1'b1;
         if (~&st_pass_count_q) begin
           st_pass_count_q <= st_pass_count_q + 1'b1;
@@ -238,13 +238,13 @@ module cw_cmp_selftest (
     end
   endgenerate
 
-  // a voided step stays pending and is issued again
+  // a step stays owed from its issue until it completes, so a void one is issued again
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_pending_q <= 1'b0;
     end else if (st_step_done) begin
       st_pending_q <= 1'b0;
-    end else if (st_periodic_due) begin
+    end else if (st_issue) begin
       st_pending_q <= 1'b1;
     end
   end

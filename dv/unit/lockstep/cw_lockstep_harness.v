@@ -9,6 +9,8 @@ module cw_lockstep_harness (
     rail_a,
     rail_b_n,
     alarm,
+    window_a,
+    window_b,
     pair_fault,
     selftest_fault,
     selftest_busy,
@@ -42,6 +44,8 @@ module cw_lockstep_harness (
   output wire rail_a;
   output wire rail_b_n;
   output wire alarm;
+  output wire window_a;
+  output wire window_b;
   output wire pair_fault;
   output wire selftest_fault;
   output wire selftest_busy;
@@ -89,6 +93,8 @@ module cw_lockstep_harness (
       .cmp_rail_a         (rail_a),
       .cmp_rail_b_n       (rail_b_n),
       .cmp_alarm          (alarm),
+      .cmp_window_a       (window_a),
+      .cmp_window_b       (window_b),
       .cmp_pair_fault     (pair_fault),
       .cmp_selftest_fault (selftest_fault),
       .cmp_selftest_busy  (selftest_busy),

@@ -298,6 +298,9 @@ void test_pair(uint64_t seed) {
   if (bench.pair_faults != 2) fail("two pair faults expected", bench.cycle());
 }
 
+// flipped bit of a step from the rounds completed so far, wrapping at the lane's width
+int walk_bit(uint32_t status, int lane) { return (int)((status >> kStPassLsb) % (uint32_t)kLanes[lane].width); }
+
 // periodic steps with a real mismatch in the same compare, the next one and the
 // one after; the alarm keeps its latency and the pair stays valid
 void test_periodic(uint64_t seed) {
@@ -315,7 +318,6 @@ void test_periodic(uint64_t seed) {
     auto *root = bench.root();
     uint32_t inject_a = root->cw_lockstep_harness__DOT__u_cmp__DOT__cmp_inject_a;
     uint32_t inject_b = root->cw_lockstep_harness__DOT__u_cmp__DOT__cmp_inject_b;
-    uint32_t bit = root->cw_lockstep_harness__DOT__u_cmp__DOT__cmp_inject_bit;
     if (inject_a | inject_b) {
       steps++;
       int lane = __builtin_ctz(inject_a | inject_b);
@@ -323,12 +325,7 @@ void test_periodic(uint64_t seed) {
       uint64_t now = bench.cycle();
       if (choice == 1) {
         // the same bit of the same lane as the injection
-        int width = kLanes[lane].width;
-        int sel_bits = 0;
-        while ((1 << sel_bits) < width) sel_bits++;
-        int flipped = (int)(bit & ((1u << sel_bits) - 1));
-        if (flipped >= width) flipped = 0;
-        flips[now] = kLanes[lane].lsb + flipped;
+        flips[now] = kLanes[lane].lsb + walk_bit(bench.top()->selftest_status, lane);
       } else if (choice == 2) {
         flips[now] = kLanes[(lane + 3) % kLaneCount].lsb;
       } else if (choice == 3) {
@@ -389,6 +386,83 @@ void test_dead_lane(uint64_t seed, int side, int lane) {
   if ((int)((status >> kStFailSide) & 1) != side) fail("status names the wrong comparator", bench.cycle());
 }
 
+// steps follow each other exactly one period apart in a clean run
+void test_period(uint64_t seed, uint32_t period) {
+  Bench bench(seed);
+  bench.set_period(period);
+  bench.rails_checked = false;
+  bench.reset(3);
+  wait_boot(bench);
+  std::vector<uint64_t> issued;
+  for (int i = 0; i < (int)period * 40; i++) {
+    auto *root = bench.root();
+    if (root->cw_lockstep_harness__DOT__u_cmp__DOT__cmp_inject_a | root->cw_lockstep_harness__DOT__u_cmp__DOT__cmp_inject_b)
+      issued.push_back(bench.cycle());
+    run_clean(bench, 1);
+  }
+#ifdef CW_NO_PERIODIC_SELFTEST
+  if (!issued.empty()) fail("periodic step in a build without it", bench.cycle());
+  return;
+#endif
+  if (issued.size() < 20) fail("too few periodic steps", bench.cycle());
+  for (size_t i = 1; i < issued.size(); i++) {
+    if (issued[i] - issued[i - 1] != period) {
+      std::printf("period %u: steps in cycles %llu and %llu\n", period, (unsigned long long)issued[i - 1],
+                  (unsigned long long)issued[i]);
+      fail("periodic steps not one period apart", bench.cycle());
+      break;
+    }
+  }
+  std::printf("period %u: %zu steps\n", period, issued.size());
+}
+
+// the first attempt of every step meets a real flip of the bit the step should flip, so the
+// two cancel and the rail under test stays quiet; the step is void and runs again clean
+void test_walk(uint64_t seed) {
+  Bench bench(seed);
+  bench.set_period(4);
+  bench.rails_checked = false;
+  bench.reset(3);
+  wait_boot(bench);
+  constexpr uint32_t kRounds = 310;
+  std::map<uint64_t, int> flips;
+  std::map<uint64_t, int> quiet_side;
+  int last_key = -1;
+  int cancelled = 0;
+  for (int i = 0; i < 200000 && (bench.top()->selftest_status >> kStPassLsb) < kRounds; i++) {
+    auto *root = bench.root();
+    uint64_t now = bench.cycle();
+    auto quiet = quiet_side.find(now);
+    if (quiet != quiet_side.end()) {
+      bool fired = quiet->second ? !bench.top()->rail_b_n : bench.top()->rail_a;
+      if (fired) {
+        fail("rail under test fired, so the flipped bit is not the expected one", now);
+      }
+      quiet_side.erase(quiet);
+    }
+    uint32_t inject_a = root->cw_lockstep_harness__DOT__u_cmp__DOT__cmp_inject_a;
+    uint32_t inject_b = root->cw_lockstep_harness__DOT__u_cmp__DOT__cmp_inject_b;
+    if (inject_a | inject_b) {
+      uint32_t status = bench.top()->selftest_status;
+      int side = inject_b ? 1 : 0;
+      int lane = __builtin_ctz(inject_a | inject_b);
+      int key = (int)(((status >> kStPassLsb) * 2 + side) * kLaneCount + lane);
+      if (key != last_key) {
+        flips[now] = kLanes[lane].lsb + walk_bit(status, lane);
+        quiet_side[now + 2] = side;
+        last_key = key;
+        cancelled++;
+      }
+    }
+    run_clean(bench, 1, flips);
+  }
+  uint32_t status = bench.top()->selftest_status;
+  if ((status >> kStPassLsb) < kRounds) fail("walk did not complete its rounds", bench.cycle());
+  if (status & kStFail) fail("walk reported a dead lane", bench.cycle());
+  if (bench.selftest_faults) fail("self-test fault during the walk", bench.cycle());
+  std::printf("walk: %u rounds, %d steps met their own bit\n", status >> kStPassLsb, cancelled);
+}
+
 // mask: no alarm for compares under the mask or in the refill after it
 void test_mask(uint64_t seed) {
   Bench bench(seed);
@@ -424,6 +498,12 @@ int main(int argc, char **argv) {
   for (int side = 0; side < 2; side++)
     for (int lane = 0; lane < kLaneCount; lane++) test_dead_lane(seed + lane, side, lane);
   test_mask(seed);
+  test_period(seed, 24);
+  test_period(seed, 5);
+  test_period(seed, 4);
+#ifndef CW_NO_PERIODIC_SELFTEST
+  test_walk(seed);
+#endif
   std::printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -18,6 +19,10 @@ constexpr uint32_t kRegId = 0x000;
 constexpr uint32_t kRegBuild = 0x004;
 constexpr uint32_t kRegCtrl = 0x00C;
 constexpr uint32_t kRegStatus = 0x010;
+constexpr uint32_t kRegMode = 0x014;
+constexpr uint32_t kRegWdgCtrl = 0x030;
+constexpr uint32_t kRegWdgMin = 0x034;
+constexpr uint32_t kRegWdgMax = 0x038;
 constexpr uint32_t kRegFaultStatus = 0x04C;
 constexpr uint32_t kRegSelftestStatus = 0x07C;
 constexpr uint32_t kRegFaultFirst = 0x054;
@@ -25,6 +30,7 @@ constexpr int kFaultAlarm = 2;
 constexpr int kFaultAlarmFatal = 14;
 constexpr uint32_t kIdValue = 0x43570100;
 constexpr uint32_t kStatusInitDone = 1u << 0;
+constexpr uint32_t kStatusSplit = 1u << 2;
 constexpr uint32_t kCtrlRun = 1u << 0;
 constexpr uint32_t kSelftestBootDone = 1u << 0;
 constexpr uint32_t kSelftestFail = 1u << 1;
@@ -237,6 +243,10 @@ class Bench {
 
  public:
   bool safe_expected = false;
+  void rearm_safe_check() {
+    safe_seen_ = false;
+    safe_expected = false;
+  }
 };
 
 void run_program(Bench &bench, const char *label) {
@@ -293,10 +303,12 @@ void functional_reset(Bench &bench, int cycles, const char *label) {
 // of the main output copy is flipped as it enters the second skew stage in t+1,
 // so the comparator sees it in t+2. The alarm must follow in t+4, the safe state
 // in t+5, and the gate must drop the store, so nothing reaches axi.
-void inject_alarm(Bench &bench) {
+void inject_alarm(Bench &bench, const std::string &label = "alarm run", std::function<void(bool)> force = nullptr,
+                  bool expect_safe = true) {
   auto &top = bench.top();
   auto *root = top.rootp;
   functional_reset(bench, 4, "before the alarm run");
+  if (force) force(true);
   bench.clear_log();
   bench.apb(true, kApbRegs + kRegCtrl, kCtrlRun);
   uint64_t start = cycle;
@@ -327,9 +339,15 @@ void inject_alarm(Bench &bench) {
     if (top.safe_state && !safe_cycle) safe_cycle = cycle;
     bench.tick();
   }
+  if (force) force(false);
+  if (!bench.writes().empty() || bench.reads() != 0) fail("an uncompared device access reached axi, " + label);
+  if (expect_safe && safe_cycle != drive + 5) fail("safe state not in the cycle after the alarm, " + label);
+  if (force) {
+    std::string safe = safe_cycle ? std::to_string(safe_cycle - drive) + " cycles after the drive" : "not entered";
+    std::printf("%s: safe state %s, %zu axi writes\n", label.c_str(), safe.c_str(), bench.writes().size());
+    return;
+  }
   if (alarm_cycle != drive + 4) fail("alarm not exactly 4 cycles after the drive");
-  if (safe_cycle != drive + 5) fail("safe state not in the cycle after the alarm");
-  if (!bench.writes().empty() || bench.reads() != 0) fail("an uncompared device access reached axi");
   uint32_t faults = bench.apb(false, kApbRegs + kRegFaultStatus, 0);
   uint32_t expected = (1u << kFaultAlarm) | (1u << kFaultAlarmFatal);
   if (faults != expected) fail("FAULT_STATUS after the alarm reads " + std::to_string(faults));
@@ -338,6 +356,127 @@ void inject_alarm(Bench &bench) {
   std::printf("alarm %llu cycles after the drive, safe state after %llu, %zu axi writes\n",
               (unsigned long long)(alarm_cycle - drive), (unsigned long long)(safe_cycle - drive),
               bench.writes().size());
+}
+
+// power-on reset, tcm initialization and the program loaded through the window
+void power_on(Bench &bench) {
+  auto &top = bench.top();
+  bench.context().assertOn(true);
+  bench.rearm_safe_check();
+  top.por_n = 0;
+  top.rst_n = 0;
+  for (int i = 0; i < 8; i++) bench.tick();
+  top.por_n = 1;
+  top.rst_n = 1;
+  for (int i = 0; i < 4; i++) bench.tick();
+  uint32_t status = 0;
+  for (int i = 0; i < 400; i++) {
+    status = bench.apb(false, kApbRegs + kRegStatus, 0);
+    if (status & kStatusInitDone) break;
+    for (int j = 0; j < 16; j++) bench.tick();
+  }
+  if (!(status & kStatusInitDone)) fail("tcm initialization never finished");
+  std::vector<uint32_t> code = program();
+  for (size_t i = 0; i < code.size(); i++) bench.apb(true, kApbItcm + 4 * i, code[i]);
+}
+
+// a stuck net between the rails and the gate must not let the flipped store out
+void stuck_compare_nets(Bench &bench) {
+  auto *root = bench.top().rootp;
+  struct Stuck {
+    const char *name;
+    std::function<void(bool)> force;
+    bool expect_safe;
+  };
+  std::vector<Stuck> nets = {
+      {"cmp_alarm stuck low",
+       [root](bool on) {
+         root->cw_dcls_top__DOT__cmp_alarm__VforceEn = on;
+         root->cw_dcls_top__DOT__cmp_alarm__VforceVal = 0;
+       },
+       false},
+      {"cmp_pass_commit stuck high",
+       [root](bool on) {
+         root->cw_dcls_top__DOT__cmp_pass_commit__VforceEn = on;
+         root->cw_dcls_top__DOT__cmp_pass_commit__VforceVal = 1;
+       },
+       true},
+      {"cmp_pass_drop stuck high",
+       [root](bool on) {
+         root->cw_dcls_top__DOT__cmp_pass_drop__VforceEn = on;
+         root->cw_dcls_top__DOT__cmp_pass_drop__VforceVal = 1;
+       },
+       true},
+  };
+  for (const Stuck &net : nets) {
+    power_on(bench);
+    inject_alarm(bench, net.name, net.force, net.expect_safe);
+  }
+}
+
+// a watchdog expiry around the first device access: from the first cycle of the safe state the
+// core is halted, and from the next cycle on no request leaves the gate or the axi master
+void watchdog_safe_state(Bench &bench) {
+  auto &top = bench.top();
+  auto *root = top.rootp;
+
+  // the first request of a clean run sets the sweep
+  power_on(bench);
+  bench.apb(true, kApbRegs + kRegCtrl, kCtrlRun);
+  uint64_t run = cycle;
+  while (!top.axi_awvalid && cycle - run < 5000) bench.tick();
+  uint64_t first = cycle - run;
+
+  int checked = 0;
+  for (uint64_t max = first > 12 ? first - 12 : 1; max <= first + 2; max++) {
+    power_on(bench);
+    bench.safe_expected = true;
+    bench.apb(true, kApbRegs + kRegWdgMin, 0);
+    bench.apb(true, kApbRegs + kRegWdgMax, (uint32_t)max);
+    bench.apb(true, kApbRegs + kRegWdgCtrl, 1);
+    bench.apb(true, kApbRegs + kRegCtrl, kCtrlRun);
+    uint64_t safe_cycle = 0;
+    bool before[4] = {};
+    bool running = false;
+    bool issued = false;
+    for (int i = 0; i < 400; i++) {
+      top.clk = 0;
+      top.eval();
+      bool now[4] = {(bool)root->cw_dcls_top__DOT__gate_mst_req_valid, (bool)root->cw_dcls_top__DOT__gate_reg_req_valid,
+                     (bool)top.axi_awvalid, (bool)top.axi_arvalid};
+      if (top.safe_state && !safe_cycle) safe_cycle = cycle;
+      if (safe_cycle && !root->cw_dcls_top__DOT__main_ctl_halt && !running) {
+        fail("core not halted in the safe state, watchdog max " + std::to_string(max));
+        running = true;
+      }
+      for (int k = 0; k < 4; k++) {
+        if (safe_cycle && cycle > safe_cycle && now[k] && !before[k] && !issued) {
+          fail("request issued " + std::to_string(cycle - safe_cycle) + " cycles into the safe state, watchdog max " +
+               std::to_string(max));
+          issued = true;
+        }
+        before[k] = now[k];
+      }
+      bench.tick();
+    }
+    if (!safe_cycle) fail("watchdog never expired, max " + std::to_string(max));
+    checked++;
+  }
+  std::printf("watchdog: first write request %llu cycles after run, %d expiry points\n", (unsigned long long)first,
+              checked);
+}
+
+// split mode is not built, so a set MODE.SPLIT must leave the island in lockstep
+void split_ignored(Bench &bench) {
+  power_on(bench);
+  bool slverr = false;
+  bench.apb(true, kApbRegs + kRegMode, 1, &slverr);
+  uint32_t mode = bench.apb(false, kApbRegs + kRegMode, 0);
+  uint32_t status = bench.apb(false, kApbRegs + kRegStatus, 0);
+  std::printf("split: MODE write %s, MODE reads %u, STATUS.SPLIT reads %u\n", slverr ? "refused" : "taken", mode,
+              (status & kStatusSplit) ? 1u : 0u);
+  run_program(bench, "run with MODE.SPLIT written");
+  inject_alarm(bench, "alarm with MODE.SPLIT written");
 }
 
 }  // namespace
@@ -414,6 +553,11 @@ int main(int argc, char **argv) {
 
   // alarm while the first device store waits at the gate
   inject_alarm(bench);
+
+  // later checks start from their own power-on reset
+  stuck_compare_nets(bench);
+  watchdog_safe_state(bench);
+  split_ignored(bench);
   std::printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
