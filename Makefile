@@ -6,7 +6,7 @@ SPIKE ?= $(BUILD)/venv/bin/spike
 export SPIKE
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test unit top elab synth model mutants clean
+.PHONY: all ci lint test unit top elab formal synth model mutants clean
 
 all: ci
 
@@ -40,6 +40,9 @@ unit:
 
 top:
 	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim
+
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 synth:
 	bash syn/run_synth.sh $(TOP) $(BUILD)/synth

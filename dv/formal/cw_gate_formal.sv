@@ -1,0 +1,441 @@
+module cw_gate_formal (
+    clk,
+    rst_n,
+    cfg_bus_timeout,
+    cmp_armed,
+    cmp_alarm,
+    gate_drop,
+    dev_req_valid,
+    dev_req_addr,
+    dev_req_size,
+    dev_req_write,
+    dev_req_wdata,
+    dev_req_priv,
+    gate_ckpt_done,
+    gate_ckpt_tag,
+    reg_req_ready,
+    reg_rsp_valid,
+    reg_rsp_rdata,
+    reg_rsp_err,
+    mst_req_ready,
+    mst_rsp_valid,
+    mst_rsp_rdata,
+    mst_rsp_err
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter TIMEOUT_MAX = 5;
+  parameter PROOF = 0;
+  parameter CORE_HOLDS = 1;
+
+  localparam PROOF_SAFETY = 0;
+  localparam PROOF_PROGRESS = 1;
+  localparam PROOF_REPORT = 2;
+  localparam TAG_W = 1;
+  localparam TIMER_W = 32;
+  localparam REG_DATA_W = 32;
+  localparam AGE_W = 5;
+  localparam LEFT_W = 3;
+  localparam [AGE_W-1:0] AGE_TOP = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] COMPARE_AGE = CW_ALARM_LATENCY;
+  localparam CKPT_MAX = 3;
+  localparam PAYLOAD_W = CW_ADDR_W + CW_SIZE_W + 1 + CW_XLEN + 1;
+  localparam REG_PAYLOAD_W = CW_REG_OFFSET_W + 1 + REG_DATA_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIMER_W-1:0] cfg_bus_timeout;
+  input wire cmp_armed;
+  input wire cmp_alarm;
+  input wire gate_drop;
+  input wire dev_req_valid;
+  input wire [CW_ADDR_W-1:0] dev_req_addr;
+  input wire [CW_SIZE_W-1:0] dev_req_size;
+  input wire dev_req_write;
+  input wire [CW_XLEN-1:0] dev_req_wdata;
+  input wire dev_req_priv;
+  input wire gate_ckpt_done;
+  input wire [TAG_W-1:0] gate_ckpt_tag;
+  input wire reg_req_ready;
+  input wire reg_rsp_valid;
+  input wire [REG_DATA_W-1:0] reg_rsp_rdata;
+  input wire reg_rsp_err;
+  input wire mst_req_ready;
+  input wire mst_rsp_valid;
+  input wire [CW_XLEN-1:0] mst_rsp_rdata;
+  input wire mst_rsp_err;
+
+  wire dev_rsp_valid;
+  wire [CW_XLEN-1:0] dev_rsp_rdata;
+  wire dev_rsp_err;
+  wire gate_ckpt_req;
+  wire reg_req_valid;
+  wire [CW_REG_OFFSET_W-1:0] reg_req_addr;
+  wire reg_req_write;
+  wire [REG_DATA_W-1:0] reg_req_wdata;
+  wire mst_req_valid;
+  wire [CW_ADDR_W-1:0] mst_req_addr;
+  wire [CW_SIZE_W-1:0] mst_req_size;
+  wire mst_req_write;
+  wire [CW_XLEN-1:0] mst_req_wdata;
+  wire mst_req_priv;
+  wire gate_timeout;
+  wire [CW_ADDR_W-1:0] gate_timeout_addr;
+
+  // the record and its replay port are left open, so they are swept away
+  cw_gate #(
+      .TAG_W(TAG_W)
+  ) u_gate (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_bus_timeout     (cfg_bus_timeout),
+      .cfg_split           (1'b0),
+      .cmp_armed           (cmp_armed),
+      .cmp_alarm           (cmp_alarm),
+      .gate_drop           (gate_drop),
+      .dev_req_valid       (dev_req_valid),
+      .dev_req_addr        (dev_req_addr),
+      .dev_req_size        (dev_req_size),
+      .dev_req_write       (dev_req_write),
+      .dev_req_wdata       (dev_req_wdata),
+      .dev_req_priv        (dev_req_priv),
+      .dev_rsp_valid       (dev_rsp_valid),
+      .dev_rsp_rdata       (dev_rsp_rdata),
+      .dev_rsp_err         (dev_rsp_err),
+      .gate_ckpt_req       (gate_ckpt_req),
+      .gate_ckpt_done      (gate_ckpt_done),
+      .gate_ckpt_tag       (gate_ckpt_tag),
+      .gate_replay_arm     (1'b0),
+      .gate_replay_tag     ({TAG_W{1'b0}}),
+      .gate_replay_mismatch(),
+      .rec_valid           (),
+      .rec_done            (),
+      .rec_addr            (),
+      .rec_size            (),
+      .rec_write           (),
+      .rec_wdata           (),
+      .rec_priv            (),
+      .rec_rdata           (),
+      .rec_err             (),
+      .rec_tag             (),
+      .rec_single          (),
+      .rec_double          (),
+      .reg_req_valid       (reg_req_valid),
+      .reg_req_ready       (reg_req_ready),
+      .reg_req_addr        (reg_req_addr),
+      .reg_req_write       (reg_req_write),
+      .reg_req_wdata       (reg_req_wdata),
+      .reg_rsp_valid       (reg_rsp_valid),
+      .reg_rsp_rdata       (reg_rsp_rdata),
+      .reg_rsp_err         (reg_rsp_err),
+      .mst_req_valid       (mst_req_valid),
+      .mst_req_ready       (mst_req_ready),
+      .mst_req_addr        (mst_req_addr),
+      .mst_req_size        (mst_req_size),
+      .mst_req_write       (mst_req_write),
+      .mst_req_wdata       (mst_req_wdata),
+      .mst_req_priv        (mst_req_priv),
+      .mst_rsp_valid       (mst_rsp_valid),
+      .mst_rsp_rdata       (mst_rsp_rdata),
+      .mst_rsp_err         (mst_rsp_err),
+      .gate_timeout        (gate_timeout),
+      .gate_timeout_addr   (gate_timeout_addr)
+  );
+
+  // formal start
+  reg init_q = 1'b1;
+
+  always @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  // presentation of one access
+  reg present_q;
+  reg [AGE_W-1:0] age_q;
+  reg [PAYLOAD_W-1:0] payload_q;
+  reg [PAYLOAD_W-1:0] first_q;
+  reg alarm_early_q;
+  reg alarm_compare_q;
+  reg ckpt_pending_q;
+  reg ckpt_valid_q;
+  reg commit_seen_q;
+  reg compared_q;
+  reg validated_q;
+  reg dropped_q;
+  reg issued_q;
+  reg answered_q;
+  reg second_q;
+  reg [LEFT_W-1:0] timeout_q;
+  reg [LEFT_W-1:0] timeout_max_q;
+
+  wire [PAYLOAD_W-1:0] payload = {
+    dev_req_addr, dev_req_size, dev_req_write, dev_req_wdata, dev_req_priv
+  };
+  wire [PAYLOAD_W-1:0] first = present_q ? first_q : payload;
+  wire [CW_ADDR_W-1:0] first_addr = first_q[PAYLOAD_W-1-:CW_ADDR_W];
+  wire [CW_SIZE_W-1:0] first_size = first_q[CW_XLEN+2+:CW_SIZE_W];
+  wire first_write = first_q[CW_XLEN+1];
+  wire [CW_XLEN-1:0] first_wdata = first_q[1+:CW_XLEN];
+  wire first_in_regs = (first_addr[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
+      CW_REGS_BASE[CW_ADDR_W-1:CW_REG_OFFSET_W]);
+  wire first_reg_ok = (first_size == CW_SIZE_W32) && (first_addr[1:0] == 2'b00);
+
+  wire live = dev_req_valid && present_q;
+  wire [AGE_W-1:0] age = present_q ? age_q : {AGE_W{1'b0}};
+  wire alarm = cmp_alarm || gate_drop;
+  wire in_compare = (age >= COMPARE_AGE);
+  wire alarm_early = (present_q && alarm_early_q) || (alarm && !in_compare);
+  wire alarm_compare = (present_q && alarm_compare_q) || (alarm && in_compare);
+  wire ckpt_pending = live && (ckpt_pending_q || gate_ckpt_req);
+  wire ckpt_valid = (present_q && ckpt_valid_q) || gate_ckpt_done;
+  wire compared = dev_req_valid && in_compare && !alarm_compare;
+  wire commit_ok = compared && !alarm_early && (ckpt_valid || (CW_HAS_ROLLBACK == 0));
+  wire commit_seen = present_q && commit_seen_q;
+
+  // progress bounds from the largest timeout in use
+  wire [LEFT_W-1:0] timeout_max = (cfg_bus_timeout[LEFT_W-1:0] > timeout_max_q) ?
+      cfg_bus_timeout[LEFT_W-1:0] : timeout_max_q;
+  wire [AGE_W-1:0] issue_limit = ((timeout_max > COMPARE_AGE) ? timeout_max : COMPARE_AGE) + 2;
+  wire [AGE_W-1:0] answer_limit = issue_limit + ((timeout_max > 2) ? timeout_max : 2) + 2;
+
+  // bus side transactions
+  reg mst_hold_q;
+  reg mst_open_q;
+  reg mst_accepted_q;
+  reg mst_owned_q;
+  reg [LEFT_W-1:0] mst_left_q;
+  reg mst_expired_q;
+  reg [CW_ADDR_W-1:0] mst_addr_q;
+  reg [PAYLOAD_W-1:0] mst_payload_q;
+  reg reg_hold_q;
+  reg reg_open_q;
+  reg reg_accepted_q;
+  reg reg_owned_q;
+  reg reg_upper_q;
+  reg [REG_PAYLOAD_W-1:0] reg_payload_q;
+
+  wire mst_issue = mst_req_valid && !mst_hold_q;
+  wire reg_issue = reg_req_valid && !reg_hold_q;
+  wire issued = (present_q && issued_q) || mst_issue || reg_issue;
+  wire mst_open = mst_open_q || mst_issue;
+  wire [LEFT_W-1:0] mst_left = mst_issue ? timeout_q : mst_left_q;
+  wire mst_expired = mst_open_q && mst_expired_q;
+  wire mst_on_time = !mst_expired;
+  wire mst_last = mst_open && !mst_expired && (mst_left == {LEFT_W{1'b0}});
+  wire mst_owned = live && (mst_owned_q || mst_issue);
+  wire reg_owned = live && (reg_owned_q || reg_issue);
+  wire own_mst_rsp = mst_rsp_valid && mst_owned && mst_on_time;
+  wire own_reg_rsp = reg_rsp_valid && reg_owned;
+  wire [PAYLOAD_W-1:0] mst_payload = {
+    mst_req_addr, mst_req_size, mst_req_write, mst_req_wdata, mst_req_priv
+  };
+  wire [REG_PAYLOAD_W-1:0] reg_payload = {reg_req_addr, reg_req_write, reg_req_wdata};
+
+  // response owed to the core
+  reg expect_q;
+  reg expect_reg_q;
+  reg [CW_XLEN-1:0] expect_rdata_q;
+  reg expect_err_q;
+  reg timeout_due_q;
+  reg timeout_fired_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      present_q <= 1'b0;
+      age_q <= {AGE_W{1'b0}};
+      payload_q <= {PAYLOAD_W{1'b0}};
+      first_q <= {PAYLOAD_W{1'b0}};
+      alarm_early_q <= 1'b0;
+      alarm_compare_q <= 1'b0;
+      ckpt_pending_q <= 1'b0;
+      ckpt_valid_q <= 1'b0;
+      commit_seen_q <= 1'b0;
+      compared_q <= 1'b0;
+      validated_q <= 1'b0;
+      dropped_q <= 1'b0;
+      issued_q <= 1'b0;
+      answered_q <= 1'b0;
+      second_q <= 1'b0;
+      timeout_q <= {LEFT_W{1'b0}};
+      timeout_max_q <= {LEFT_W{1'b0}};
+    end else begin
+      present_q <= dev_req_valid && !dev_rsp_valid;
+      age_q <= (age == AGE_TOP) ? AGE_TOP : age + 1'b1;
+      payload_q <= payload;
+      first_q <= first;
+      alarm_early_q <= alarm_early;
+      alarm_compare_q <= alarm_compare;
+      ckpt_pending_q <= ckpt_pending && !gate_ckpt_done;
+      ckpt_valid_q <= ckpt_valid;
+      commit_seen_q <= commit_seen || commit_ok;
+      compared_q <= compared;
+      validated_q <= ckpt_valid;
+      dropped_q <= alarm_early || alarm_compare;
+      issued_q <= issued;
+      answered_q <= dev_rsp_valid;
+      second_q <= second_q || (dev_rsp_valid && issued);
+      timeout_q <= cfg_bus_timeout[LEFT_W-1:0];
+      timeout_max_q <= timeout_max;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mst_hold_q <= 1'b0;
+      mst_open_q <= 1'b0;
+      mst_accepted_q <= 1'b0;
+      mst_owned_q <= 1'b0;
+      mst_left_q <= {LEFT_W{1'b0}};
+      mst_expired_q <= 1'b0;
+      mst_addr_q <= {CW_ADDR_W{1'b0}};
+      mst_payload_q <= {PAYLOAD_W{1'b0}};
+      reg_hold_q <= 1'b0;
+      reg_open_q <= 1'b0;
+      reg_accepted_q <= 1'b0;
+      reg_owned_q <= 1'b0;
+      reg_upper_q <= 1'b0;
+      reg_payload_q <= {REG_PAYLOAD_W{1'b0}};
+    end else begin
+      mst_hold_q <= mst_req_valid && !mst_req_ready;
+      mst_open_q <= mst_open && !mst_rsp_valid;
+      mst_accepted_q <= (mst_accepted_q || (mst_req_valid && mst_req_ready)) && !mst_rsp_valid;
+      mst_owned_q <= mst_owned;
+      mst_left_q <= (mst_left == {LEFT_W{1'b0}}) ? mst_left : mst_left - 1'b1;
+      mst_expired_q <= mst_open && (mst_expired || (mst_last && !mst_rsp_valid));
+      mst_payload_q <= mst_payload;
+      reg_hold_q <= reg_req_valid && !reg_req_ready;
+      reg_open_q <= (reg_open_q || reg_issue) && !reg_rsp_valid;
+      reg_accepted_q <= (reg_accepted_q || (reg_req_valid && reg_req_ready)) && !reg_rsp_valid;
+      reg_owned_q <= reg_owned;
+      if (mst_issue) begin
+        mst_addr_q <= mst_req_addr;
+      end
+      if (reg_issue) begin
+        reg_upper_q <= reg_req_addr[2];
+      end
+      reg_payload_q <= reg_payload;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_q <= 1'b0;
+      expect_reg_q <= 1'b0;
+      expect_rdata_q <= {CW_XLEN{1'b0}};
+      expect_err_q <= 1'b0;
+      timeout_due_q <= 1'b0;
+      timeout_fired_q <= 1'b0;
+    end else begin
+      expect_q <= own_mst_rsp || own_reg_rsp;
+      expect_reg_q <= own_reg_rsp;
+      expect_rdata_q <= own_reg_rsp ?
+          (reg_upper_q ? {reg_rsp_rdata, {REG_DATA_W{1'b0}}} : {{REG_DATA_W{1'b0}}, reg_rsp_rdata}) :
+          mst_rsp_rdata;
+      expect_err_q <= own_reg_rsp ? reg_rsp_err : mst_rsp_err;
+      timeout_due_q <= mst_owned && mst_last && !mst_rsp_valid;
+      timeout_fired_q <= mst_last && !mst_rsp_valid && !(gate_drop && mst_req_valid && !mst_req_ready);
+    end
+  end
+
+  // environment
+  always @* begin
+    if (init_q) begin
+      u_start_in_reset : assume (!rst_n);
+    end
+    u_timeout_small : assume (cfg_bus_timeout <= TIMEOUT_MAX);
+    if (rst_n) begin
+      u_core_holds :
+      assume (!(present_q && dev_req_valid) || (payload == payload_q) || (CORE_HOLDS == 0));
+      u_ckpt_answers : assume (!gate_ckpt_done || ckpt_pending);
+      u_mst_rsp_open : assume (!mst_rsp_valid || mst_accepted_q);
+      u_reg_rsp_open : assume (!reg_rsp_valid || reg_accepted_q);
+    end
+    if (rst_n && (PROOF == PROOF_PROGRESS)) begin
+      u_armed : assume (cmp_armed);
+      u_ckpt_bound : assume (!(ckpt_pending && (age > CKPT_MAX) && !gate_ckpt_done));
+      u_reg_ready_bound : assume (!reg_hold_q || reg_req_ready);
+      u_reg_rsp_next : assume (!reg_accepted_q || reg_rsp_valid);
+    end
+  end
+
+  // properties
+  always @* begin
+    if (!rst_n) begin
+      a_reset_quiet : assert (!mst_req_valid && !reg_req_valid && !dev_rsp_valid);
+    end
+    if (rst_n && (PROOF == PROOF_SAFETY)) begin
+      a_mst_compared : assert (!mst_issue || compared_q);
+      a_reg_compared : assert (!reg_issue || compared_q);
+      a_issue_validated :
+      assert (!(mst_issue || reg_issue) || validated_q || (CW_HAS_ROLLBACK == 0));
+      a_dropped_not_issued : assert (!(mst_issue || reg_issue) || !dropped_q);
+
+      a_mst_request : assert (!mst_issue || (!first_in_regs && (mst_payload == first_q)));
+      a_reg_request :
+      assert (!reg_issue || (first_in_regs && first_reg_ok &&
+          (reg_payload == {first_addr[CW_REG_OFFSET_W-1:0], first_write,
+          first_wdata[REG_DATA_W-1:0]})));
+      a_mst_hold : assert (!mst_hold_q || (mst_req_valid && (mst_payload == mst_payload_q)));
+      a_reg_hold : assert (!reg_hold_q || (reg_req_valid && (reg_payload == reg_payload_q)));
+
+      a_mst_single : assert (!mst_issue || (!mst_open_q && !reg_open_q));
+      a_reg_single : assert (!reg_issue || (!reg_open_q && (!mst_open_q || mst_expired)));
+
+      a_rsp_presented : assert (!dev_rsp_valid || present_q);
+      a_rsp_committed : assert (!dev_rsp_valid || commit_seen);
+      a_rsp_source : assert (!dev_rsp_valid || expect_q || dev_rsp_err);
+      a_rsp_error_data : assert (!dev_rsp_valid || expect_q || (dev_rsp_rdata == {CW_XLEN{1'b0}}));
+      a_rsp_data :
+      assert (!(dev_rsp_valid && expect_q) ||
+          ((dev_rsp_rdata == expect_rdata_q) && (dev_rsp_err == expect_err_q)));
+      a_rsp_kept : assert (!expect_q || dev_rsp_valid);
+      a_timeout_answer : assert (!(timeout_due_q && present_q) || (dev_rsp_valid && dev_rsp_err));
+    end
+    if (rst_n && (PROOF == PROOF_REPORT)) begin
+      a_timeout_report :
+      assert ((gate_timeout == timeout_fired_q) &&
+          (!gate_timeout || (gate_timeout_addr == mst_addr_q)));
+    end
+    if (rst_n && (PROOF == PROOF_PROGRESS)) begin
+      a_issue_bound :
+      assert (!(live && (age == issue_limit) && !alarm_early && !alarm_compare &&
+          !issued && !dev_rsp_valid));
+      a_answer_bound :
+      assert (!(live && (age == answer_limit) && (issued || (!alarm_early && !alarm_compare))));
+    end
+  end
+
+  // traffic_q is not reset, so a cover can see the cycle a reset lands in
+  reg traffic_q = 1'b0;
+
+  always @(posedge clk) begin
+    traffic_q <= rst_n && (mst_open_q || reg_open_q);
+  end
+
+  // scenarios
+  always @* begin
+    if (rst_n) begin
+      c_mst_issue : cover (mst_issue);
+      c_reg_issue : cover (reg_issue);
+      c_mst_data : cover (dev_rsp_valid && expect_q && !expect_reg_q && !dev_rsp_err);
+      c_mst_error : cover (dev_rsp_valid && expect_q && !expect_reg_q && dev_rsp_err);
+      c_reg_data : cover (dev_rsp_valid && expect_reg_q && !dev_rsp_err && reg_upper_q);
+      c_size_error : cover (dev_rsp_valid && !expect_q && first_in_regs && !first_reg_ok);
+      c_dropped : cover (present_q && alarm_early_q && alarm_compare_q && !dev_req_valid);
+      c_alarm_after_commit : cover (dev_rsp_valid && expect_q && present_q && alarm_compare_q);
+      c_timeout : cover (timeout_due_q && dev_rsp_valid);
+      c_late_discarded : cover (mst_rsp_valid && mst_expired && !present_q);
+      c_stale_error : cover (dev_rsp_valid && !expect_q && mst_expired && !first_in_regs);
+      c_reg_beside_stale : cover (reg_issue && mst_expired);
+      c_withdrawn : cover (mst_open_q && !mst_owned && dev_req_valid && !present_q);
+      c_back_to_back : cover (dev_req_valid && answered_q);
+      c_second_issue : cover ((mst_issue || reg_issue) && second_q);
+    end
+    c_reset_in_traffic : cover (!rst_n && traffic_q);
+  end
+
+endmodule

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+root="$(cd "$here/../.." && pwd)"
+build="$(realpath -m "${1:-$root/build/formal}")"
+limit="${FORMAL_TIME_LIMIT:-900}"
+mkdir -p "$build"
+# abc can hang when TMPDIR is a long path
+export TMPDIR="${TMPDIR:-/tmp}"
+
+status=0
+for tool in sby yosys yosys-abc yices-smt2; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "formal: $tool not found"
+    status=1
+  fi
+done
+if [ "$status" -ne 0 ]; then
+  exit 1
+fi
+
+# sby resolves [files] against the working directory
+cd "$here"
+for sby_file in *.sby; do
+  job="${sby_file%.sby}"
+  prefix="$build/$job"
+  rm -rf "$prefix" "${prefix}"_*
+  tasks="$(sby --dumptasks "$sby_file")"
+
+  timeout "$limit" sby -f --prefix "$prefix" "$sby_file" >"$build/$job.log" 2>&1
+  rc=$?
+  if [ "$rc" -eq 124 ]; then
+    echo "$job: stopped after $limit s, see $build/$job.log"
+    status=1
+  fi
+
+  # one line per property
+  while IFS=, read -r _ task mode _ name _ kind result trace depth; do
+    [ "$task" = "task_name" ] && continue
+    depth="${depth:-0}"
+    name="${name#*.}"
+    case "$kind:$result" in
+      ASSERT:PASS)
+        if [ "$mode" = "prove" ]; then
+          line="proved"
+        else
+          line="passed to depth $depth"
+        fi
+        ;;
+      ASSERT:FAIL)
+        line="FAILED at step $depth, trace $trace"
+        status=1
+        ;;
+      COVER:PASS)
+        line="reached at step $depth"
+        ;;
+      COVER:FAIL)
+        line="UNREACHED within depth $depth"
+        status=1
+        ;;
+      *)
+        line="UNDECIDED ($result)"
+        status=1
+        ;;
+    esac
+    printf '%s %-14s %-22s %s\n' "$job" "$task" "$name" "$line"
+  done < <(sby --prefix "$prefix" --statusfmt csv --latest "$sby_file" 2>/dev/null | sort -t, -k2,2 -k5,5)
+
+  # one line per task, from the status file each task leaves behind
+  for task in $tasks; do
+    result="$(cd "${prefix}_$task" 2>/dev/null && ls PASS FAIL ERROR TIMEOUT UNKNOWN 2>/dev/null | head -n 1)"
+    engine="$(sed -n "/^\[engines\]/,/^\[/s/^$task: *//p" "$sby_file" | head -n 1)"
+    echo "$job $task: ${result:-NO RESULT} ($engine)"
+    if [ "$result" != "PASS" ]; then
+      status=1
+    fi
+  done
+done
+
+exit $status

@@ -1,0 +1,404 @@
+module cw_gate_formal_chk (
+    clk,
+    rst_n,
+    cfg_bus_timeout,
+    cfg_split,
+    cmp_armed,
+    cmp_alarm,
+    gate_drop,
+    dev_req_valid,
+    dev_req_addr,
+    dev_req_size,
+    dev_req_write,
+    dev_req_wdata,
+    dev_req_priv,
+    dev_rsp_valid,
+    dev_rsp_rdata,
+    dev_rsp_err,
+    gate_ckpt_done,
+    gate_replay_arm,
+    gate_replay_mismatch,
+    reg_req_valid,
+    reg_req_ready,
+    reg_req_addr,
+    reg_req_write,
+    reg_req_wdata,
+    reg_rsp_valid,
+    reg_rsp_rdata,
+    reg_rsp_err,
+    mst_req_valid,
+    mst_req_ready,
+    mst_req_addr,
+    mst_req_size,
+    mst_req_write,
+    mst_req_wdata,
+    mst_req_priv,
+    mst_rsp_valid,
+    mst_rsp_rdata,
+    mst_rsp_err,
+    gate_timeout,
+    gate_timeout_addr
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam TIMER_W = 32;
+  localparam REG_DATA_W = 32;
+  localparam AGE_W = TIMER_W + 2;
+  localparam [AGE_W-1:0] AGE_TOP = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] COMPARE_AGE = CW_ALARM_LATENCY;
+  localparam [AGE_W-1:0] CKPT_MAX = 3;
+  localparam PAYLOAD_W = CW_ADDR_W + CW_SIZE_W + 1 + CW_XLEN + 1;
+  localparam REG_PAYLOAD_W = CW_REG_OFFSET_W + 1 + REG_DATA_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIMER_W-1:0] cfg_bus_timeout;
+  input wire cfg_split;
+  input wire cmp_armed;
+  input wire cmp_alarm;
+  input wire gate_drop;
+  input wire dev_req_valid;
+  input wire [CW_ADDR_W-1:0] dev_req_addr;
+  input wire [CW_SIZE_W-1:0] dev_req_size;
+  input wire dev_req_write;
+  input wire [CW_XLEN-1:0] dev_req_wdata;
+  input wire dev_req_priv;
+  input wire dev_rsp_valid;
+  input wire [CW_XLEN-1:0] dev_rsp_rdata;
+  input wire dev_rsp_err;
+  input wire gate_ckpt_done;
+  input wire gate_replay_arm;
+  input wire gate_replay_mismatch;
+  input wire reg_req_valid;
+  input wire reg_req_ready;
+  input wire [CW_REG_OFFSET_W-1:0] reg_req_addr;
+  input wire reg_req_write;
+  input wire [REG_DATA_W-1:0] reg_req_wdata;
+  input wire reg_rsp_valid;
+  input wire [REG_DATA_W-1:0] reg_rsp_rdata;
+  input wire reg_rsp_err;
+  input wire mst_req_valid;
+  input wire mst_req_ready;
+  input wire [CW_ADDR_W-1:0] mst_req_addr;
+  input wire [CW_SIZE_W-1:0] mst_req_size;
+  input wire mst_req_write;
+  input wire [CW_XLEN-1:0] mst_req_wdata;
+  input wire mst_req_priv;
+  input wire mst_rsp_valid;
+  input wire [CW_XLEN-1:0] mst_rsp_rdata;
+  input wire mst_rsp_err;
+  input wire gate_timeout;
+  input wire [CW_ADDR_W-1:0] gate_timeout_addr;
+
+  // presentation of one access
+  reg present_q;
+  reg [AGE_W-1:0] age_q;
+  reg split_q;
+  reg alarm_early_q;
+  reg alarm_compare_q;
+  reg ckpt_valid_q;
+  reg commit_seen_q;
+  reg issued_q;
+  reg replay_q;
+  reg replay_window_q;
+  reg arm_late_q;
+  reg [PAYLOAD_W-1:0] first_q;
+
+  wire [PAYLOAD_W-1:0] payload = {
+    dev_req_addr, dev_req_size, dev_req_write, dev_req_wdata, dev_req_priv
+  };
+  wire live = dev_req_valid && present_q;
+
+  // the request as first presented, which is the value its compare covers
+  wire [PAYLOAD_W-1:0] first = present_q ? first_q : payload;
+  wire [CW_ADDR_W-1:0] first_addr = first[PAYLOAD_W-1-:CW_ADDR_W];
+  wire [CW_SIZE_W-1:0] first_size = first[CW_XLEN+2+:CW_SIZE_W];
+  wire [REG_PAYLOAD_W-1:0] first_reg = {
+    first_addr[CW_REG_OFFSET_W-1:0], first[CW_XLEN+1], first[1+:REG_DATA_W]
+  };
+  wire in_regs = (first_addr[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
+      CW_REGS_BASE[CW_ADDR_W-1:CW_REG_OFFSET_W]);
+  wire reg_ok = (first_size == CW_SIZE_W32) && (first_addr[1:0] == 2'b00);
+
+  wire [AGE_W-1:0] age = present_q ? age_q : {AGE_W{1'b0}};
+  wire split = present_q ? split_q : cfg_split;
+  wire alarm = gate_drop || (!cfg_split && cmp_alarm);
+  wire in_compare = (age >= COMPARE_AGE);
+  wire alarm_early = (present_q && alarm_early_q) || (alarm && !in_compare);
+  wire alarm_compare = (present_q && alarm_compare_q) || (alarm && in_compare);
+  wire ckpt_valid = (present_q && ckpt_valid_q) || gate_ckpt_done;
+  wire compared = dev_req_valid && in_compare && !alarm_compare;
+  wire commit_ok = dev_req_valid && (compared || split) && !alarm_early &&
+      (ckpt_valid || (CW_HAS_ROLLBACK == 0));
+  wire commit_seen = present_q && commit_seen_q;
+  wire replay = (present_q && replay_q) || replay_window_q || gate_replay_arm;
+  wire arm_late = (present_q && arm_late_q) || (gate_replay_arm && in_compare);
+
+  // bus side transactions
+  reg mst_hold_q;
+  reg mst_open_q;
+  reg mst_accepted_q;
+  reg mst_owned_q;
+  reg [TIMER_W-1:0] mst_left_q;
+  reg mst_expired_q;
+  reg [CW_ADDR_W-1:0] mst_addr_q;
+  reg reg_hold_q;
+  reg reg_open_q;
+  reg reg_accepted_q;
+  reg reg_owned_q;
+  reg reg_upper_q;
+  reg [TIMER_W-1:0] timeout_q;
+
+  wire [PAYLOAD_W-1:0] mst_payload = {
+    mst_req_addr, mst_req_size, mst_req_write, mst_req_wdata, mst_req_priv
+  };
+  wire [REG_PAYLOAD_W-1:0] reg_payload = {reg_req_addr, reg_req_write, reg_req_wdata};
+  wire mst_issue = mst_req_valid && !mst_hold_q;
+  wire reg_issue = reg_req_valid && !reg_hold_q;
+  wire issued = (present_q && issued_q) || mst_issue || reg_issue;
+  wire mst_open = mst_open_q || mst_issue;
+  wire [TIMER_W-1:0] mst_left = mst_issue ? timeout_q : mst_left_q;
+  wire mst_expired = mst_open_q && mst_expired_q;
+  wire mst_last = mst_open && !mst_expired && (mst_left == {TIMER_W{1'b0}});
+  wire mst_owned = live && (mst_owned_q || mst_issue);
+  wire reg_owned = live && (reg_owned_q || reg_issue);
+  wire own_mst_rsp = mst_rsp_valid && mst_owned && !mst_expired;
+  wire own_reg_rsp = reg_rsp_valid && reg_owned;
+  wire own_rsp = own_mst_rsp || own_reg_rsp;
+  wire [CW_XLEN-1:0] own_rdata = own_reg_rsp ?
+      (reg_upper_q ? {reg_rsp_rdata, {REG_DATA_W{1'b0}}} : {{REG_DATA_W{1'b0}}, reg_rsp_rdata}) :
+      mst_rsp_rdata;
+  wire own_err = own_reg_rsp ? reg_rsp_err : mst_rsp_err;
+  wire timeout_due = mst_owned && mst_last && !mst_rsp_valid;
+
+  // bounds hold only while the register block, the checkpoint hook and the comparator keep up
+  reg slow_q;
+  reg [TIMER_W-1:0] timeout_max_q;
+
+  wire [TIMER_W-1:0] timeout_max = (cfg_bus_timeout > timeout_max_q) ?
+      cfg_bus_timeout : timeout_max_q;
+  wire [AGE_W-1:0] timeout_wide = {{(AGE_W - TIMER_W) {1'b0}}, timeout_max};
+  wire [AGE_W-1:0] issue_limit = ((timeout_wide > COMPARE_AGE) ? timeout_wide : COMPARE_AGE) + 2;
+  wire [AGE_W-1:0] answer_limit = issue_limit + ((timeout_wide > 2) ? timeout_wide : 2) + 2;
+  wire slow = slow_q || cfg_split || gate_replay_arm || (live && !cmp_armed) ||
+      (live && (age > CKPT_MAX) && !ckpt_valid && (CW_HAS_ROLLBACK != 0)) ||
+      (reg_hold_q && !reg_req_ready) || (reg_accepted_q && !reg_rsp_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      present_q <= 1'b0;
+      age_q <= {AGE_W{1'b0}};
+      split_q <= 1'b0;
+      alarm_early_q <= 1'b0;
+      alarm_compare_q <= 1'b0;
+      ckpt_valid_q <= 1'b0;
+      commit_seen_q <= 1'b0;
+      issued_q <= 1'b0;
+      replay_q <= 1'b0;
+      replay_window_q <= 1'b0;
+      arm_late_q <= 1'b0;
+      first_q <= {PAYLOAD_W{1'b0}};
+    end else begin
+      present_q <= dev_req_valid && !dev_rsp_valid;
+      age_q <= (age == AGE_TOP) ? AGE_TOP : age + 1'b1;
+      split_q <= split;
+      alarm_early_q <= alarm_early;
+      alarm_compare_q <= alarm_compare;
+      ckpt_valid_q <= ckpt_valid;
+      commit_seen_q <= commit_seen || commit_ok;
+      issued_q <= issued;
+      replay_q <= replay;
+      arm_late_q <= arm_late;
+      first_q <= first;
+      // the gate may hold an armed record until an access commits with no arm after its compare
+      if (gate_replay_arm) begin
+        replay_window_q <= 1'b1;
+      end else if (gate_replay_mismatch ||
+          (present_q && !arm_late && (dev_rsp_valid || mst_issue || reg_issue))) begin
+        replay_window_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mst_hold_q <= 1'b0;
+      mst_open_q <= 1'b0;
+      mst_accepted_q <= 1'b0;
+      mst_owned_q <= 1'b0;
+      mst_left_q <= {TIMER_W{1'b0}};
+      mst_expired_q <= 1'b0;
+      mst_addr_q <= {CW_ADDR_W{1'b0}};
+      reg_hold_q <= 1'b0;
+      reg_open_q <= 1'b0;
+      reg_accepted_q <= 1'b0;
+      reg_owned_q <= 1'b0;
+      reg_upper_q <= 1'b0;
+      timeout_q <= {TIMER_W{1'b0}};
+      timeout_max_q <= {TIMER_W{1'b0}};
+      slow_q <= 1'b0;
+    end else begin
+      mst_hold_q <= mst_req_valid && !mst_req_ready;
+      mst_open_q <= mst_open && !mst_rsp_valid;
+      mst_accepted_q <= (mst_accepted_q || (mst_req_valid && mst_req_ready)) && !mst_rsp_valid;
+      mst_owned_q <= mst_owned;
+      mst_left_q <= (mst_left == {TIMER_W{1'b0}}) ? mst_left : mst_left - 1'b1;
+      mst_expired_q <= mst_open && (mst_expired || (mst_last && !mst_rsp_valid));
+      reg_hold_q <= reg_req_valid && !reg_req_ready;
+      reg_open_q <= (reg_open_q || reg_issue) && !reg_rsp_valid;
+      reg_accepted_q <= (reg_accepted_q || (reg_req_valid && reg_req_ready)) && !reg_rsp_valid;
+      reg_owned_q <= reg_owned;
+      if (mst_issue) begin
+        mst_addr_q <= mst_req_addr;
+      end
+      if (reg_issue) begin
+        reg_upper_q <= reg_req_addr[2];
+      end
+      timeout_q <= cfg_bus_timeout;
+      timeout_max_q <= timeout_max;
+      slow_q <= slow;
+    end
+  end
+
+  // verilog_format: off
+  // environment, checked as assumptions
+  u_mst_rsp_open :
+  assume property (@(posedge clk) disable iff (!rst_n) mst_rsp_valid |-> mst_accepted_q);
+
+  u_reg_rsp_open :
+  assume property (@(posedge clk) disable iff (!rst_n) reg_rsp_valid |-> reg_accepted_q);
+
+  // reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> (!mst_req_valid && !reg_req_valid && !dev_rsp_valid));
+
+  // compare, checkpoint and drop before issue
+  a_mst_compared :
+  assert property (@(posedge clk) disable iff (!rst_n) mst_issue |-> $past(compared || split));
+
+  a_reg_compared :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_issue |-> $past(compared || split));
+
+  a_issue_validated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst_issue || reg_issue) |-> ($past(ckpt_valid) || (CW_HAS_ROLLBACK == 0)));
+
+  a_dropped_not_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst_issue || reg_issue) |-> !$past(alarm_early || alarm_compare));
+
+  // issued request
+  a_mst_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mst_issue |-> (!$past(in_regs) && (mst_payload == $past(first))));
+
+  a_reg_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_issue |-> ($past(in_regs && reg_ok) && (reg_payload == $past(first_reg))));
+
+  a_mst_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst_req_valid && !mst_req_ready) |=> (mst_req_valid && $stable(mst_payload)));
+
+  a_reg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reg_req_valid && !reg_req_ready) |=> (reg_req_valid && $stable(reg_payload)));
+
+  // one access outstanding, beside a timed-out axi transaction at most
+  a_mst_single :
+  assert property (@(posedge clk) disable iff (!rst_n) mst_issue |-> (!mst_open_q && !reg_open_q));
+
+  a_reg_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_issue |-> (!reg_open_q && (!mst_open_q || mst_expired)));
+
+  // responses to the core
+  a_rsp_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_rsp_valid |-> present_q);
+
+  a_rsp_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_rsp_valid |-> commit_seen);
+
+  a_rsp_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dev_rsp_valid && !replay && !$past(own_rsp)) |-> dev_rsp_err);
+
+  a_rsp_error_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dev_rsp_valid && !replay && !$past(own_rsp)) |-> (dev_rsp_rdata == {CW_XLEN{1'b0}}));
+
+  a_rsp_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_rsp |=> (!dev_rsp_valid || ((dev_rsp_rdata == $past(own_rdata)) &&
+      (dev_rsp_err == $past(own_err)))));
+
+  a_rsp_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) own_rsp |=> dev_rsp_valid);
+
+  a_timeout_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (timeout_due && dev_req_valid && !dev_rsp_valid) |=> (dev_rsp_valid && dev_rsp_err));
+
+  a_timeout_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gate_timeout == $past(mst_last && !mst_rsp_valid && !(gate_drop && mst_req_valid && !mst_req_ready))) &&
+      (!gate_timeout || (gate_timeout_addr == mst_addr_q)));
+
+  // progress
+  a_issue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!slow && live && (age == issue_limit) && !alarm_early && !alarm_compare) |->
+      (issued || dev_rsp_valid));
+
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(!slow && live && (age == answer_limit) && (issued || (!alarm_early && !alarm_compare))));
+  // verilog_format: on
+
+endmodule
+
+bind cw_gate cw_gate_formal_chk u_gate_formal_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_bus_timeout     (cfg_bus_timeout),
+    .cfg_split           (cfg_split),
+    .cmp_armed           (cmp_armed),
+    .cmp_alarm           (cmp_alarm),
+    .gate_drop           (gate_drop),
+    .dev_req_valid       (dev_req_valid),
+    .dev_req_addr        (dev_req_addr),
+    .dev_req_size        (dev_req_size),
+    .dev_req_write       (dev_req_write),
+    .dev_req_wdata       (dev_req_wdata),
+    .dev_req_priv        (dev_req_priv),
+    .dev_rsp_valid       (dev_rsp_valid),
+    .dev_rsp_rdata       (dev_rsp_rdata),
+    .dev_rsp_err         (dev_rsp_err),
+    .gate_ckpt_done      (gate_ckpt_done),
+    .gate_replay_arm     (gate_replay_arm),
+    .gate_replay_mismatch(gate_replay_mismatch),
+    .reg_req_valid       (reg_req_valid),
+    .reg_req_ready       (reg_req_ready),
+    .reg_req_addr        (reg_req_addr),
+    .reg_req_write       (reg_req_write),
+    .reg_req_wdata       (reg_req_wdata),
+    .reg_rsp_valid       (reg_rsp_valid),
+    .reg_rsp_rdata       (reg_rsp_rdata),
+    .reg_rsp_err         (reg_rsp_err),
+    .mst_req_valid       (mst_req_valid),
+    .mst_req_ready       (mst_req_ready),
+    .mst_req_addr        (mst_req_addr),
+    .mst_req_size        (mst_req_size),
+    .mst_req_write       (mst_req_write),
+    .mst_req_wdata       (mst_req_wdata),
+    .mst_req_priv        (mst_req_priv),
+    .mst_rsp_valid       (mst_rsp_valid),
+    .mst_rsp_rdata       (mst_rsp_rdata),
+    .mst_rsp_err         (mst_rsp_err),
+    .gate_timeout        (gate_timeout),
+    .gate_timeout_addr   (gate_timeout_addr)
+);
