@@ -1,0 +1,376 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TB_DIR = ROOT / "dv" / "tb"
+CASES = ROOT / "dv" / "tests" / "cases"
+
+GCC = "riscv64-unknown-elf-gcc"
+GCC_FLAGS = ["-march=rv64imac_zicsr_zifencei", "-mabi=lp64", "-mcmodel=medany", "-nostdlib", "-nostartfiles",
+             "-O2", "-g"]
+
+# Spike sees plain memory where the testbench has memory-like devices. The sensor, SLVERR and
+# DECERR pages are left unmapped, so that accesses to them fault in Spike as they do on the island.
+SPIKE_MEMORY = ("0x80000000:0x10000,0x80010000:0x10000,0x80020000:0x1000,0x40000000:0x1000,"
+                "0x50001000:0x2000,0x60000000:0x20000")
+# the island implements the cycle, time and instret counters, hence zicntr
+SPIKE_FLAGS = ["--isa=rv64imac_zicsr_zifencei_zicntr", "--priv=MU", "--pmpregions=8", "-m" + SPIKE_MEMORY,
+               "--pc=0x80000000", "--log-commits", "-l"]
+
+PLUSARGS = {"seed", "lat", "ready", "slow", "irq_ext", "irq_soft", "debug_req", "mtime_step", "mtime_div",
+            "inject", "alarm_signal", "expect_alarm", "expect_status", "timeout", "ckpt_interval", "bus_timeout",
+            "verbose", "reset_at", "apb", "expect_safe", "safe_at",
+            "expect_fault_irq", "apb_strict", "expect_reg"}
+
+EXCEPTIONS = {
+    "trap_instruction_address_misaligned": 0, "trap_instruction_access_fault": 1, "trap_illegal_instruction": 2,
+    "trap_breakpoint": 3, "trap_load_address_misaligned": 4, "trap_load_access_fault": 5,
+    "trap_store_address_misaligned": 6, "trap_store_access_fault": 7, "trap_user_ecall": 8,
+    "trap_supervisor_ecall": 9, "trap_machine_ecall": 11,
+}
+
+
+def parse_tests(path):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 2:
+            raise SystemExit(f"{path}:{number}: expected a test name and a program")
+        options = {}
+        for field in fields[2:]:
+            key, _, value = field.partition("=")
+            options[key] = value if value else "1"
+        tests.append({"name": fields[0], "program": fields[1], "options": options})
+    return tests
+
+
+def parse_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def digest(paths, extra):
+    hasher = hashlib.sha256(" ".join(extra).encode())
+    for path in sorted(paths):
+        hasher.update(str(path).encode())
+        hasher.update(path.read_bytes())
+    return hasher.hexdigest()
+
+
+def spike_data():
+    # the spike wheel carries libriscv and its headers next to the binary
+    for candidate in sorted((ROOT / "build" / "venv" / "lib").glob("python*/site-packages/riscv/data")):
+        if (candidate / "lib" / "libriscv.so").exists():
+            return candidate
+    raise SystemExit("libriscv from the spike package not found under build/venv")
+
+
+def build_harness(build_dir, filelist, with_sva):
+    obj = build_dir / "tb" / ("obj_" + Path(filelist).stem)
+    sources = sorted(TB_DIR.glob("*.cpp"))
+    command = ["verilator", "--cc", "--exe", "--build", "-j", "8", "--assert", "--x-initial", "unique", "--vpi",
+               "--public-flat-rw", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "--top-module",
+               "cw_dcls_top", "-f", str(filelist)]
+    sva = ROOT / "dv" / "sva" / "cw_sva.f"
+    if with_sva and sva.exists():
+        command += ["-f", str(sva.relative_to(ROOT))]
+    command += [str(source) for source in sources]
+    # libriscv in the wheel is built with the old libstdc++ string ABI, so the whole testbench is too
+    data = spike_data()
+    # the symbol tables that --public-flat-rw generates are large and run once, so they build without optimization
+    command += ["-CFLAGS", f"-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 -I{TB_DIR} -I{data / 'include'}",
+                "-LDFLAGS", f"-L{data / 'lib'} -lriscv -Wl,-rpath,{data / 'lib'}",
+                "-MAKEFLAGS", "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1", "--output-split", "20000",
+                "--Mdir", str(obj), "-o", "Vcw_dcls_top"]
+
+    inputs = [p for p in (ROOT / "rtl").rglob("*") if p.is_file()]
+    inputs += [p for p in (ROOT / "dv" / "sva").rglob("*") if p.is_file()]
+    inputs += list(TB_DIR.glob("*.cpp")) + list(TB_DIR.glob("*.h"))
+    stamp = obj / "build.stamp"
+    key = digest(inputs, command)
+    binary = obj / "Vcw_dcls_top"
+    if binary.exists() and stamp.exists() and stamp.read_text() == key:
+        return binary
+    obj.mkdir(parents=True, exist_ok=True)
+    log = obj / "build.log"
+    with open(log, "w") as out:
+        result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    if result.returncode != 0 or not binary.exists():
+        errors = [line for line in log.read_text().splitlines() if "%Error" in line or "error:" in line]
+        print(f"BUILD {filelist}: failed, see {log}")
+        print("\n".join(errors[:10]))
+        return None
+    stamp.write_text(key)
+    return binary
+
+
+def build_program(build_dir, program):
+    sources = [CASES / "common" / "crt0.S"]
+    for suffix in (".c", ".S"):
+        candidate = CASES / "top" / (program + suffix)
+        if candidate.exists():
+            sources.append(candidate)
+    if len(sources) != 2:
+        return None, f"no source for program {program}"
+    elf = build_dir / "tb" / "prog" / (program + ".elf")
+    elf.parent.mkdir(parents=True, exist_ok=True)
+    command = [GCC] + GCC_FLAGS + ["-I", str(CASES / "common"), "-T", str(CASES / "common" / "link.ld")]
+    command += [str(source) for source in sources] + ["-o", str(elf)]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        return None, "compile failed: " + (result.stderr.strip().splitlines() or ["?"])[0]
+    return elf, None
+
+
+def symbol(elf, name):
+    result = subprocess.run(["riscv64-unknown-elf-nm", str(elf)], capture_output=True, text=True)
+    for line in result.stdout.splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == name:
+            return int(fields[0], 16)
+    return None
+
+
+def spike_trace(spike, elf, out_dir):
+    end_pc = symbol(elf, "cw_end_store")
+    log = out_dir / "spike.log"
+    command = [spike] + SPIKE_FLAGS + [f"--log={log}", str(elf)]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=300)
+    except subprocess.TimeoutExpired:
+        return None, "spike timed out"
+    if result.returncode != 0:
+        return None, f"spike exit {result.returncode}: {result.stderr.strip()[:200]}"
+
+    commit = re.compile(r"^core\s+0: (\d) 0x([0-9a-f]+) \(0x([0-9a-f]+)\)(.*)$")
+    fetch = re.compile(r"^core\s+0: 0x([0-9a-f]+) \(0x([0-9a-f]+)\)")
+    exception = re.compile(r"^core\s+0: exception (\w+), epc 0x([0-9a-f]+)$")
+    tval = re.compile(r"^core\s+0:\s+tval 0x([0-9a-f]+)$")
+    trace = []
+    started = False
+    last_insn = {}
+    pending = None
+    for line in log.read_text(errors="replace").splitlines():
+        match = fetch.match(line)
+        if match:
+            last_insn[int(match.group(1), 16)] = int(match.group(2), 16)
+        match = exception.match(line)
+        if match and started:
+            pc = int(match.group(2), 16)
+            cause = EXCEPTIONS.get(match.group(1))
+            if cause is None:
+                return None, f"unknown spike exception {match.group(1)}"
+            pending = [pc, last_insn.get(pc, 0), cause, 0]
+            trace.append(pending)
+            continue
+        match = tval.match(line)
+        if match and pending is not None:
+            pending[3] = int(match.group(1), 16)
+            continue
+        match = commit.match(line)
+        if not match:
+            continue
+        pending = None
+        pc = int(match.group(2), 16)
+        if not started and pc != 0x80000000:
+            continue
+        started = True
+        insn = int(match.group(3), 16)
+        rd, value = 0, 0
+        tokens = match.group(4).split()
+        for index in range(0, len(tokens) - 1):
+            if re.fullmatch(r"x\d+", tokens[index]) and tokens[index + 1].startswith("0x"):
+                rd, value = int(tokens[index][1:]), int(tokens[index + 1], 16)
+                break
+        trace.append((pc, insn, rd, value))
+        if pc == end_pc:
+            break
+    lines = []
+    for record in trace:
+        if isinstance(record, list):
+            pc, insn, cause, value = record
+            lines.append(f"{pc:016x} exception {cause} {value:016x}")
+        elif record[2]:
+            lines.append(f"{record[0]:016x} {record[1]:08x} x{record[2]} {record[3]:016x}")
+        else:
+            lines.append(f"{record[0]:016x} {record[1]:08x}")
+    if not trace or trace[-1][0] != end_pc:
+        return None, "spike never reached the end store"
+    return lines, None
+
+
+def compare(rtl, spike):
+    limit = min(len(rtl), len(spike))
+    for index in range(limit):
+        if rtl[index] != spike[index]:
+            return f"retire {index}: rtl '{rtl[index]}' spike '{spike[index]}'", index
+    if len(rtl) != len(spike):
+        return f"rtl retired {len(rtl)} events, spike {len(spike)}", limit
+    return None, limit
+
+
+def run_test(test, binaries, build_dir, spike, spike_cache):
+    name, options = test["name"], dict(test["options"])
+    out_dir = build_dir / "tb" / "run" / name
+    if out_dir.exists():
+        shutil.rmtree(out_dir)
+    out_dir.mkdir(parents=True)
+    elf = build_dir / "tb" / "prog" / (test["program"] + ".elf")
+    if not elf.exists():
+        return name, False, "program did not build"
+
+    binary = binaries[test["filelist"]]
+    if binary is None:
+        return name, False, f"testbench for {test['filelist']} did not build"
+    seed = options.get("seed", "1")
+    command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+elf={elf}", f"+out={out_dir}"]
+    for key, value in options.items():
+        if key in PLUSARGS:
+            command.append(f"+{key}={value}")
+        elif key == "axi":
+            command.append(f"+axi_expect={CASES / 'top' / value}")
+        elif key == "compare" and value == "cosim":
+            command.append("+cosim")
+        elif key not in ("compare", "wall", "filelist"):
+            return name, False, f"unknown test option {key}"
+    wall = int(options.get("wall", "600"))
+    log = out_dir / "sim.log"
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=wall)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return name, False, f"simulation exceeded {wall} s"
+    text = log.read_text(errors="replace")
+    failures = [line for line in text.splitlines() if line.startswith("FAIL")]
+    cycles = re.search(r"run: stopped after (\d+) cycles", text)
+    detail = f"{cycles.group(1)} cycles" if cycles else "no cycle count"
+    if code != 0 or "TEST PASSED" not in text:
+        reason = failures[0] if failures else f"simulator exit {code}, see {log}"
+        return name, False, reason
+
+    # a program stopped by the safe state has no complete stream to compare
+    mode = options.get("compare", "spike")
+    if "outcome: safe state" in text:
+        detail += ", safe state"
+        mode = "none"
+    if mode == "spike":
+        reference = spike_cache.get(test["program"])
+        if reference is None:
+            reference, error = spike_trace(spike, elf, out_dir)
+            if error:
+                return name, False, error
+        rtl = (out_dir / "rtl_trace.txt").read_text().splitlines()
+        (out_dir / "spike_trace.txt").write_text("\n".join(reference) + "\n")
+        difference, count = compare(rtl, reference)
+        if difference:
+            return name, False, difference
+        detail += f", {count} retirements equal to spike"
+    elif mode == "cosim":
+        match = re.search(r"cosim: (\d+) retire events", text)
+        if not match:
+            return name, False, "co-simulation did not report"
+        detail += f", {match.group(1)} retirements equal to spike in co-simulation"
+    elif mode != "none":
+        return name, False, f"unknown compare mode {mode}"
+    overhead = re.search(r"overhead: (.*)", text)
+    if overhead:
+        detail += ", " + overhead.group(1)
+    latency = re.search(r"latency: (.*)", text)
+    if latency:
+        detail += ", " + latency.group(1)
+    return name, True, detail
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the top-level tests of the island.")
+    parser.add_argument("--build-dir", default="build/sim")
+    parser.add_argument("--filelist", default="rtl/cw_default.f")
+    parser.add_argument("--tests", default="dv/tests/tests.txt")
+    parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--spike", default=None)
+    parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")
+    parser.add_argument("only", nargs="*", help="run only these tests")
+    args = parser.parse_args()
+
+    build_dir = (ROOT / args.build_dir).resolve()
+    tests = parse_tests(ROOT / args.tests)
+    if args.only:
+        tests = [test for test in tests if test["name"] in args.only]
+        if not tests:
+            raise SystemExit("no test matches")
+    known = parse_known(ROOT / args.known)
+
+    spike = args.spike or str(ROOT / "build" / "venv" / "bin" / "spike")
+    if not Path(spike).exists():
+        spike = shutil.which("spike") or spike
+
+    # a test that names its own build keeps it, every other test runs on the selected file list
+    for test in tests:
+        test["filelist"] = test["options"].get("filelist", args.filelist)
+    filelists = sorted({test["filelist"] for test in tests})
+    for filelist in filelists:
+        if not (ROOT / filelist).exists():
+            raise SystemExit(f"file list {filelist} not found")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(filelists)) as pool:
+        builds = {filelist: pool.submit(build_harness, build_dir, Path(filelist), not args.no_sva)
+                  for filelist in filelists}
+        binaries = {filelist: build.result() for filelist, build in builds.items()}
+
+    failed_builds = {}
+    for program in sorted({test["program"] for test in tests}):
+        elf, error = build_program(build_dir, program)
+        if error:
+            failed_builds[program] = error
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = []
+        for test in tests:
+            if test["program"] in failed_builds:
+                results.append((test["name"], False, failed_builds[test["program"]]))
+                continue
+            futures.append(pool.submit(run_test, test, binaries, build_dir, spike, {}))
+        for future in futures:
+            results.append(future.result())
+
+    order = {test["name"]: index for index, test in enumerate(tests)}
+    results.sort(key=lambda result: order[result[0]])
+    passed = failed = unexpected = 0
+    for name, ok, detail in results:
+        if ok and name in known:
+            print(f"FIXED {name}: passes but is listed as a known issue ({detail})")
+            passed += 1
+        elif ok:
+            print(f"PASS  {name}: {detail}")
+            passed += 1
+        elif name in known:
+            print(f"KNOWN {name}: {detail}")
+            failed += 1
+        else:
+            print(f"FAIL  {name}: {detail}")
+            failed += 1
+            unexpected += 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

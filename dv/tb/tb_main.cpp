@@ -1,0 +1,804 @@
+#include <cstdarg>
+#include <cstring>
+#include <sstream>
+
+#include "tb.h"
+#include "verilated_vpi.h"
+
+namespace {
+
+int failures = 0;
+uint64_t current_cycle = 0;
+
+bool plusarg(int argc, char **argv, const char *name, std::string &value) {
+  size_t length = strlen(name);
+  for (int i = 1; i < argc; i++) {
+    if (argv[i][0] != '+' || strncmp(argv[i] + 1, name, length) != 0) continue;
+    if (argv[i][1 + length] == '=') {
+      value = argv[i] + 2 + length;
+      return true;
+    }
+    if (argv[i][1 + length] == 0) {
+      value = "1";
+      return true;
+    }
+  }
+  return false;
+}
+
+}  // namespace
+
+void fail(const char *fmt, ...) {
+  va_list args;
+  va_start(args, fmt);
+  fprintf(stdout, "FAIL [%lu] ", current_cycle);
+  vfprintf(stdout, fmt, args);
+  fputc('\n', stdout);
+  va_end(args);
+  failures++;
+}
+
+void note(const char *fmt, ...) {
+  va_list args;
+  va_start(args, fmt);
+  fprintf(stdout, "note [%lu] ", current_cycle);
+  vfprintf(stdout, fmt, args);
+  fputc('\n', stdout);
+  va_end(args);
+}
+
+int failure_count() { return failures; }
+
+uint64_t parse_number(const std::string &text) { return strtoull(text.c_str(), nullptr, 0); }
+
+void Windows::parse(const std::string &text) {
+  std::stringstream list(text);
+  std::string item;
+  while (std::getline(list, item, ',')) {
+    if (item.empty()) continue;
+    size_t plus = item.find('+');
+    uint64_t width = plus == std::string::npos ? 1 : parse_number(item.substr(plus + 1));
+    item = item.substr(0, plus);
+    size_t slash = item.find('/');
+    uint64_t step = slash == std::string::npos ? 1 : parse_number(item.substr(slash + 1));
+    item = item.substr(0, slash);
+    size_t dash = item.find('-');
+    uint64_t first = parse_number(item.substr(0, dash));
+    uint64_t last = dash == std::string::npos ? first : parse_number(item.substr(dash + 1));
+    spans.push_back({first, last, step ? step : 1, width});
+  }
+}
+
+bool Windows::contains(uint64_t cycle) const {
+  for (const Span &span : spans)
+    if (cycle >= span.first && cycle <= span.last && (cycle - span.first) % span.step < span.width) return true;
+  return false;
+}
+
+Testbench::Testbench(const Options &options, VerilatedContext *context)
+    : options_(options), context_(context), top_(new Vcw_dcls_top(context)) {
+  axi_.reset(new AxiSlave(top_.get(), options));
+  apb_.reset(new ApbMaster(top_.get()));
+  apb_->strict = options.apb_strict;
+  irq_ext_.parse(options.irq_ext);
+  irq_soft_.parse(options.irq_soft);
+  debug_req_.parse(options.debug_req);
+  axi_->on_request = [this](bool write, uint32_t addr, int size, uint64_t prot, uint64_t cycle) {
+    check_gate(write, addr, size, prot, cycle);
+  };
+}
+
+Testbench::~Testbench() { top_->final(); }
+
+void Testbench::tick() {
+  Vcw_dcls_top *t = top_.get();
+  t->clk = 0;
+
+  // inputs for this cycle
+  apb_->drive();
+  axi_->drive();
+  uint64_t since_run = running_ ? cycle_ - run_cycle_ : ~0ull;
+  bool live = running_ && !in_reset_;
+  t->irq_ext = live && (irq_ext_.contains(since_run) || axi_->line(kExtLineAddr)) ? 1 : 0;
+  t->irq_soft = live && (irq_soft_.contains(since_run) || axi_->line(kSoftLineAddr)) ? 1 : 0;
+  t->debug_req = live && (debug_req_.contains(since_run) || axi_->line(kDebugLineAddr)) ? 1 : 0;
+  if (live && dev_valid_last_[0] && (t->irq_ext || t->irq_soft || t->debug_req || t->irq_timer)) device_wait_events_++;
+  t->irq_timer = live && mtime_ >= axi_->mtimecmp() ? 1 : 0;
+  t->mtime = mtime_;
+  if (running_ && !injected_ && !options_.inject.empty()) inject_fault();
+  t->eval();
+
+  // monitors see the values that the rising edge will capture
+  current_cycle = cycle_;
+  apb_->sample();
+  // the first edges of a reset may still see state from before it, random state after power-up
+  axi_->sample(cycle_, in_reset_, in_reset_ && cycle_ >= reset_fall_cycle_ + 4);
+  if (!in_reset_) {
+    sample_cores();
+    sample_safety();
+  }
+
+  t->clk = 1;
+  t->eval();
+  context_->timeInc(1);
+  cycle_++;
+  if (cycle_ % options_.mtime_div == 0) mtime_ += options_.mtime_step;
+}
+
+// assertions stay off for the first edges of the power-on reset, because random initial state
+// reaches the first sampled edge before the asynchronous clear has been seen by every flop
+void Testbench::reset() {
+  top_->por_n = 0;
+  top_->rst_n = 0;
+  in_reset_ = true;
+  reset_fall_cycle_ = cycle_;
+  context_->assertOn(false);
+  for (int i = 0; i < 16; i++) {
+    if (i == 4) context_->assertOn(true);
+    tick();
+  }
+  top_->por_n = 1;
+  top_->rst_n = 1;
+  in_reset_ = false;
+  tick();
+}
+
+uint32_t Testbench::apb_read(uint32_t addr, bool *slverr) {
+  auto op = apb_->post(false, addr, 0, 0);
+  uint64_t start = cycle_;
+  while (!op->done && cycle_ - start < 200000) tick();
+  if (!op->done) fail("apb: read of 0x%05x never completed", addr);
+  if (slverr) *slverr = op->slverr;
+  return op->rdata;
+}
+
+bool Testbench::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
+  auto op = apb_->post(true, addr, data, strb);
+  uint64_t start = cycle_;
+  while (!op->done && cycle_ - start < 200000) tick();
+  if (!op->done) fail("apb: write of 0x%05x never completed", addr);
+  return op->done && !op->slverr;
+}
+
+// a reset in mid-run, with the accesses that the reset rules of each port allow
+void Testbench::reset_pulse(bool power_on, uint64_t length) {
+  note("reset: %s reset for %lu cycles", power_on ? "power-on" : "functional", length);
+  if (power_on)
+    top_->por_n = 0;
+  else
+    top_->rst_n = 0;
+  in_reset_ = true;
+  reset_fall_cycle_ = cycle_;
+  running_ = false;
+  for (int i = 0; i < 4; i++) tick();
+
+  // power-on registers answer during a functional reset, functional ones and the window do not
+  if (!power_on) {
+    bool slverr = false;
+    apb_read(kApbRegs + kRegFaultStatus, &slverr);
+    if (slverr) fail("reset: FAULT_STATUS read answered PSLVERR during the functional reset");
+    uint32_t id = apb_read(kApbRegs + kRegId, &slverr);
+    if (slverr || id != 0x43570100u) fail("reset: ID read 0x%08x slverr %d during the functional reset", id, slverr);
+    apb_read(kApbRegs + kRegCtrl, &slverr);
+    if (!slverr) fail("reset: CTRL read completed without PSLVERR during the functional reset");
+    apb_read(kApbDtcm, &slverr);
+    if (!slverr) fail("reset: window read completed without PSLVERR during the functional reset");
+  }
+  while (cycle_ < reset_fall_cycle_ + length) tick();
+
+  // the functional domain leaves reset on the third edge after the release
+  top_->rst_n = 1;
+  top_->por_n = 1;
+  for (int i = 0; i < 3; i++) tick();
+  in_reset_ = false;
+
+  // the access log and the retire stream start again with the new run
+  axi_->clear_log();
+  expected_write_data_.clear();
+  trace_.clear();
+  presented_[0].clear();
+  presented_[1].clear();
+  dev_valid_last_[0] = dev_valid_last_[1] = false;
+  main_history_.clear();
+  last_err_pin_ = -1;
+  err_toggles_ = 0;
+  if (!power_on) {
+    bool slverr = false;
+    uint32_t status = apb_read(kApbRegs + kRegStatus, &slverr);
+    if (slverr || (status & 2) || !(status & 1))
+      fail("reset: first STATUS read after the functional reset is 0x%08x slverr %d", status, slverr);
+  }
+}
+
+bool Testbench::boot() {
+  bool slverr = false;
+  uint32_t id = apb_read(kApbRegs + kRegId, &slverr);
+  if (slverr || id != 0x43570100u) fail("boot: ID reads 0x%08x (slverr %d), expected 0x43570100", id, slverr);
+  uint32_t build = apb_read(kApbRegs + kRegBuild);
+  rollback_build_ = (build >> kBuildRollback) & 1;
+
+  uint64_t start = cycle_;
+  while (!((apb_read(kApbRegs + kRegStatus) >> kStatusInitDone) & 1)) {
+    if (cycle_ - start > 20000) {
+      fail("boot: STATUS.INIT_DONE not set after %lu cycles", cycle_ - start);
+      return false;
+    }
+  }
+  note("boot: TCM init done after %lu cycles, BUILD 0x%x", cycle_ - start, build);
+
+  // register writes of the test, offset:value pairs, ahead of the load so that ECC_INJECT
+  // applies to the first window write
+  std::stringstream writes(options_.apb_setup);
+  for (std::string pair; std::getline(writes, pair, ',');) {
+    size_t colon = pair.find(':');
+    if (colon == std::string::npos) {
+      fail("apb: cannot parse %s", pair.c_str());
+      continue;
+    }
+    uint32_t offset = uint32_t(parse_number(pair.substr(0, colon)));
+    std::string text = pair.substr(colon + 1);
+    uint32_t data = uint32_t(parse_number(text));
+    if (text[0] == '@') {
+      if (!elf_.symbols.count(text.substr(1))) fail("apb: no symbol %s in the program", text.c_str());
+      data = uint32_t(elf_.symbols[text.substr(1)]);
+    }
+    if (offset == 0x044) const_cast<Options &>(options_).errpin_period = data ? data : 1;
+    if (offset == kRegDebugAddr) debug_addr_ = data & ~1u;
+    if (offset == kRegEccInject && (data & 2)) double_error_words_ = 1;
+    if (!apb_write(kApbRegs + offset, data))
+      fail("apb: write to register 0x%03x answered PSLVERR", offset);
+  }
+
+  // host load through the window, whole words with strobes on the ragged edges
+  for (const auto &segment : elf_.segments) {
+    uint64_t base = segment.first;
+    const std::vector<uint8_t> &bytes = segment.second;
+    bool itcm = base >= kItcmBase && base + bytes.size() <= kItcmBase + kTcmBytes;
+    bool dtcm = base >= kDtcmBase && base + bytes.size() <= kDtcmBase + kTcmBytes;
+    if (!itcm && !dtcm) {
+      fail("boot: segment at 0x%lx is outside the TCMs", base);
+      return false;
+    }
+    uint32_t window = itcm ? kApbItcm + uint32_t(base - kItcmBase) : kApbDtcm + uint32_t(base - kDtcmBase);
+    for (uint64_t offset = 0; offset < bytes.size();) {
+      uint32_t addr = (window + uint32_t(offset)) & ~3u;
+      uint32_t lane = (window + uint32_t(offset)) & 3u;
+      uint32_t word = 0;
+      uint8_t strb = 0;
+      for (uint32_t i = lane; i < 4 && offset < bytes.size(); i++, offset++) {
+        word |= uint32_t(bytes[offset]) << (8 * i);
+        strb |= 1 << i;
+      }
+      // the other half of a word stored with a double error is written over an uncorrectable word
+      if (!apb_write(addr, word, strb)) {
+        if (double_error_words_ && (addr & 4)) {
+          double_error_words_--;
+          note("boot: window write to 0x%05x answered PSLVERR over the injected double error", addr);
+          continue;
+        }
+        fail("boot: window write to 0x%05x answered PSLVERR", addr);
+        return false;
+      }
+    }
+    uint32_t last = (window + uint32_t(bytes.size()) - 1) & ~3u;
+    uint32_t expect = 0;
+    for (uint32_t i = 0; i < 4; i++) {
+      uint64_t index = last - window + i;
+      if (index < bytes.size()) expect |= uint32_t(bytes[index]) << (8 * i);
+    }
+    uint32_t seen = apb_read(last, &slverr);
+    if (slverr || seen != expect)
+      fail("boot: window readback at 0x%05x is 0x%08x, expected 0x%08x", last, seen, expect);
+  }
+
+  if (options_.ckpt_interval) apb_write(kApbRegs + kRegCkptInterval, options_.ckpt_interval);
+  if (options_.bus_timeout) apb_write(kApbRegs + kRegBusTimeout, options_.bus_timeout);
+  if (!apb_write(kApbRegs + kRegCtrl, 1)) fail("boot: CTRL.RUN write answered PSLVERR");
+  running_ = true;
+  run_cycle_ = cycle_;
+  note("run: RUN set");
+  return true;
+}
+
+void Testbench::sample_cores() {
+  static const Probe *ret[11];
+  static bool looked = false;
+  static const Probe *dev[2][7];
+  if (!looked) {
+    looked = true;
+    const char *names[11][3] = {{"ret_valid", "", ""},         {"ret_pc", "", ""},
+                                {"ret_insn", "", ""},          {"ret_rd", "ret_rd_idx", "ret_rd_addr"},
+                                {"ret_rd_we", "", ""},         {"ret_rd_data", "ret_rd_value", ""},
+                                {"ret_step", "", ""},          {"ret_trap_kind", "", ""},
+                                {"ret_cause", "ret_trap_cause", ""}, {"ret_tval", "ret_trap_tval", ""},
+                                {"ret_input_read", "", ""}};
+    for (int i = 0; i < 11; i++) {
+      ret[i] = nullptr;
+      for (const char *name : names[i])
+        if (*name && !ret[i]) ret[i] = probes_.find(0, name);
+      if (!ret[i]) fail("vpi: retire port signal %s not found on the main core", names[i][0]);
+    }
+    const char *dev_names[7] = {"dev_req_valid", "dev_req_addr", "dev_req_write", "dev_req_size",
+                                "dev_req_wdata", "dev_rsp_valid", "dev_req_priv"};
+    for (int core = 0; core < 2; core++)
+      for (int i = 0; i < 7; i++) {
+        dev[core][i] = probes_.find(core, dev_names[i]);
+        if (!dev[core][i] && i < 6) fail("vpi: %s not found on core %d", dev_names[i], core);
+      }
+  }
+
+  // retire stream of the main core
+  if (ret[0] && probes_.read(*ret[0])) {
+    RetireEvent event{};
+    event.pc = ret[1] ? probes_.read(*ret[1]) : 0;
+    event.insn = ret[2] ? uint32_t(probes_.read(*ret[2])) : 0;
+    bool we = ret[4] ? probes_.read(*ret[4]) : false;
+    event.rd = we && ret[3] ? int(probes_.read(*ret[3])) : 0;
+    event.value = event.rd && ret[5] ? probes_.read(*ret[5]) : 0;
+    event.step = ret[6] ? probes_.read(*ret[6]) : 0;
+    event.trap_kind = ret[7] ? int(probes_.read(*ret[7])) : 0;
+    event.cause = ret[8] ? int(probes_.read(*ret[8])) : 0;
+    event.tval = ret[9] ? probes_.read(*ret[9]) : 0;
+    event.input_read = ret[10] ? probes_.read(*ret[10]) : false;
+
+    // a step count that goes back marks a rollback, so the stretch after the target is dropped
+    if (!end_retired_) {
+      while (!trace_.empty() && trace_.back().step >= event.step) trace_.pop_back();
+      if (!trace_.empty() && trace_.back().step + 1 != event.step)
+        fail("retire: step count jumps from %lu to %lu", trace_.back().step, event.step);
+      if (trace_.empty() && event.step != 0) fail("retire: first event has step %lu", event.step);
+      trace_.push_back(event);
+    }
+    if (options_.verbose)
+      note("retire step %lu pc 0x%lx insn 0x%08x rd x%d 0x%lx trap %d/%d", event.step, event.pc, event.insn, event.rd,
+           event.value, event.trap_kind, event.cause);
+    if ((event.trap_kind == 2 || event.trap_kind == 3) && dev_valid_last_[0])
+      fail("retire: %s entry at step %lu while a device access is presented", event.trap_kind == 2 ? "interrupt" : "debug",
+           event.step);
+    if (event.pc == options_.end_pc && event.trap_kind == 0 && !end_retired_) {
+      end_retired_ = true;
+      end_retire_cycle_ = cycle_;
+    }
+  }
+
+  // device requests of both cores, a request is new when valid rises or follows a response
+  for (int core = 0; core < 2; core++) {
+    if (!dev[core][0]) continue;
+    bool valid = probes_.read(*dev[core][0]);
+    bool response = dev[core][5] && probes_.read(*dev[core][5]);
+    if (valid && !dev_valid_last_[core]) {
+      DeviceRequest request{cycle_, dev[core][2] && probes_.read(*dev[core][2]) != 0, probes_.read(*dev[core][1]),
+                            dev[core][3] ? probes_.read(*dev[core][3]) : 0,
+                            dev[core][4] ? probes_.read(*dev[core][4]) : 0,
+                            dev[core][6] ? probes_.read(*dev[core][6]) : 0};
+      presented_[core].push_back(request);
+      if (presented_[core].size() > 64) presented_[core].pop_front();
+      if (core == 1) {
+        // the checker presents the same request exactly two cycles after the main core
+        bool paired = false;
+        for (const DeviceRequest &main : presented_[0])
+          if (main.first_cycle + 2 == cycle_) {
+            paired = true;
+            if (main.addr != request.addr || main.write != request.write || main.size != request.size ||
+                (main.write && main.wdata != request.wdata))
+              fail("gate: checker request 0x%lx differs from main request 0x%lx", request.addr, main.addr);
+          }
+        if (!paired && !diverged_) fail("gate: checker request to 0x%lx has no main request 2 cycles before", request.addr);
+      }
+    }
+    if (core == 0 && response && !presented_[0].empty()) {
+      const DeviceRequest &main = presented_[0].back();
+      if ((main.addr & ~0xFFFull) == kRegsBase && cycle_ < main.first_cycle + 5)
+        fail("gate: register access to 0x%lx answered %lu cycles after it was presented", main.addr,
+             cycle_ - main.first_cycle);
+    }
+    dev_valid_last_[core] = valid && !response;
+  }
+}
+
+void Testbench::check_gate(bool write, uint32_t addr, int size, uint64_t prot, uint64_t cycle) {
+  gate_checked_++;
+  if (presented_[0].empty()) {
+    fail("gate: AXI %s to 0x%08x left without any core request", write ? "write" : "read", addr);
+    return;
+  }
+  const DeviceRequest &main = presented_[0].back();
+  if (main.addr != addr || main.write != write || int(main.size) != size)
+    fail("gate: AXI %s 0x%08x size %d does not match the main request %s 0x%lx size %lu", write ? "write" : "read",
+         addr, size, main.write ? "write" : "read", main.addr, main.size);
+  if ((prot & 1) != main.priv)
+    fail("gate: AXI request to 0x%08x has prot %lu, the main core's privilege bit is %lu", addr, prot, main.priv);
+  if (cycle < main.first_cycle + 6)
+    fail("gate: AXI request to 0x%08x rose %lu cycles after the main core presented it, expected 6 or more", addr,
+         cycle - main.first_cycle);
+  bool checker = false;
+  for (const DeviceRequest &other : presented_[1])
+    if (other.first_cycle == main.first_cycle + 2 && other.addr == main.addr && other.write == main.write)
+      checker = true;
+  if (!checker) fail("gate: AXI request to 0x%08x was never presented by the checker core", addr);
+  if (diverged_ && cycle >= divergence_cycle_ && main.first_cycle >= divergence_cycle_)
+    fail("gate: AXI request to 0x%08x presented after the cores diverged", addr);
+  if (safe_state_seen_) fail("gate: AXI request to 0x%08x after safe_state", addr);
+  if (write) {
+    uint64_t mask = main.size >= 3 ? ~0ull : (1ull << (8 << main.size)) - 1;
+    expected_write_data_.push_back(main.wdata & mask);
+  }
+}
+
+void Testbench::sample_safety() {
+  Vcw_dcls_top *t = top_.get();
+  if (t->safe_state && !safe_state_seen_) {
+    safe_state_seen_ = true;
+    safe_state_cycle_ = cycle_;
+    note("safety: safe_state asserted");
+  }
+  if (t->fault_irq && !fault_irq_seen_) {
+    fault_irq_seen_ = true;
+    fault_irq_cycle_ = cycle_;
+    note("safety: fault_irq asserted");
+  }
+  if (last_err_pin_ >= 0 && int(t->err_pin) != last_err_pin_) {
+    // a healthy island toggles the pin once every ERRPIN_PERIOD cycles
+    if (!running_) fail("safety: err_pin changed level while CTRL.RUN is clear");
+    if (err_toggles_ && !safe_state_seen_ && cycle_ - last_toggle_cycle_ != options_.errpin_period)
+      fail("safety: err_pin changed level %lu cycles after the previous change, expected %u",
+           cycle_ - last_toggle_cycle_, options_.errpin_period);
+    if (!err_toggles_) first_toggle_cycle_ = cycle_;
+    last_toggle_cycle_ = cycle_;
+    err_toggles_++;
+    if (safe_state_seen_ && cycle_ > safe_state_cycle_ + 4) err_toggles_after_safe_++;
+  }
+  last_err_pin_ = t->err_pin;
+
+  if (probes_.alarm.handle && !alarm_seen_ && probes_.read(probes_.alarm)) {
+    alarm_seen_ = true;
+    alarm_cycle_ = cycle_;
+    note("safety: alarm %s", probes_.alarm.name.c_str());
+  }
+
+  // own comparison: main outputs of cycle t against checker outputs of cycle t+2
+  std::vector<uint32_t> main, checker;
+  for (const Probe &probe : probes_.outputs[0]) probes_.read_words(probe, main);
+  for (const Probe &probe : probes_.outputs[1]) probes_.read_words(probe, checker);
+  main_history_.push_back(main);
+  if (main_history_.size() > 3) main_history_.pop_front();
+  if (main_history_.size() == 3 && !diverged_ && main_history_.front() != checker) {
+    diverged_ = true;
+    divergence_cycle_ = cycle_ - 2;
+    size_t word = 0;
+    const std::vector<uint32_t> &old = main_history_.front();
+    for (const Probe &probe : probes_.outputs[0]) {
+      size_t words = (probe.width + 31) / 32;
+      for (size_t i = 0; i < words; i++)
+        if (word + i < old.size() && word + i < checker.size() && old[word + i] != checker[word + i] &&
+            divergence_signal_.empty())
+          divergence_signal_ = probe.name;
+      word += words;
+    }
+    note("compare: main output %s diverges at cycle %lu", divergence_signal_.c_str(), divergence_cycle_);
+  }
+}
+
+void Testbench::inject_fault() {
+  // core:signal:bit:cycle, where signal and bit may be "random" and cycle counts from the run bit
+  std::vector<std::string> fields;
+  std::stringstream spec(options_.inject);
+  std::string field;
+  while (std::getline(spec, field, ':')) fields.push_back(field);
+  if (fields.size() != 4) {
+    fail("inject: cannot parse %s", options_.inject.c_str());
+    injected_ = true;
+    return;
+  }
+  if (cycle_ - run_cycle_ < parse_number(fields[3])) return;
+  injected_ = true;
+  int core = fields[0] == "checker" ? 1 : 0;
+  std::mt19937_64 random(options_.seed ^ 0xF1A5ull);
+  std::vector<Probe> &state = probes_.state[core];
+  for (int attempt = 0; attempt < 200; attempt++) {
+    size_t index = 0;
+    if (fields[1] == "random") {
+      index = random() % state.size();
+    } else if (fields[1][0] == '~') {
+      std::vector<size_t> matches;
+      for (size_t i = 0; i < state.size(); i++)
+        if (state[i].name.find(fields[1].substr(1), probes_.scope[core].size()) != std::string::npos)
+          matches.push_back(i);
+      if (matches.empty()) {
+        fail("inject: no state signal of core %d matches %s", core, fields[1].c_str());
+        return;
+      }
+      index = matches[random() % matches.size()];
+    } else {
+      bool found = false;
+      for (size_t i = 0; i < state.size(); i++)
+        if (state[i].name == probes_.scope[core] + "." + fields[1]) {
+          index = i;
+          found = true;
+        }
+      if (!found) {
+        fail("inject: %s not found in core %d", fields[1].c_str(), core);
+        return;
+      }
+    }
+    int bit = fields[2] == "random" ? int(random() % state[index].width) : int(parse_number(fields[2]));
+    std::vector<uint32_t> before, after;
+    probes_.read_words(state[index], before);
+    probes_.flip(core, index, bit);
+    top_->eval();
+    probes_.read_words(state[index], after);
+
+    // a signal that snaps back is combinational, not a flop, so another one is drawn. The bound
+    // checkers are switched off after a flip, because the flip itself breaks their invariants.
+    if (before != after) {
+      inject_cycle_ = cycle_;
+      context_->assertOn(false);
+      note("inject: flipped %s bit %d", state[index].name.c_str(), bit);
+      return;
+    }
+    if (fields[1] != "random" && fields[1][0] != '~') {
+      fail("inject: %s is not a flop", fields[1].c_str());
+      return;
+    }
+  }
+  fail("inject: no flop found to flip");
+}
+
+void Testbench::write_trace() {
+  std::string path = options_.out_dir + "/rtl_trace.txt";
+  FILE *out = fopen(path.c_str(), "w");
+  if (!out) {
+    fail("cannot write %s", path.c_str());
+    return;
+  }
+  for (const RetireEvent &event : trace_) {
+    uint32_t insn = (event.insn & 3) == 3 ? event.insn : (event.insn & 0xFFFF);
+    if (event.trap_kind == 1)
+      fprintf(out, "%016lx exception %d %016lx\n", event.pc, event.cause, event.tval);
+    else if (event.trap_kind == 2)
+      fprintf(out, "%016lx interrupt %d\n", event.pc, event.cause);
+    else if (event.trap_kind == 3)
+      fprintf(out, "%016lx debug %d\n", event.pc, event.cause);
+    else if (event.input_read)
+      fprintf(out, "%016lx %08x input x%d %016lx\n", event.pc, insn, event.rd, event.value);
+    else if (event.rd)
+      fprintf(out, "%016lx %08x x%d %016lx\n", event.pc, insn, event.rd, event.value);
+    else
+      fprintf(out, "%016lx %08x\n", event.pc, insn);
+  }
+  fclose(out);
+}
+
+void Testbench::finish_checks() {
+  // write data on AXI is the store data the main core presented
+  size_t write_index = 0;
+  for (const AxiAccess &access : axi_->log()) {
+    if (!access.write) continue;
+    if (write_index < expected_write_data_.size() && access.data != expected_write_data_[write_index])
+      fail("gate: AXI write %zu to 0x%08x carries 0x%lx, the main core presented 0x%lx", write_index, access.addr,
+           access.data, expected_write_data_[write_index]);
+    write_index++;
+  }
+
+  // safety outputs and status
+  bool slverr = false;
+  uint32_t status = apb_read(kApbRegs + kRegFaultStatus, &slverr);
+  if (slverr) fail("status: FAULT_STATUS read answered PSLVERR");
+  uint32_t hold = apb_read(kApbRegs + kRegCkptHold);
+  uint32_t run_cycles = apb_read(kApbRegs + kRegRunCycles);
+  std::stringstream expected_registers(options_.expect_reg);
+  for (std::string pair; std::getline(expected_registers, pair, ',');) {
+    size_t colon = pair.find(':');
+    uint32_t offset = uint32_t(parse_number(pair.substr(0, colon)));
+    uint32_t want = colon == std::string::npos ? 0 : uint32_t(parse_number(pair.substr(colon + 1)));
+    uint32_t seen = apb_read(kApbRegs + offset, &slverr);
+    if (slverr || seen != want) fail("status: register 0x%03x reads 0x%08x, expected 0x%08x", offset, seen, want);
+  }
+  uint32_t selftest = apb_read(kApbRegs + kRegSelftestStatus);
+  if (!(selftest & 1) || (selftest & 2) || (selftest >> 16) == 0)
+    fail("selftest: SELFTEST_STATUS 0x%08x, expected BOOT_DONE, no FAIL and at least one round", selftest);
+  note("status: FAULT_STATUS 0x%08x CKPT_HOLD %u RUN_CYCLES %u", status, hold, run_cycles);
+  if (run_cycles) printf("overhead: %u of %u cycles held for checkpoints (%.2f%%)\n", hold, run_cycles,
+                         100.0 * hold / run_cycles);
+
+  // safe state expected from a fault that is not an alarm, such as the watchdog
+  if (options_.expect_safe) {
+    if (!safe_state_seen_)
+      fail("safety: safe_state never asserted");
+    else if (options_.safe_at && safe_state_cycle_ - run_cycle_ != options_.safe_at)
+      fail("safety: safe_state %lu cycles after the run bit, expected %lu", safe_state_cycle_ - run_cycle_,
+           options_.safe_at);
+    if ((status & options_.expect_safe) != options_.expect_safe)
+      fail("status: FAULT_STATUS 0x%08x lacks 0x%08x", status, options_.expect_safe);
+    if (diverged_) fail("compare: cores diverged at cycle %lu", divergence_cycle_);
+    if (err_toggles_after_safe_) fail("safety: err_pin toggled %lu times in safe state", err_toggles_after_safe_);
+    printf("outcome: safe state\n");
+    return;
+  }
+
+  if (options_.expect_fault_irq != bool(top_->fault_irq))
+    fail("safety: fault_irq is %d at the end, expected %d", top_->fault_irq, options_.expect_fault_irq);
+  if (fault_irq_seen_ && !options_.expect_fault_irq) fail("safety: fault_irq rose at cycle %lu", fault_irq_cycle_);
+  if (running_ && !safe_state_seen_ && cycle_ - run_cycle_ > 2 * options_.errpin_period && err_toggles_ < 2)
+    fail("safety: err_pin toggled %lu times in %lu cycles", err_toggles_, cycle_ - run_cycle_);
+  if (err_toggles_) note("safety: first err_pin change %lu cycles after the run bit write", first_toggle_cycle_ - run_cycle_);
+
+  if (!options_.expect_alarm) {
+    if (diverged_) fail("compare: cores diverged at cycle %lu on %s without an injected fault", divergence_cycle_,
+                        divergence_signal_.c_str());
+    if (safe_state_seen_) fail("safety: safe_state asserted at cycle %lu", safe_state_cycle_);
+    if (alarm_seen_) fail("safety: alarm at cycle %lu", alarm_cycle_);
+    if (status != options_.expect_status)
+      fail("status: FAULT_STATUS 0x%08x, expected 0x%08x", status, options_.expect_status);
+    return;
+  }
+
+  // injected fault: detection exactly 4 cycles after the first divergent output
+  if (!diverged_) {
+    note("compare: the injected fault never reached a core output (masked)");
+    if (status & (1u << kFaultAlarm)) fail("status: ALARM set although no output diverged");
+    return;
+  }
+  note("inject: first divergent main output cycle is %ld cycles after the flip", long(divergence_cycle_ - inject_cycle_));
+  if (!probes_.alarm.handle)
+    fail("safety: no alarm signal found, so the detection latency cannot be measured");
+  else if (!alarm_seen_)
+    fail("safety: outputs diverged at cycle %lu but no alarm followed", divergence_cycle_);
+  else if (alarm_cycle_ != divergence_cycle_ + 4)
+    fail("safety: alarm %lu cycles after the divergence of %s, expected exactly 4", alarm_cycle_ - divergence_cycle_,
+         divergence_signal_.c_str());
+  else
+    printf("latency: alarm 4 cycles after divergence of %s\n", divergence_signal_.c_str());
+  if (!(status & (1u << kFaultAlarm))) fail("status: FAULT_STATUS.ALARM not set after an alarm");
+  if (status & (1u << kFaultCmpPair | 1u << kFaultSelftest))
+    fail("status: FAULT_STATUS 0x%08x reports a comparator fault for a real mismatch", status);
+
+  if (safe_state_seen_) printf("outcome: safe state\n");
+  if (rollback_build_) {
+    if (safe_state_seen_) fail("safety: safe_state asserted although the build has the rollback path");
+    if (!(status & (1u << kFaultRecovered))) fail("status: FAULT_STATUS.RECOVERED not set after rollback");
+  } else {
+    if (!safe_state_seen_)
+      fail("safety: alarm without rollback path did not assert safe_state");
+    else if (safe_state_cycle_ != divergence_cycle_ + 5)
+      fail("safety: safe_state %lu cycles after the divergence, expected 5", safe_state_cycle_ - divergence_cycle_);
+    if (!(status & (1u << kFaultAlarmFatal))) fail("status: FAULT_STATUS.ALARM_FATAL not set");
+    if (err_toggles_after_safe_) fail("safety: err_pin toggled %lu times in safe state", err_toggles_after_safe_);
+  }
+}
+
+int Testbench::run() {
+  if (!elf_.load(options_.elf)) {
+    fail("cannot load ELF %s", options_.elf.c_str());
+    return 1;
+  }
+  Options &options = const_cast<Options &>(options_);
+  if (elf_.symbols.count("cw_end_store")) options.end_pc = uint32_t(elf_.symbols["cw_end_store"]);
+
+  // a falling edge of both resets clears the random initial state before the first clock edge
+  top_->clk = 0;
+  top_->por_n = 1;
+  top_->rst_n = 1;
+  top_->eval();
+  top_->por_n = 0;
+  top_->rst_n = 0;
+  top_->eval();
+  if (!probes_.discover(options_.alarm_signal)) return 1;
+  if (options_.verbose) probes_.list(stdout);
+  if (probes_.outputs[0].empty() || probes_.outputs[0].size() != probes_.outputs[1].size())
+    fail("vpi: core outputs not found (%zu main, %zu checker)", probes_.outputs[0].size(),
+         probes_.outputs[1].size());
+
+  reset();
+  if (!boot()) return 1;
+
+  // run until the end marker retires, safe state settles, or the watchdog fires
+  uint64_t stop_at = 0;
+  bool reset_done = options_.reset_at.empty();
+  while (true) {
+    tick();
+    uint64_t elapsed = cycle_ - run_cycle_;
+    if (!reset_done) {
+      // cycle:func|por:length, counted from the run bit
+      std::vector<std::string> fields;
+      std::stringstream spec(options_.reset_at);
+      for (std::string field; std::getline(spec, field, ':');) fields.push_back(field);
+      if (fields.size() != 3 || (fields[1] != "func" && fields[1] != "por")) {
+        fail("reset: cannot parse %s", options_.reset_at.c_str());
+        break;
+      }
+      if (elapsed >= parse_number(fields[0])) {
+        reset_done = true;
+        reset_pulse(fields[1] == "por", parse_number(fields[2]));
+        if (!boot()) break;
+        continue;
+      }
+    }
+    if (elapsed >= options_.timeout) {
+      fail("watchdog: no end of test after %lu cycles", elapsed);
+      break;
+    }
+    if (failure_count() > 20) break;
+    if (!stop_at && axi_->end_seen()) stop_at = cycle_ + options_.drain;
+    if (!stop_at && safe_state_seen_) stop_at = cycle_ + 500;
+    if (axi_->end_seen() && end_retired_) break;
+    if (stop_at && cycle_ >= stop_at) break;
+  }
+  note("run: stopped after %lu cycles", cycle_ - run_cycle_);
+
+  if ((!options_.expect_alarm || rollback_build_) && !options_.expect_safe) {
+    if (!axi_->end_seen())
+      fail("end: the program never wrote the end marker");
+    else if (axi_->end_code() != 0)
+      fail("end: the program reported failure code 0x%lx", axi_->end_code());
+    else if (!end_retired_)
+      fail("end: the end store never retired on the main core");
+  }
+  if (!options_.axi_expect.empty()) axi_->check_expected(options_.axi_expect);
+  axi_->write_log(options_.out_dir + "/axi_log.txt");
+  write_trace();
+  if (options_.cosim && end_retired_) {
+    size_t compared = 0;
+    std::string difference = cosimulate(elf_, trace_, axi_->log(), debug_addr_, compared);
+    if (!difference.empty())
+      fail("cosim: %s", difference.c_str());
+    else
+      printf("cosim: %zu retire events equal to spike\n", compared);
+  }
+  finish_checks();
+  note("gate: %lu AXI requests checked", gate_checked_);
+  if (device_wait_events_) note("coverage: %lu cycles with an interrupt or debug request during a device wait", device_wait_events_);
+  return failure_count() ? 1 : 0;
+}
+
+int main(int argc, char **argv) {
+  setvbuf(stdout, nullptr, _IOLBF, 0);
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->debug(0);
+  context->assertOn(false);
+
+  Options options;
+  std::string value;
+  if (plusarg(argc, argv, "elf", value)) options.elf = value;
+  if (plusarg(argc, argv, "out", value)) options.out_dir = value;
+  if (plusarg(argc, argv, "seed", value)) options.seed = parse_number(value);
+  if (plusarg(argc, argv, "timeout", value)) options.timeout = parse_number(value);
+  if (plusarg(argc, argv, "lat", value)) {
+    options.lat_min = int(parse_number(value));
+    size_t colon = value.find(':');
+    options.lat_max = colon == std::string::npos ? options.lat_min : int(parse_number(value.substr(colon + 1)));
+  }
+  if (plusarg(argc, argv, "ready", value)) options.ready_pct = int(parse_number(value));
+  if (plusarg(argc, argv, "slow", value)) options.slow_latency = int(parse_number(value));
+  if (plusarg(argc, argv, "axi_expect", value)) options.axi_expect = value;
+  if (plusarg(argc, argv, "irq_ext", value)) options.irq_ext = value;
+  if (plusarg(argc, argv, "irq_soft", value)) options.irq_soft = value;
+  if (plusarg(argc, argv, "debug_req", value)) options.debug_req = value;
+  if (plusarg(argc, argv, "mtime_step", value)) options.mtime_step = parse_number(value);
+  if (plusarg(argc, argv, "mtime_div", value)) options.mtime_div = parse_number(value) ? parse_number(value) : 1;
+  if (plusarg(argc, argv, "inject", value)) options.inject = value;
+  if (plusarg(argc, argv, "alarm_signal", value)) options.alarm_signal = value;
+  if (plusarg(argc, argv, "expect_alarm", value)) options.expect_alarm = true;
+  if (plusarg(argc, argv, "expect_status", value)) options.expect_status = uint32_t(parse_number(value));
+  if (plusarg(argc, argv, "verbose", value)) options.verbose = true;
+  if (plusarg(argc, argv, "cosim", value)) options.cosim = true;
+  if (plusarg(argc, argv, "reset_at", value)) options.reset_at = value;
+  if (plusarg(argc, argv, "expect_fault_irq", value)) options.expect_fault_irq = true;
+  if (plusarg(argc, argv, "apb_strict", value)) options.apb_strict = true;
+  if (plusarg(argc, argv, "expect_reg", value)) options.expect_reg = value;
+  if (plusarg(argc, argv, "expect_safe", value)) options.expect_safe = uint32_t(parse_number(value));
+  if (plusarg(argc, argv, "safe_at", value)) options.safe_at = parse_number(value);
+  if (plusarg(argc, argv, "apb", value)) options.apb_setup = value;
+  if (plusarg(argc, argv, "ckpt_interval", value)) options.ckpt_interval = uint32_t(parse_number(value));
+  if (plusarg(argc, argv, "bus_timeout", value)) options.bus_timeout = uint32_t(parse_number(value));
+  if (options.elf.empty()) {
+    fprintf(stderr, "usage: Vcw_dcls_top +elf=<program> [+out=<dir>] [+seed=<n>] ...\n");
+    return 2;
+  }
+
+  Testbench bench(options, context.get());
+  int result = bench.run();
+  printf("%s\n", result ? "TEST FAILED" : "TEST PASSED");
+  return result;
+}
