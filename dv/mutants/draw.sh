@@ -9,20 +9,23 @@ shift 3
 table=dv/mutants/mutants.tsv
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
 
-operators=(' == | != ' ' != | == ' ' && | || ' ' || | && ' "1'b1|1'b0" "1'b0|1'b1" ' + | - ' ' - | + ' ' & | | ' ' | | & ' ' ^ | | ' '~|' '!|')
+# fixed operator list, tried in this order on each drawn line: from#to
+operators=(' == # != ' ' != # == ' ' && # || ' ' || # && ' "1'b1#1'b0" "1'b0#1'b1" ' + # - ' ' - # + ' ' & # | ' ' | # & ' ' ^ # | ' ' < # <= ' ' > # >= ' ' >= # > ')
 control_pattern='valid|ready|state|_en\b|enable|stall|flush|hold|req|grant|sel|busy|done|fire|alarm|halt|kill|hit|match|full|empty|pending'
 
 candidates() {
   local file
   for file in "$@"; do
-    grep -nE "(==|!=|&&|\|\||1'b[01]| \+ | - | & | \| | \^ |~|!)" "$file" |
+    grep -nE "(==|!=|&&|\|\||1'b[01]| \+ | - | & | \| | \^ | < | > | >= )" "$file" |
       grep -vE '^[0-9]+:\s*(//|input|output|localparam|parameter|`)' |
+      grep -vE "^[0-9]+:\s*[A-Za-z_0-9.]+\s*<=\s*\{[^}]*\{1'b[01]\}\};" |
       sed "s|^|$file:|"
   done
 }
 
 pick() {
   local kind=$1 want=$2
+  shift 2
   if [ "$kind" = control ]; then
     candidates "$@" | grep -E "$control_pattern" || true
   else
@@ -43,8 +46,8 @@ for kind in control data; do
     old=
     new=
     for op in "${operators[@]}"; do
-      from=${op%%|*}
-      to=${op#*|}
+      from=${op%%#*}
+      to=${op#*#}
       if [[ "$text" == *"$from"* ]]; then
         old=$from
         new=$to

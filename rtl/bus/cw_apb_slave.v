@@ -158,8 +158,8 @@ module cw_apb_slave (
               win_req_inject <= apb_pwrite ? cfg_ecc_inject : {INJECT_W{1'b0}};
             end else begin
               apb_state_q <= ST_DONE;
-              apb_pready  <= 1'b1;
-              apb_prdata  <= apb_in_regs ? apb_reg_rdata : {CW_APB_DATA_W{1'b0}};
+              apb_pready <= 1'b1;
+              apb_prdata  <= (apb_in_regs && !apb_pwrite && !apb_reg_err) ? apb_reg_rdata : {CW_APB_DATA_W{1'b0}};
               apb_pslverr <= apb_in_regs ? apb_reg_err : 1'b1;
             end
           end
@@ -179,8 +179,8 @@ module cw_apb_slave (
         ST_RSP: begin
           if (!rst_n || win_rsp_valid) begin
             apb_state_q <= ST_DONE;
-            apb_pready  <= 1'b1;
-            apb_prdata  <= (rst_n && !win_rsp_err) ? win_rsp_rdata : {CW_APB_DATA_W{1'b0}};
+            apb_pready <= 1'b1;
+            apb_prdata  <= (rst_n && !win_rsp_err && !win_req_write) ? win_rsp_rdata : {CW_APB_DATA_W{1'b0}};
             apb_pslverr <= !rst_n || win_rsp_err;
           end
         end

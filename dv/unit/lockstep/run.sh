@@ -37,7 +37,10 @@ verilate cmp "${harness[@]}" &
 pids+=($!)
 verilate cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST "${harness[@]}" &
 pids+=($!)
-for build in "${!build_value[@]}"; do
+# CW_UNIT_ONLY leaves out the top-level smoke builds, for quick reruns of the unit benches
+smoke_builds=("${!build_value[@]}")
+[ -n "${CW_UNIT_ONLY:-}" ] && smoke_builds=()
+for build in "${smoke_builds[@]}"; do
   verilate "smoke_$build" -f rtl/cw_$build.f -f dv/sva/cw_sva.f $here/smoke.vlt --top-module cw_dcls_top \
     $here/tb_smoke.cpp -o tb_smoke &
   pids+=($!)
@@ -69,7 +72,7 @@ run rst rst "$out/rst/tb_rst"
 run cmp cmp "$out/cmp/tb_cmp" +seed=1
 run cmp_seed2 cmp "$out/cmp/tb_cmp" +seed=2
 run cmp_no_periodic cmp_no_periodic "$out/cmp_no_periodic/tb_cmp" +seed=1
-for build in default no_split no_rollback no_periodic_selftest; do
+for build in "${smoke_builds[@]}"; do
   run "smoke_$build" "smoke_$build" "$out/smoke_$build/tb_smoke" "+build=${build_value[$build]}"
 done
 
