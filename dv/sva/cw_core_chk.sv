@@ -1,0 +1,112 @@
+module cw_core_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_halt,
+    input logic ctl_flush,
+    input logic imem_req_valid,
+    input logic [31:0] imem_req_addr,
+    input logic imem_req_ready,
+    input logic dmem_req_valid,
+    input logic [31:0] dmem_req_addr,
+    input logic [1:0] dmem_req_size,
+    input logic dmem_req_write,
+    input logic [3:0] dmem_req_amo,
+    input logic [63:0] dmem_req_wdata,
+    input logic dmem_req_ready,
+    input logic dev_req_valid,
+    input logic [31:0] dev_req_addr,
+    input logic [1:0] dev_req_size,
+    input logic dev_req_write,
+    input logic [63:0] dev_req_wdata,
+    input logic dev_req_priv,
+    input logic dev_rsp_valid,
+    input logic ckpt_hold,
+    input logic ckpt_tap_valid,
+    input logic [27*64-1:0] ckpt_tap_data,
+    input logic restore_valid,
+    input logic ret_valid,
+    input logic [63:0] ret_pc,
+    input logic [31:0] ret_insn,
+    input logic [63:0] ret_step,
+    input logic [4:0] ret_rd,
+    input logic ret_rd_we,
+    input logic [63:0] ret_rd_data,
+    input logic ret_input_read,
+    input logic [1:0] ret_trap_kind,
+    input logic [3:0] ret_trap_cause,
+    input logic [63:0] ret_trap_tval
+);
+
+  localparam logic [1:0] KIND_NONE = 2'd0;
+  localparam logic [1:0] KIND_EXCEPTION = 2'd1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctl_flush);
+
+  // request handshakes
+  imem_stable_a :
+  assert property (imem_req_valid && !imem_req_ready |=> imem_req_valid && $stable(imem_req_addr));
+
+  dmem_stable_a :
+  assert property (dmem_req_valid && !dmem_req_ready |=> dmem_req_valid && $stable(
+      {dmem_req_addr, dmem_req_size, dmem_req_write, dmem_req_amo, dmem_req_wdata}
+  ));
+
+  dev_stable_a :
+  assert property (dev_req_valid && !dev_rsp_valid |=> dev_req_valid && $stable(
+      {dev_req_addr, dev_req_size, dev_req_write, dev_req_wdata, dev_req_priv}
+  ));
+
+  dmem_aligned_a :
+  assert property (dmem_req_valid |-> (dmem_req_addr & ((32'd1 << dmem_req_size) - 32'd1)) == 32'd0);
+
+  imem_aligned_a :
+  assert property (imem_req_valid |-> imem_req_addr[2:0] == 3'd0);
+
+  // zero when not valid
+  imem_zero_a :
+  assert property (!imem_req_valid |-> imem_req_addr == '0);
+
+  dmem_zero_a :
+  assert property (!dmem_req_valid |->
+      {dmem_req_addr, dmem_req_size, dmem_req_write, dmem_req_amo, dmem_req_wdata} == '0);
+
+  dev_zero_a :
+  assert property (!dev_req_valid |->
+      {dev_req_addr, dev_req_size, dev_req_write, dev_req_wdata, dev_req_priv} == '0);
+
+  ret_zero_a :
+  assert property (!ret_valid |-> {ret_pc, ret_insn, ret_step, ret_rd, ret_rd_we, ret_rd_data,
+      ret_input_read, ret_trap_kind, ret_trap_cause, ret_trap_tval} == '0);
+
+  ret_fields_a :
+  assert property (ret_valid && ret_trap_kind != KIND_NONE |-> !ret_rd_we && !ret_input_read);
+
+  tap_zero_a :
+  assert property (!ckpt_tap_valid |-> ckpt_tap_data == '0);
+
+  // checkpoint tap
+  tap_single_a :
+  assert property (ckpt_tap_valid |=> !ckpt_tap_valid);
+
+  tap_held_a :
+  assert property (ckpt_tap_valid |-> ckpt_hold);
+
+  // trap entry rules, seen on the registered retire port one cycle after entry
+  no_trap_in_freeze_a :
+  assert property (ret_valid && ret_trap_kind != KIND_NONE |-> !$past(ckpt_hold));
+
+  no_async_during_device_a :
+  assert property (ret_valid && ret_trap_kind != KIND_NONE && ret_trap_kind != KIND_EXCEPTION |->
+      !$past(
+      dev_req_valid
+  ));
+
+  // restore
+  restore_halted_a :
+  assert property (restore_valid |-> ctl_halt);
+
+endmodule
+
+bind cw_core cw_core_chk u_cw_core_chk (.*);

@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+cd "$ROOT"
+BUILD=$(realpath -m "${1:-$ROOT/build/core}")
+CASES=$ROOT/dv/tests/cases/core
+SPIKE=${SPIKE:-$ROOT/build/venv/bin/spike}
+[ -x "$SPIKE" ] || SPIKE=$(command -v spike || true)
+CC=riscv64-unknown-elf-gcc
+ARCH="-march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles"
+# Spike needs zicntr named to model the cycle, time and instret counters the core implements
+SPIKE_ISA=rv64imac_zicsr_zifencei_zicntr
+SPIKE_MEM=-m0x80000000:0x20000,0x40000000:0x10000
+
+mkdir -p "$BUILD/prog"
+
+verilator --cc --exe --build -j 4 -O2 --assert --public-flat-rw -Wno-fatal \
+  -Mdir "$BUILD/obj" -f rtl/core.f dv/sva/cw_core_chk.sv --top-module cw_core \
+  -CFLAGS "-O2" dv/unit/core/tb_core.cpp >"$BUILD/verilator.log" 2>&1 ||
+  { cat "$BUILD/verilator.log"; exit 1; }
+SIM=$BUILD/obj/Vcw_core
+
+# program name, then extra testbench arguments
+TESTS=(
+  "alu"
+  "branch"
+  "memory"
+  "muldiv"
+  "atomic"
+  "csr"
+  "trap"
+  "pmp"
+  "kernel +stall=0"
+  "kernel +ckpt=71 +rollback=3 +seed=21"
+  "irq +async"
+  "debug +async"
+  "branch +stall=60 +seed=7"
+  "memory +stall=50 +seed=3"
+  "memory +ckpt=97"
+  "atomic +ckpt=53 +rollback=2"
+  "memory +ckpt=61 +rollback=1 +seed=5"
+  "trap +ckpt=41 +rollback=3 +seed=9"
+  "memory +gate +stall=30"
+  "pmp +gate +ckpt=29 +seed=6"
+  "irq +async +gate +seed=8"
+  "irq +async +replay"
+  "debug +async +replay +stall=30 +seed=4"
+  "csr +replay"
+  "alu +flip"
+)
+
+failed=0
+for entry in "${TESTS[@]}"; do
+  read -r name args <<<"$entry"
+  [ -f "$CASES/$name.S" ] || { echo "$name: FAIL (missing program)"; failed=1; continue; }
+  elf=$BUILD/prog/$name.elf
+  $CC $ARCH -I"$CASES" -T "$CASES/link.ld" "$CASES/crt.S" "$CASES/$name.S" -o "$elf"
+  riscv64-unknown-elf-objcopy -O binary "$elf" "$BUILD/prog/$name.bin"
+  tohost=$(riscv64-unknown-elf-nm "$elf" | awk '$3 == "tohost" { print $1 }')
+  spike_end=$(riscv64-unknown-elf-nm "$elf" | awk '$3 == "spike_end" { print $1 }')
+  log=$BUILD/prog/$name.spike
+  if [ ! -f "$log" ] || [ "$elf" -nt "$log" ]; then
+    timeout 60 "$SPIKE" -l --log-commits --isa=$SPIKE_ISA --priv=MU --pmpregions=8 $SPIKE_MEM \
+      --pc=0x80000000 "$elf" 2>"$log" >/dev/null || true
+  fi
+  tag=$name${args:+_$(echo "$args" | tr -c 'a-z0-9\n' '_')}
+  if ! "$SIM" +image="$BUILD/prog/$name.bin" +tohost="$tohost" +spike="$log" ${spike_end:++spike_end=$spike_end} \
+    +trace="$BUILD/prog/$tag.trace" $args; then
+    failed=1
+  fi
+done
+
+exit $failed
