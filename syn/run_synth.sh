@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# usage: run_synth.sh <design> <build dir> [file list]
+set -euo pipefail
+
+design="${1:?design name}"
+build="$(realpath -m "${2:?build folder}")"
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
+
+# abc can hang when TMPDIR is a long path
+export TMPDIR=/tmp
+
+flow=(make -C "$FLOW_HOME" --no-print-directory
+  DESIGN_CONFIG="$root/syn/config.mk"
+  DESIGN_NAME="$design"
+  WORK_HOME="$build")
+if [ -n "${3:-}" ]; then
+  flow+=(CW_FILELIST="$(realpath "$3")")
+fi
+
+reports="$build/reports/asap7/$design/base"
+summary="$reports/synth_slack.txt"
+mkdir -p "$build"
+rm -f "$summary"
+
+"${flow[@]}" synth >"$build/$design.synth.log" 2>&1 || {
+  tail -n 30 "$build/$design.synth.log"
+  echo "synth: $design synthesis failed, log in $build/$design.synth.log"
+  exit 1
+}
+"${flow[@]}" run RUN_SCRIPT="$root/syn/report_timing.tcl" RUN_LOG_NAME_STEM=synth_timing \
+  >"$build/$design.timing.log" 2>&1 || {
+  tail -n 30 "$build/$design.timing.log"
+  echo "synth: $design timing report failed, log in $build/$design.timing.log"
+  exit 1
+}
+
+if [ ! -s "$summary" ]; then
+  echo "synth: $design has no timing summary, log in $build/$design.timing.log"
+  exit 1
+fi
+
+grep -m1 "Chip area" "$reports/synth_stat.txt" 2>/dev/null || true
+status=0
+for corner in WC BC; do
+  for check in setup hold; do
+    slack="$(awk -v c="$corner" -v k="$check" '$1 == c && $2 == k { print $3 }' "$summary")"
+    if [ -z "$slack" ]; then
+      echo "synth: $design $corner $check slack missing"
+      status=1
+      continue
+    fi
+    echo "synth: $design $corner worst $check slack $slack ps"
+    if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+      status=1
+    fi
+  done
+done
+echo "synth: reports in $reports"
+exit $status
