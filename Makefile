@@ -6,13 +6,14 @@ SPIKE ?= $(BUILD)/venv/bin/spike
 export SPIKE
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test unit top elab formal synth model mutants clean
+.PHONY: all ci lint test unit top safety elab formal synth model mutants clean
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test formal mutants
 
 lint:
+	python3 dv/tests/check_regs_header.py
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
 	  verilator --lint-only -Wall -f rtl/cw_$$b.f --top-module $(TOP); \
@@ -30,7 +31,7 @@ elab:
 	    check -assert" ; \
 	done
 
-test: unit top
+test: unit top safety
 
 unit:
 	@set -e; for u in $(UNITS); do \
@@ -40,6 +41,13 @@ unit:
 
 top:
 	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim
+
+safety:
+	bash dv/tb/safety/run.sh $(BUILD)/safety
+
+# one mutant per job, four at a time; xargs fails when any of them is not killed
+mutants:
+	cut -f1 dv/mutants/mutants.tsv | tail -n +2 | xargs -P 4 -I{} bash dv/mutants/run.sh $(BUILD)/mutants {}
 
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal

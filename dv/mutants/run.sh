@@ -38,12 +38,12 @@ lines = open(path).read().split('\n')
 lines[line - 1] = text
 open(path, 'w').write('\n'.join(lines))
 PY
-  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -f rtl/cw_default.f --top-module cw_dcls_top > mutant_lint.log 2>&1); then
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -f rtl/cw_default.f --top-module cw_dcls_top > mutant_lint.log 2>&1 < /dev/null); then
     echo "$id does not build: $file:$line"
     survived=$((survived + 1))
     continue
   fi
-  (cd "$copy" && timeout 1200 bash -c "$test" > mutant_test.log 2>&1)
+  (cd "$copy" && timeout 1200 bash -c "$test" > mutant_test.log 2>&1 < /dev/null)
   status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id survived: $file:$line '$old' -> '$new' ($test)"

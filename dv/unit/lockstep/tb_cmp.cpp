@@ -208,7 +208,11 @@ void run_clean(Bench &bench, int cycles, std::map<uint64_t, int> flips = {}) {
 }
 
 void wait_boot(Bench &bench) {
-  for (int i = 0; i < 200 && !(bench.top()->selftest_status & kStBootDone); i++) run_clean(bench, 1);
+  // the boot self-test reads busy in every cycle until it is done
+  for (int i = 0; i < 200 && !(bench.top()->selftest_status & kStBootDone); i++) {
+    if (!(bench.top()->selftest_status & kStBusy)) fail("self-test not busy before boot done", bench.cycle());
+    run_clean(bench, 1);
+  }
   if (!(bench.top()->selftest_status & kStBootDone)) fail("boot self-test did not finish", bench.cycle());
 }
 

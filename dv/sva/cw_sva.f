@@ -1,0 +1,13 @@
+dv/sva/cw_core_chk.sv
+dv/sva/cw_core_leaf_chk.sv
+dv/sva/cw_tcm_chk.sv
+dv/sva/cw_gate_chk.sv
+dv/sva/cw_gate_formal_chk.sv
+dv/sva/cw_axi_chk.sv
+dv/sva/cw_apb_chk.sv
+dv/sva/cw_fault_chk.sv
+dv/sva/cw_wdg_chk.sv
+dv/sva/cw_gate_rec_chk.sv
+dv/sva/cw_bus_bind.sv
+dv/sva/cw_lockstep_chk.sv
+dv/sva/cw_top_chk.sv

@@ -1,0 +1,92 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
+build="$(realpath -m "${1:-$root/build/safety}")"
+seed=1
+wall=1800
+mkdir -p "$build/log"
+cd "$root"
+
+known=dv/tests/safety_known_issues.txt
+passed=0
+failed=0
+unexpected=0
+
+report() {
+  local name=$1 ok=$2 detail=$3
+  if [ "$ok" = 1 ]; then
+    passed=$((passed + 1))
+    if grep -q "^$name " "$known" 2>/dev/null; then
+      echo "FIXED $name: passes but is listed as a known issue"
+    else
+      echo "PASS  $name"
+    fi
+  else
+    failed=$((failed + 1))
+    if grep -q "^$name " "$known" 2>/dev/null; then
+      echo "KNOWN $name: $detail"
+    else
+      echo "FAIL  $name: $detail"
+      unexpected=$((unexpected + 1))
+    fi
+  fi
+}
+
+# reference model unit tests
+if g++ -std=c++17 -O1 -Wall -Idv/tlm dv/tlm/cw_tlm.cpp dv/tlm/test_tlm.cpp -o "$build/test_tlm" \
+  >"$build/log/test_tlm.build" 2>&1; then
+  "$build/test_tlm" >"$build/log/test_tlm.log" 2>&1
+  while read -r verdict name rest; do
+    [ "$verdict" = PASS ] && report "$name" 1 ""
+    [ "$verdict" = FAIL ] && report "${name%:}" 0 "$rest"
+  done < <(grep -E '^(PASS|FAIL) ' "$build/log/test_tlm.log")
+  grep -qE '^[0-9]+ passed, 0 failed$' "$build/log/test_tlm.log" || grep -q '^FAIL ' "$build/log/test_tlm.log" ||
+    report tlm_unit 0 "model unit tests did not finish, see $build/log/test_tlm.log"
+else
+  report tlm_unit 0 "model unit tests did not build, see $build/log/test_tlm.build"
+fi
+
+# test program
+program="$build/safety.elf"
+if ! riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles \
+  -O2 -g -I dv/tests/cases/common -T dv/tests/cases/common/link.ld \
+  dv/tests/cases/common/crt0.S dv/tests/cases/safety/safety.c -o "$program" >"$build/log/program.build" 2>&1; then
+  report safety_program 0 "program did not build, see $build/log/program.build"
+fi
+
+# testbench against the default build, with the bound checkers when present
+sva=()
+[ -f dv/sva/cw_sva.f ] && sva=(-f dv/sva/cw_sva.f)
+bench="$build/obj/cw_safety"
+if ! verilator --cc --exe --build -j 8 --assert --x-assign unique --x-initial unique --vpi --public-flat-rw \
+  -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top \
+  -f rtl/cw_default.f "${sva[@]}" \
+  -CFLAGS "-std=c++17 -O1 -I$root/dv/tb -I$root/dv/tb/safety -I$root/dv/tlm" \
+  --Mdir "$build/obj" -o cw_safety \
+  dv/tb/safety/*.cpp dv/tb/tb_apb.cpp dv/tb/tb_axi.cpp dv/tb/tb_vpi.cpp dv/tb/tb_elf.cpp dv/tlm/cw_tlm.cpp \
+  >"$build/log/bench.build" 2>&1 || [ ! -x "$bench" ]; then
+  report safety_bench 0 "testbench did not build, see $build/log/bench.build"
+else
+  for name in $("$bench" +list); do
+    [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $name "* ]] || continue
+    log="$build/log/$name.log"
+
+    # the bench counts assertion failures and fails the test, the limit lets later checks report too
+    timeout "$wall" "$bench" +verilator+rand+reset+2 +verilator+seed+$seed +verilator+error+limit+100000 +seed=$seed \
+      +test="$name" +program="$program" >"$log" 2>&1
+    code=$?
+    if [ $code -eq 0 ] && grep -q "^PASS $name$" "$log"; then
+      report "$name" 1 ""
+    else
+      line=$(grep -m1 "^FAIL $name:" "$log" | cut -d' ' -f3-)
+      [ $code -eq 124 ] && line="wall-clock limit of $wall s"
+      [ -z "$line" ] && line="exit code $code, see $log"
+      report "$name" 0 "$line"
+    fi
+    grep -E '^(histogram|latency|campaign)' "$log" | sed 's/^/      /'
+  done
+fi
+
+echo "$passed passed, $failed failed"
+[ $unexpected -eq 0 ]

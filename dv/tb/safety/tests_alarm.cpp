@@ -1,0 +1,262 @@
+#include <random>
+
+#include "safety_bench.h"
+
+using namespace cw_tlm;
+
+void compare_safety_outputs(Bench &bench);
+
+namespace {
+
+struct Flip {
+  int core = 0;
+  size_t index = 0;
+  int bit = 0;
+  uint64_t offset = 0;  // cycles after RUN is set
+};
+
+struct Outcome {
+  bool diverged = false;
+  uint64_t divergence = 0;
+  uint64_t safe_state = 0;
+  bool safe = false;
+  std::string signal;
+  std::string flop;
+  bool flipped = false;
+};
+
+// feeds the first divergence to the model in the cycle the checker shows it
+void feed_divergence(Bench &bench) {
+  auto fed = std::make_shared<bool>(false);
+  bench.monitors.push_back([&bench, fed] {
+    if (!bench.diverged()) {
+      *fed = false;
+      return;
+    }
+    if (*fed) return;
+    *fed = true;
+    bench.model().divergence(unsigned(bench.cycle() - bench.divergence_cycle()));
+  });
+}
+
+std::string &last_flop() {
+  static std::string name = "nothing";
+  return name;
+}
+
+bool apply_flip(Bench &bench, const Flip &flip, Outcome &outcome) {
+  std::vector<Probe> &state = bench.probes().state[flip.core];
+  if (flip.index >= state.size()) return false;
+  const Probe &probe = state[flip.index];
+  std::vector<uint32_t> before, after;
+  bench.probes().read_words(probe, before);
+  bench.set_flipped();
+  bench.probes().flip(flip.core, flip.index, flip.bit % probe.width);
+  bench.top()->eval();
+  bench.probes().read_words(probe, after);
+  outcome.flop = probe.name;
+  outcome.flipped = before != after;
+  if (outcome.flipped) last_flop() = probe.name + " bit " + std::to_string(flip.bit % probe.width);
+  return outcome.flipped;
+}
+
+// one run from power-on with the traffic program, one flip, and observation until the safe state
+Outcome flip_run(Bench &bench, Flip &flip, std::mt19937_64 &random, const std::function<void()> &before_run = nullptr,
+                 uint64_t irq_at = 0) {
+  Outcome outcome;
+  bench.track_divergence(false);
+  bench.power_on();
+  bench.clear_divergence();
+  boot_program(bench, kModeTraffic, [&] {
+    bench.set_word(program(), "iterations", 1000000);
+    if (before_run) before_run();
+  });
+  bench.track_divergence(true);
+  uint64_t at = bench.run_cycle() + flip.offset;
+  while (bench.cycle() < at) {
+    if (irq_at && bench.cycle() >= irq_at) bench.irq_ext = 1;
+    bench.tick();
+  }
+  if (bench.diverged()) {
+    fail("%s diverged in cycle %lu before any flip, after an earlier run flipped %s",
+         bench.divergence_signal().c_str(), bench.divergence_cycle(), last_flop().c_str());
+    return outcome;
+  }
+
+  // a net that snaps back is not state, so another one is drawn in the same cycle
+  std::vector<Probe> &state = bench.probes().state[flip.core];
+  for (int attempt = 0; attempt < 200 && !apply_flip(bench, flip, outcome) && !state.empty(); attempt++) {
+    flip.index = random() % state.size();
+    flip.bit = int(random() % std::max(1, state[flip.index].width));
+  }
+  if (!outcome.flipped) return outcome;
+
+  uint64_t limit = bench.cycle() + 2500;
+  while (bench.cycle() < limit) {
+    if (irq_at && bench.cycle() >= irq_at) bench.irq_ext = 1;
+    bench.tick();
+    if (bench.diverged() && bench.cycle() > bench.divergence_cycle() + 40) break;
+    if (bench.safe_state_seen() && bench.cycle() > bench.safe_state_cycle() + 40) break;
+  }
+  bench.irq_ext = 0;
+  outcome.diverged = bench.diverged();
+  outcome.divergence = bench.divergence_cycle();
+  outcome.signal = bench.divergence_signal();
+  outcome.safe = bench.safe_state_seen();
+  outcome.safe_state = bench.safe_state_cycle();
+
+  // A net with a constant driver keeps a flipped value through por_n, so the bit is flipped
+  // back before the next run. Flops are reset by the next power-on anyway.
+  const Probe &probe = bench.probes().state[flip.core][flip.index];
+  bench.probes().flip(flip.core, flip.index, flip.bit % probe.width);
+  return outcome;
+}
+
+// reaction of a build without the rollback path, against the model
+void check_reaction(Bench &bench, const Outcome &outcome, const char *what) {
+  if (!outcome.safe) {
+    fail("%s: %s diverges in cycle %lu, no safe_state", what, outcome.signal.c_str(), outcome.divergence);
+    return;
+  }
+  if (bench.model().safe_state_cycle() != outcome.safe_state)
+    fail("%s: safe_state in cycle %lu, the model expects %lu (divergence of %s in %lu)", what, outcome.safe_state,
+         bench.model().safe_state_cycle(), outcome.signal.c_str(), outcome.divergence);
+  bench.check_read(reg(kFaultStatus), what);
+  bench.check_read(reg(kFaultFirst), what);
+  // a mismatch after the halt is a further alarm report, so only the first is predicted
+  uint32_t alarms = bench.read(reg(kAlarmCount));
+  if (alarms == 0) fail("%s: ALARM_COUNT is zero after an alarm", what);
+  bench.check_read(reg(kStatus), what);
+  if (bench.axi_valid_rises_after(outcome.divergence + 5))
+    fail("%s: %lu AXI transactions issued after the alarm", what, bench.axi_valid_rises_after(outcome.divergence + 5));
+  for (uint64_t edge : bench.err_pin_edges())
+    if (edge > outcome.safe_state + 1) {
+      fail("%s: err_pin changed in cycle %lu, safe_state since %lu", what, edge, outcome.safe_state);
+      break;
+    }
+  if (bench.top()->err_pin) fail("%s: err_pin high in the safe state", what);
+}
+
+Flip draw(Bench &bench, std::mt19937_64 &random, int core) {
+  Flip flip;
+  flip.core = core;
+  std::vector<Probe> &state = bench.probes().state[core];
+  flip.index = state.empty() ? 0 : random() % state.size();
+  flip.bit = state.empty() ? 0 : int(random() % std::max(1, state[flip.index].width));
+  flip.offset = 20 + random() % 1500;
+  return flip;
+}
+
+void campaign(Bench &bench) {
+  std::mt19937_64 random(bench.options().seed * 0x9E3779B97F4A7C15ull + 11);
+  feed_divergence(bench);
+  const int wanted = int(plusarg_number("flips", 240));
+  std::map<int64_t, int> histogram;
+  int masked[2] = {0, 0}, detected[2] = {0, 0}, attempts = 0, done = 0;
+  while (done < wanted && attempts < 4 * wanted && failure_count() < 20) {
+    attempts++;
+    int core = done % 2;
+    Flip flip = draw(bench, random, core);
+
+    Outcome outcome = flip_run(bench, flip, random);
+    if (!outcome.flipped) continue;
+    done++;
+    if (!outcome.diverged) {
+      masked[core]++;
+      if (outcome.safe) fail("flip of %s: safe_state in cycle %lu without a divergent output", outcome.flop.c_str(),
+                             outcome.safe_state);
+      continue;
+    }
+    detected[core]++;
+    int64_t latency = outcome.safe ? int64_t(outcome.safe_state) - 1 - int64_t(outcome.divergence) : -1;
+    histogram[latency]++;
+    if (latency != 4)
+      fail("flip of %s in core %d: %s diverges in cycle %lu, alarm %ld cycles later", outcome.flop.c_str(), core,
+           outcome.signal.c_str(), outcome.divergence, long(latency));
+    check_reaction(bench, outcome, outcome.flop.c_str());
+  }
+  printf("campaign: %d flips, main %d detected %d masked, checker %d detected %d masked\n", done, detected[0],
+         masked[0], detected[1], masked[1]);
+  for (const auto &bin : histogram)
+    printf("histogram: latency %ld: %d\n", long(bin.first), bin.second);
+  if (done < wanted) fail("only %d of %d flips landed on state", done, wanted);
+}
+
+// a diverging flip, found on the fixed seed
+bool find_detected(Bench &bench, std::mt19937_64 &random, int core, Flip &flip, Outcome &outcome,
+                   const std::function<void()> &before_run = nullptr) {
+  for (int attempt = 0; attempt < 40; attempt++) {
+    flip = draw(bench, random, core);
+    outcome = flip_run(bench, flip, random, before_run);
+    if (outcome.flipped && outcome.diverged) return true;
+  }
+  fail("no diverging flip found in 40 attempts");
+  return false;
+}
+
+void reaction(Bench &bench) {
+  std::mt19937_64 random(bench.options().seed + 3);
+  feed_divergence(bench);
+  compare_safety_outputs(bench);
+  const Probe *retire = bench.core_signal(0, "ret_valid");
+  uint64_t last_retire = 0;
+  bench.monitors.push_back([&] {
+    if (bench.value(retire)) last_retire = bench.cycle();
+  });
+  for (int core = 0; core < 2; core++) {
+    Flip flip;
+    Outcome outcome;
+    if (!find_detected(bench, random, core, flip, outcome, [&] { bench.write(reg(kErrpinPeriod), 5); })) return;
+    check_reaction(bench, outcome, core ? "checker flip" : "main flip");
+    const auto &edges = bench.err_pin_edges();
+    uint64_t expected = bench.run_cycle() + 5;
+    for (uint64_t edge : edges) {
+      if (edge <= bench.run_cycle() || edge > outcome.safe_state) continue;
+      if (edge != expected) {
+        fail("err_pin edge in cycle %lu, expected %lu (period 5 from RUN in cycle %lu)", edge, expected,
+             bench.run_cycle());
+        break;
+      }
+      expected += 5;
+    }
+    if (last_retire > outcome.safe_state + 10)
+      fail("main core retired in cycle %lu, safe_state since %lu", last_retire, outcome.safe_state);
+    bool running = bench.read(reg(kStatus)) & 2;
+    if (!running) fail("STATUS.RUN cleared by the safe state");
+  }
+}
+
+// An interrupt raised as the alarm comes. The divergence is seen at t+2 when the checker
+// drives its output, so the input rises in t+3 or t+4 and reaches the main core at the alarm.
+void irq_with_alarm(Bench &bench) {
+  std::mt19937_64 random(bench.options().seed + 5);
+  feed_divergence(bench);
+  const Probe *valid = bench.core_signal(0, "ret_valid");
+  const Probe *kind = bench.core_signal(0, "ret_trap_kind");
+  std::vector<uint64_t> interrupts;
+  int delay = 0;
+  bench.monitors.push_back([&] {
+    if (bench.value(valid) && bench.value(kind) == 2) interrupts.push_back(bench.cycle());
+    if (bench.diverged() && bench.cycle() == bench.divergence_cycle() + 2 + delay) bench.irq_ext = 1;
+  });
+  for (delay = 0; delay < 2; delay++) {
+    Flip flip;
+    Outcome outcome;
+    interrupts.clear();
+    if (!find_detected(bench, random, delay, flip, outcome)) return;
+    uint64_t alarm = outcome.divergence + 4;
+    for (uint64_t cycle : interrupts)
+      if (cycle >= alarm)
+        fail("interrupt raised in cycle %lu: trap entry retired in cycle %lu, alarm in cycle %lu",
+             outcome.divergence + 3 + delay, cycle, alarm);
+    check_reaction(bench, outcome, "interrupt with the alarm");
+    note("interrupt input from cycle %lu, alarm in %lu, %zu interrupt entries", outcome.divergence + 3 + delay, alarm,
+         interrupts.size());
+  }
+}
+
+Register alarm_campaign("alarm_campaign", campaign, 8000000);
+Register alarm_reaction("alarm_reaction", reaction, 1000000);
+Register alarm_irq_same_cycle("alarm_irq_same_cycle", irq_with_alarm, 1000000);
+
+}  // namespace

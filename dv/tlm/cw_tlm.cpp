@@ -1,0 +1,756 @@
+#include "cw_tlm.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace cw_tlm {
+
+namespace {
+
+const char *kFaultNames[16] = {"TCM_CORR",    "LOG_CORR",   "ALARM",     "RECOVERED", "ESCALATED",      "CMP_PAIR",
+                               "SELFTEST",    "TCM_UNCORR", "LOG_UNCORR", "WATCHDOG", "REACTION",       "BUS_TIMEOUT",
+                               "BUS_ERROR",   "RB_INTERRUPTED", "ALARM_FATAL", "SAFE_REQ"};
+
+const FaultClass kClasses[16] = {kClassCorrected, kClassCorrected, kClassNone,      kClassRecovered,
+                                 kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,
+                                 kClassFatal,     kClassFatal,     kClassFatal,     kClassCorrected,
+                                 kClassCorrected, kClassFatal,     kClassFatal,     kClassFatal};
+
+// sources that report from the functional domain and are ignored while it is in reset
+constexpr uint32_t kFunctionalSources = (1u << kFaultTcmCorr) | (1u << kFaultLogCorr) | (1u << kFaultAlarm) | (1u << kFaultRecovered) |
+                                        (1u << kFaultEscalated) | (1u << kFaultCmpPair) | (1u << kFaultSelftest) |
+                                        (1u << kFaultTcmUncorr) | (1u << kFaultLogUncorr) | (1u << kFaultBusTimeout) |
+                                        (1u << kFaultBusError) | (1u << kFaultAlarmFatal);
+
+}  // namespace
+
+FaultClass fault_class(int source) { return source >= 0 && source < 16 ? kClasses[source] : kClassNone; }
+
+uint32_t class_mask(FaultClass which) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 16; i++)
+    if (kClasses[i] == which) mask |= 1u << i;
+  return mask;
+}
+
+const char *fault_name(int source) { return source >= 0 && source < 16 ? kFaultNames[source] : "?"; }
+
+const std::vector<RegisterInfo> &register_table() {
+  static const std::vector<RegisterInfo> table = {
+      {kId, "ID", kConstant, false, kRO, kIdValue, 0xFFFFFFFF},
+      {kBuild, "BUILD", kConstant, false, kRO, 0x7, 0x7},
+      {kLock, "LOCK", kPowerOn, false, kLockAccess, 0, 0x1},
+      {kCtrl, "CTRL", kFunctional, false, kCtrlAccess, 0, 0x3},
+      {kStatus, "STATUS", kFunctional, false, kRO, 0x40, 0xFF},
+      {kMode, "MODE", kPowerOn, true, kRW, 0, 0x1},
+      {kBootAddr, "BOOT_ADDR", kPowerOn, true, kRW, 0x80000000u, 0xFFFFFFFE},
+      {kBootAddr1, "BOOT_ADDR1", kPowerOn, true, kRW, 0x80008000u, 0xFFFFFFFE},
+      {kDebugAddr, "DEBUG_ADDR", kPowerOn, true, kRW, 0x80000800u, 0xFFFFFFFE},
+      {kCkptInterval, "CKPT_INTERVAL", kPowerOn, true, kRW, 0x400, 0xFFFFFFFF},
+      {kBusTimeout, "BUS_TIMEOUT", kPowerOn, true, kRW, 0x1000, 0xFFFFFFFF},
+      {kScrubInterval, "SCRUB_INTERVAL", kFunctional, false, kRW, 0x400, 0xFFFFFFFF},
+      {kWdgCtrl, "WDG_CTRL", kPowerOn, true, kRW, 0, 0x1},
+      {kWdgMin, "WDG_MIN", kPowerOn, true, kRW, 0, 0xFFFFFFFF},
+      {kWdgMax, "WDG_MAX", kPowerOn, true, kRW, 0x00FFFFFF, 0xFFFFFFFF},
+      {kWdgKick, "WDG_KICK", kPowerOn, false, kWO, 0, 0},
+      {kReactTimeout, "REACT_TIMEOUT", kPowerOn, true, kRW, 0x10000, 0xFFFFFFFF},
+      {kErrpinPeriod, "ERRPIN_PERIOD", kPowerOn, true, kRW, 0x400, 0xFFFFFFFF},
+      {kFaultIrqEn, "FAULT_IRQ_EN", kPowerOn, true, kRW, 0, 0x3},
+      {kFaultStatus, "FAULT_STATUS", kPowerOn, false, kW1C, 0, 0xFFFF},
+      {kFaultAck, "FAULT_ACK", kPowerOn, false, kWO, 0, 0},
+      {kFaultFirst, "FAULT_FIRST", kPowerOn, false, kRO, 0, 0xFFFF},
+      {kAlarmCount, "ALARM_COUNT", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
+      {kRollbackCount, "ROLLBACK_COUNT", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
+      {kCorrCount, "CORR_COUNT", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
+      {kEccAddr, "ECC_ADDR", kPowerOn, false, kRO, 0, 0xFFFFFFF8},
+      {kBusErrAddr, "BUS_ERR_ADDR", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
+      {kCkptCount, "CKPT_COUNT", kFunctional, false, kRO, 0, 0xFFFFFFFF},
+      {kCkptHold, "CKPT_HOLD", kFunctional, false, kRO, 0, 0xFFFFFFFF},
+      {kRunCycles, "RUN_CYCLES", kFunctional, false, kRO, 0, 0xFFFFFFFF},
+      {kLastRecovery, "LAST_RECOVERY", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
+      {kSelftestStatus, "SELFTEST_STATUS", kPowerOn, false, kRO, 0, 0xFFFF0FFF},
+      {kSelftestPeriod, "SELFTEST_PERIOD", kPowerOn, true, kRW, 0x10000, 0xFFFFFFFF},
+      {kEccInject, "ECC_INJECT", kFunctional, true, kRW, 0, 0x3},
+      {kSafeReq, "SAFE_REQ", kPowerOn, false, kWO, 0, 0},
+  };
+  return table;
+}
+
+const RegisterInfo *register_info(uint32_t offset) {
+  for (const RegisterInfo &info : register_table())
+    if (info.offset == offset) return &info;
+  return nullptr;
+}
+
+// island
+
+Island::Island(const BuildConfig &build) : build_(build) {
+  power_on_reset();
+  functional_reset_ = false;
+}
+
+void Island::power_on_reset() {
+  for (const RegisterInfo &info : register_table()) config_[info.offset / 4] = info.reset;
+  config_[kBuild / 4] = build_.build_value();
+  ctrl_ = 0;
+  locked_ = lock_armed_ = false;
+  reports_ = fault_status_ = clear_mask_ = fault_first_ = 0;
+  safe_aggregator_ = safe_watchdog_ = false;
+  alarm_count_ = rollback_count_ = corr_count_ = run_cycles_ = 0;
+  ecc_addr_ = bus_err_addr_ = 0;
+  ecc_rank_ = 99;
+  safe_req_delay_ = 0;
+  alarm_pipe_ = 0;
+  alarm_now_ = alarm_last_ = false;
+  wdg_running_ = wdg_stopped_ = wdg_kick_ = wdg_early_ = false;
+  wdg_fault_delay_ = 0;
+  react_running_ = ack_now_ = ack_effective_ = false;
+  err_pin_ = false;
+  err_count_ = 0;
+  deferred_.clear();
+  init_done_ = false;
+  selftest_busy_ = true;
+  functional_reset_ = true;
+}
+
+void Island::functional_reset(bool asserted) {
+  functional_reset_ = asserted;
+  if (!asserted) return;
+  ctrl_ = 0;
+  deferred_.clear();
+  config_[kScrubInterval / 4] = 0x400;
+  config_[kEccInject / 4] = 0;
+  run_cycles_ = 0;
+  alarm_pipe_ = 0;
+  alarm_now_ = alarm_last_ = false;
+  selftest_busy_ = true;
+}
+
+uint32_t Island::value(uint32_t offset) const {
+  switch (offset) {
+    case kLock:
+      return locked_ ? 1 : 0;
+    case kCtrl:
+      return ctrl_;
+    case kStatus:
+      return (init_done_ ? 1u : 0u) | (run() ? 2u : 0u) | ((config_[kMode / 4] & 1) << 2) |
+             (safe_state() ? 0x20u : 0u) | (selftest_busy_ ? 0x40u : 0u) | (locked_ ? 0x80u : 0u);
+    case kWdgKick:
+    case kFaultAck:
+    case kSafeReq:
+      return 0;
+    case kFaultStatus:
+      return fault_status_;
+    case kFaultFirst:
+      return fault_first_;
+    case kAlarmCount:
+      return alarm_count_;
+    case kRollbackCount:
+      return rollback_count_;
+    case kCorrCount:
+      return corr_count_;
+    case kEccAddr:
+      return ecc_addr_;
+    case kBusErrAddr:
+      return bus_err_addr_;
+    case kRunCycles:
+      return run_cycles_;
+    case kCkptCount:
+    case kCkptHold:
+    case kLastRecovery:
+      return 0;
+    case kSelftestStatus:
+      if (selftest_busy_) return 0x4;
+      return 0x00010001u | (build_.periodic_selftest && config_[kSelftestPeriod / 4] ? 0x8u : 0u);
+    default:
+      return offset / 4 < 64 ? config_[offset / 4] : 0;
+  }
+}
+
+bool Island::read_common(uint32_t offset, uint32_t &data) const {
+  data = 0;
+  const RegisterInfo *info = (offset & 3) ? nullptr : register_info(offset);
+  if (!info) return false;
+  if (info->domain == kFunctional && functional_reset_) return false;
+  data = value(offset);
+  return true;
+}
+
+bool Island::apb_read(uint32_t offset, uint32_t &data) const { return read_common(offset, data); }
+
+bool Island::core_read(uint32_t offset, uint32_t &data, int size) const {
+  if (size != 2) {
+    data = 0;
+    return false;
+  }
+  return read_common(offset, data);
+}
+
+bool Island::apb_write(uint32_t offset, uint32_t data, uint8_t strobe) {
+  if (strobe != 0xF) {
+    lock_armed_ = false;
+    return false;
+  }
+  return write_common(offset, data, true);
+}
+
+bool Island::core_write(uint32_t offset, uint32_t data, int size) {
+  if (size != 2) return false;
+  return write_common(offset, data, false);
+}
+
+bool Island::write_common(uint32_t offset, uint32_t data, bool apb) {
+  (void)apb;
+  const RegisterInfo *info = (offset & 3) ? nullptr : register_info(offset);
+  bool armed = lock_armed_;
+  lock_armed_ = false;
+  if (!info) return false;
+  if (info->domain == kFunctional && functional_reset_) return false;
+  if (info->access == kRO) return false;
+  if (info->locked && locked_) return false;
+  if (offset == kMode && run()) return false;
+  if (offset == kCtrl && (data & 1) && !init_done_) return false;
+  if (offset == kCkptInterval && (data < 256 || data > 4096)) return false;
+  if (offset == kBusTimeout && data < 16) return false;
+
+  switch (offset) {
+    case kLock:
+      if (!locked_ && data == kLockKey1) lock_armed_ = true;
+      if (!locked_ && armed && data == kLockKey2) deferred_.push_back({kLock, 1});
+      return true;
+    case kFaultStatus:
+      clear_mask_ |= data & 0xFFFF;
+      return true;
+    case kFaultAck:
+      ack_now_ = true;
+      return true;
+    case kWdgKick:
+      if (data == kKickKey) wdg_kick_ = true;
+      return true;
+    case kSafeReq:
+      if (data == kSafeReqKey) safe_req_delay_ = 2;
+      return true;
+    default:
+      deferred_.push_back({offset, data});
+      return true;
+  }
+}
+
+void Island::window_write() {
+  if (config_[kEccInject / 4]) deferred_.push_back({kEccInject, 0});
+}
+
+void Island::apply(uint32_t offset, uint32_t data) {
+  const RegisterInfo *info = register_info(offset);
+  switch (offset) {
+    case kLock:
+      locked_ = true;
+      break;
+    case kCtrl:
+      ctrl_ = (ctrl_ & 1) | (data & 3);
+      break;
+    case kMode:
+      config_[kMode / 4] = build_.split ? (data & 1) : 0;
+      break;
+    default:
+      config_[offset / 4] = data & info->mask;
+  }
+}
+
+void Island::ecc_report(uint32_t address, int source) {
+  report(source);
+  int rank = source == kFaultTcmUncorr ? 0 : 1;
+  if (rank < ecc_rank_) {
+    ecc_rank_ = rank;
+    ecc_addr_ = address & ~7u;
+  }
+}
+
+void Island::divergence(unsigned age) { alarm_pipe_ |= 1u << (4 - age); }
+
+bool Island::fault_irq() const {
+  uint32_t enable = config_[kFaultIrqEn / 4];
+  bool corrected = (fault_status_ & class_mask(kClassCorrected)) && (enable & 1);
+  bool recovered = (fault_status_ & (1u << kFaultRecovered)) && (enable & 2);
+  return corrected || recovered;
+}
+
+void Island::tick() {
+  uint32_t reports = reports_;
+  reports_ = 0;
+  ecc_rank_ = 99;
+  bool safe_before = safe_state();
+
+  // alarm seen this cycle
+  if (alarm_now_ && !alarm_last_) {
+    reports |= 1u << kFaultAlarm;
+    if (build_.alarm_fatal()) reports |= 1u << kFaultAlarmFatal;
+  }
+  alarm_last_ = alarm_now_;
+
+  // safe state request, two cycles after the write
+  if (safe_req_delay_ == 1) reports |= 1u << kFaultSafeReq;
+  if (safe_req_delay_) safe_req_delay_--;
+
+  // watchdog
+  bool wdg_fault = false;
+  bool running = (config_[kWdgCtrl / 4] & 1) && run();
+  if (!running) {
+    wdg_running_ = false;
+    wdg_kick_ = false;
+  } else if (!wdg_stopped_) {
+    if (!wdg_running_) {
+      wdg_running_ = true;
+      wdg_start_ = cycle_;
+    }
+    uint64_t elapsed = cycle_ + 1 - wdg_start_;
+    uint64_t minimum = config_[kWdgMin / 4], maximum = config_[kWdgMax / 4];
+    if (wdg_early_) wdg_fault = true;
+    wdg_early_ = false;
+
+    // a kick is seen by the watchdog in the cycle after its write, like the count restart
+    if (wdg_kick_ && !wdg_fault) {
+      if (elapsed < minimum)
+        wdg_early_ = true;
+      else if (elapsed <= maximum)
+        wdg_start_ = cycle_ + 1;
+    }
+    if (!wdg_fault && !wdg_early_ && wdg_start_ + maximum == cycle_) wdg_fault = true;
+    if (wdg_fault) wdg_stopped_ = true;
+  }
+  wdg_kick_ = false;
+  if (wdg_fault_delay_ == 1) reports |= 1u << kFaultWatchdog;
+  if (wdg_fault_delay_) wdg_fault_delay_--;
+
+  // reaction timer
+  if (ack_effective_ && react_running_) react_running_ = false;
+  if (react_running_ && cycle_ == react_deadline_ + 1) {
+    reports |= 1u << kFaultReaction;
+    react_running_ = false;
+  }
+  if (reports & (1u << kFaultRecovered)) {
+    if (!react_running_ || ack_effective_) {
+      react_running_ = true;
+      uint32_t timeout = config_[kReactTimeout / 4] ? config_[kReactTimeout / 4] : 1;
+      react_deadline_ = cycle_ + timeout;
+    }
+  }
+  ack_effective_ = ack_now_;
+  ack_now_ = false;
+
+  if (functional_reset_) reports &= ~kFunctionalSources;
+
+  // aggregator
+  uint32_t fatal = class_mask(kClassFatal);
+  bool was_safe = safe_aggregator_;
+  fault_status_ = (fault_status_ & ~clear_mask_) | reports;
+  clear_mask_ = 0;
+  if ((reports & (1u << kFaultAlarm)) && alarm_count_ != 0xFFFFFFFFu) alarm_count_++;
+  if ((reports & ((1u << kFaultTcmCorr) | (1u << kFaultLogCorr))) && corr_count_ != 0xFFFFFFFFu) corr_count_++;
+  if ((reports & (1u << kFaultRecovered)) && rollback_count_ != 0xFFFFFFFFu) rollback_count_++;
+  if (!safe_aggregator_ && (reports & fatal)) {
+    safe_aggregator_ = true;
+    if (!fault_first_) fault_first_ = reports & fatal;
+  }
+
+  // error pin, with the level of the next cycle
+  if (was_safe) {
+    err_pin_ = false;
+  } else if (run()) {
+    uint32_t period = config_[kErrpinPeriod / 4] ? config_[kErrpinPeriod / 4] : 1;
+    if (++err_count_ >= period) {
+      err_pin_ = !err_pin_;
+      err_count_ = 0;
+    }
+  } else {
+    err_count_ = 0;
+  }
+
+  if (run()) run_cycles_++;
+
+  if (wdg_fault) {
+    safe_watchdog_ = true;
+    wdg_fault_delay_ = 1;
+  }
+  for (const auto &write : deferred_) apply(write.first, write.second);
+  deferred_.clear();
+  cycle_++;
+  if (!safe_before && safe_state()) safe_state_cycle_ = cycle_;
+
+  // alarm of the new cycle
+  alarm_pipe_ >>= 1;
+  alarm_now_ = alarm_pipe_ & 1;
+  if (alarm_now_ && !alarm_last_) alarm_cycle_ = cycle_;
+}
+
+// recovery
+
+Recovery::Recovery(uint32_t interval, bool rollback, uint32_t serial_bits)
+    : interval_(interval), rollback_build_(rollback), serial_mask_((1u << serial_bits) - 1) {
+  buffers_[0].valid = true;
+  buffers_[0].step = 0;
+  buffers_[0].serial = 0;
+  newest_ = 0;
+}
+
+void Recovery::violation(uint64_t cycle, const std::string &text) {
+  char prefix[48];
+  snprintf(prefix, sizeof prefix, "cycle %lu: ", (unsigned long)cycle);
+  violations_.push_back(prefix + text);
+}
+
+void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
+  if (!escalations_.empty()) return;
+  escalations_.push_back({rule, cycle, reason});
+  fault_status_ |= 1u << kFaultEscalated;
+  if (rule >= 3 && rule <= 6) fault_status_ |= 1u << kFaultLogUncorr;
+  replay_ = false;
+  in_rollback_ = false;
+}
+
+bool Recovery::recordable(const Event &event) const {
+  return event.kind == kInterrupt || (event.kind == kDebug && event.cause == 3) || event.input_read;
+}
+
+void Recovery::advance(uint64_t cycle) {
+  while (now_ < cycle) {
+    now_++;
+
+    // compared events reach the shadow and the recorder four cycles after retirement
+    while (!pending_.empty() && pending_.front().cycle + 4 <= now_) {
+      Pending pending = pending_.front();
+      pending_.pop_front();
+      verify(now_, pending);
+    }
+
+    if (alarm_at_ == now_) alarm(now_);
+
+    if (tap_pending_ && tap_cycle_ + 4 == now_ && alarm_at_ > now_) validate(now_);
+
+    if (in_rollback_ && !first_after_resume_wait_exempt() && now_ > rollback_start_ + 400 + gate_wait_)
+      escalate(now_, 2, "rollback not complete after 400 counted cycles");
+
+    if (!cy_inhibit_) mcycle_++;
+  }
+}
+
+void Recovery::verify(uint64_t cycle, const Pending &pending) {
+  (void)cycle;
+  if (pending.cycle >= first_fail_) return;
+  const Event &event = pending.event;
+  verified_next_ = event.step + 1;
+  if (!pending.recordable) return;
+  if (reserved_) reserved_--;
+  ReplayEntry entry;
+  entry.step = event.step;
+  entry.kind = event.input_read ? kRetire : event.kind;
+  entry.cause = event.cause;
+  entry.csr = event.csr;
+  entry.value = event.value;
+  replay_log_.push_back(entry);
+}
+
+void Recovery::retire(uint64_t cycle, const Event &event) {
+  advance(cycle);
+  if (safe_state()) return;
+  if (in_rollback_ && cycle < resume_cycle_) violation(cycle, "retirement while the cores are halted");
+
+  // the first retirement after the resume completes the rollback
+  if (first_after_resume_) {
+    first_after_resume_ = false;
+    in_rollback_ = false;
+    fault_status_ |= 1u << kFaultRecovered;
+    rollback_count_++;
+    rollbacks_.back().recovery_cycles = cycle - rollbacks_.back().alarm_cycle - gate_wait_;
+    if (record_armed_ && !(event.device && answered_)) {
+      escalate(cycle, 10, "first event after the resume is not the recorded device access");
+      return;
+    }
+  }
+  if (record_armed_ && event.device) record_armed_ = false;
+  if (record_armed_ && event.kind != kRetire) {
+    escalate(cycle, 10, "trap entry while the gate record is armed");
+    return;
+  }
+
+  if (event.step != next_step_) violation(cycle, "step count out of order");
+  next_step_ = event.step + 1;
+  if (presented_ && !event.device) {
+    violation(cycle, event.kind == kRetire ? "retirement past a presented device access"
+                                           : "trap entry while a device access is presented");
+  }
+  if (event.device) {
+    presented_ = false;
+    committed_ = false;
+  }
+  if (held_ && event.kind != kRetire) violation(cycle, "trap entry during a checkpoint freeze");
+
+  bool record = false;
+  if (replay_) {
+    ReplayEntry entry;
+    bool have = replay_next(entry);
+    if (have && entry.step < event.step) {
+      escalate(cycle, 8, "recorded event passed without being taken");
+      return;
+    }
+    if (event.input_read) {
+      if (!have || entry.kind != kRetire || entry.step != event.step || entry.csr != event.csr) {
+        escalate(cycle, 7, "input read with no matching replay entry");
+        return;
+      }
+      if (entry.value != event.value) violation(cycle, "replayed input read returned a value other than the record");
+      if (entry.csr == 0xC00 || entry.csr == 0xB00) mcycle_ = entry.value;
+      replay_cursor_++;
+    } else if (event.kind == kInterrupt || event.kind == kDebug) {
+      bool wanted = event.kind == kDebug && event.cause != 3;
+      if (!wanted) {
+        if (!have || entry.kind != event.kind || entry.step != event.step || entry.cause != event.cause) {
+          escalate(cycle, 8, "trap entry that replay did not present");
+          return;
+        }
+        replay_cursor_++;
+      }
+    } else if (have && entry.step == event.step) {
+      escalate(cycle, 8, "core retired past a recorded event at its step count");
+      return;
+    }
+    if (event.step + 1 >= horizon_) {
+      replay_ = false;
+      if (replay_cursor_ != replay_end_) {
+        escalate(cycle, 9, "replay reached the horizon with entries left");
+        return;
+      }
+      causes_ |= 1u << kCauseHorizon;
+    }
+  } else {
+    record = recordable(event);
+    if (record) {
+      if (reserved_ >= 64) violation(cycle, "recordable event with a full replay log");
+      reserved_++;
+      if (reserved_ >= 62) causes_ |= 1u << kCauseReplay;
+    }
+    if (event.input_read && (event.csr == 0xC00 || event.csr == 0xB00)) mcycle_ = event.value;
+  }
+
+  if (event.kind == kRetire && ++retired_since_validation_ >= interval_) causes_ |= 1u << kCauseInterval;
+  pending_.push_back({cycle, event, record});
+}
+
+void Recovery::store(uint64_t cycle, uint32_t address, uint64_t old_data) {
+  advance(cycle);
+  if (undo_live() >= 256) violation(cycle, "store performed with a full undo log");
+  undo_.push_back({address, old_data});
+  if (undo_live() >= 254) causes_ |= 1u << kCauseUndo;
+}
+
+void Recovery::request(uint64_t cycle, Cause cause) {
+  advance(cycle);
+  if (!causes_) cause_cycle_ = cycle;
+  causes_ |= 1u << cause;
+}
+
+void Recovery::hold(uint64_t cycle) {
+  advance(cycle);
+  if (!held_) held_from_ = cycle;
+  held_ = true;
+}
+
+void Recovery::tap(uint64_t cycle, uint64_t step, uint64_t mcycle) {
+  advance(cycle);
+  if (tap_pending_) violation(cycle, "boundary while a tapped checkpoint awaits validation");
+  if (step == buffers_[newest_].step && buffers_[newest_].valid)
+    violation(cycle, "tap at the step count of the newest checkpoint, which must be reused");
+  if (step != next_step_) violation(cycle, "tap away from the next step count");
+  tapped_ = Buffer();
+  tapped_.step = step;
+  tapped_.serial = (serial_ + 1) & serial_mask_;
+  serial_ = tapped_.serial;
+  tapped_.undo_position = undo_.size();
+  tapped_.mcycle = mcycle;
+  tap_pending_ = true;
+  tap_cycle_ = cycle;
+  causes_ = 0;
+  if (held_ && cycle - held_from_ + 1 > 8) violation(cycle, "checkpoint freeze longer than 8 cycles");
+  held_ = false;
+}
+
+void Recovery::reuse(uint64_t cycle, uint64_t step) {
+  advance(cycle);
+  if (tap_pending_) violation(cycle, "reuse while a tapped checkpoint awaits validation");
+  if (step != buffers_[newest_].step) violation(cycle, "reuse away from the newest checkpoint");
+  causes_ = 0;
+  held_ = false;
+}
+
+void Recovery::validate(uint64_t cycle) {
+  tap_pending_ = false;
+  int target = 1 - newest_;
+  Buffer buffer = tapped_;
+  buffer.valid = true;
+  buffer.replay_position = replay_log_.size();
+  for (size_t i = replay_freed_; i < replay_log_.size(); i++)
+    if (replay_log_[i].step >= buffer.step) {
+      buffer.replay_position = i;
+      break;
+    }
+  buffers_[target] = buffer;
+  newest_ = target;
+  undo_freed_ = std::max(undo_freed_, buffer.undo_position);
+  size_t freed = buffer.replay_position - replay_freed_;
+  replay_freed_ = buffer.replay_position;
+  reserved_ = reserved_ >= freed ? reserved_ - freed : 0;
+  retired_since_validation_ = 0;
+  checkpoint_count_++;
+  if (record_.exists && record_.tag != buffer.serial && !record_.outstanding) record_.exists = false;
+  if (record_.exists && record_.tag != buffer.serial && record_.outstanding) record_retire_on_response_ = true;
+  if (window_ && buffer.step >= horizon_) window_ = false;
+  (void)cycle;
+}
+
+void Recovery::present(uint64_t cycle, const Request &request) {
+  advance(cycle);
+  if (record_armed_) {
+    answered_ = false;
+    if (!(request == record_.request)) {
+      escalate(cycle, 10, "device access differs from the armed record");
+      return;
+    }
+    answered_ = true;
+    if (record_.outstanding) gate_wait_start_ = cycle;
+    return;
+  }
+  presented_ = true;
+  committed_ = false;
+  present_cycle_ = cycle;
+  present_request_ = request;
+  present_step_ = next_step_;
+  if (rollback_build_) {
+    if (buffers_[newest_].step == present_step_ && !tap_pending_)
+      ;  // its checkpoint exists already
+    else
+      causes_ |= 1u << kCauseDevice;
+  }
+}
+
+bool Recovery::can_commit(uint64_t cycle) const {
+  if (!presented_ || committed_ || safe_state()) return false;
+  if (cycle < present_cycle_ + 4 || alarm_at_ <= cycle) return false;
+  if (record_.exists && record_.outstanding && record_.before_rollback) return false;
+  if (!rollback_build_) return true;
+  return !tap_pending_ && buffers_[newest_].step == present_step_;
+}
+
+bool Recovery::commit(uint64_t cycle) {
+  advance(cycle);
+  if (!can_commit(cycle)) {
+    violation(cycle, "device access committed before its compare and checkpoint");
+    return false;
+  }
+  committed_ = true;
+  record_ = Record();
+  record_.exists = rollback_build_;
+  record_.tag = buffers_[newest_].serial;
+  record_.request = present_request_;
+  record_.outstanding = true;
+  record_retire_on_response_ = false;
+  bus_transactions_++;
+  return true;
+}
+
+void Recovery::respond(uint64_t cycle, const Response &response) {
+  advance(cycle);
+  record_.response = response;
+  record_.outstanding = false;
+  record_.before_rollback = false;
+  if (answered_ && gate_wait_start_) {
+    gate_wait_ += cycle - gate_wait_start_;
+    gate_wait_start_ = 0;
+  }
+  if (record_retire_on_response_) {
+    record_.exists = false;
+    record_retire_on_response_ = false;
+  }
+}
+
+bool Recovery::answered_from_record(const Request &request, Response &response) {
+  if (!answered_ || !(request == record_.request) || record_.outstanding) return false;
+  response = record_.response;
+  return true;
+}
+
+bool Recovery::replay_next(ReplayEntry &entry) const {
+  if (!replay_ || replay_cursor_ >= replay_end_) return false;
+  entry = replay_log_[replay_cursor_];
+  return true;
+}
+
+void Recovery::divergence(uint64_t cycle) {
+  advance(cycle);
+  if (cycle < first_fail_) first_fail_ = cycle;
+  if (alarm_at_ == ~0ull || alarm_at_ < now_) alarm_at_ = cycle + 4;
+}
+
+void Recovery::alarm(uint64_t cycle) {
+  fault_status_ |= 1u << kFaultAlarm;
+  if (!rollback_build_) {
+    fault_status_ |= 1u << kFaultAlarmFatal;
+    fatal_ = true;
+    return;
+  }
+  if (window_ || in_rollback_) {
+    escalate(cycle, 1, "alarm inside the recovery window");
+    return;
+  }
+
+  // the verified stream stops at the first failed compare
+  while (!pending_.empty()) {
+    if (pending_.back().recordable && reserved_) reserved_--;
+    pending_.pop_back();
+  }
+  tap_pending_ = false;
+  presented_ = false;
+
+  const Buffer &target = buffers_[newest_];
+  RollbackResult result;
+  result.alarm_cycle = cycle;
+  result.target_step = target.step;
+  result.target_serial = target.serial;
+  result.horizon = std::max(verified_next_, target.step);
+  for (size_t i = undo_.size(); i > target.undo_position; i--) result.unwound.push_back(undo_[i - 1]);
+  undo_.resize(target.undo_position);
+  for (size_t i = target.replay_position; i < replay_log_.size(); i++) result.to_replay.push_back(replay_log_[i]);
+
+  horizon_ = result.horizon;
+  replay_cursor_ = target.replay_position;
+  replay_end_ = replay_log_.size();
+  replay_ = target.step < horizon_;
+  result.replay = replay_;
+  causes_ = replay_ ? 0 : 1u << kCauseHorizon;
+  record_armed_ = record_.exists && record_.tag == target.serial;
+  if (record_.outstanding) record_.before_rollback = true;
+  result.record_armed = record_armed_;
+  answered_ = false;
+  gate_wait_ = 0;
+  gate_wait_start_ = 0;
+  mcycle_ = target.mcycle;
+  next_step_ = target.step;
+  verified_next_ = target.step;
+  retired_since_validation_ = 0;
+  first_fail_ = ~0ull;
+  alarm_at_ = ~0ull;
+  in_rollback_ = true;
+  rollback_start_ = cycle;
+  resume_cycle_ = cycle + 1;
+  window_ = true;
+  first_after_resume_ = true;
+  rollbacks_.push_back(result);
+}
+
+void Recovery::resume(uint64_t cycle) {
+  advance(cycle);
+  resume_cycle_ = cycle;
+}
+
+bool Recovery::first_after_resume_wait_exempt() const { return answered_ && record_.outstanding; }
+
+}  // namespace cw_tlm

@@ -1,0 +1,411 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+namespace cw_tlm {
+
+// fault sources, bit positions in FAULT_STATUS
+enum FaultSource {
+  kFaultTcmCorr = 0,
+  kFaultLogCorr = 1,
+  kFaultAlarm = 2,
+  kFaultRecovered = 3,
+  kFaultEscalated = 4,
+  kFaultCmpPair = 5,
+  kFaultSelftest = 6,
+  kFaultTcmUncorr = 7,
+  kFaultLogUncorr = 8,
+  kFaultWatchdog = 9,
+  kFaultReaction = 10,
+  kFaultBusTimeout = 11,
+  kFaultBusError = 12,
+  kFaultRbInterrupted = 13,
+  kFaultAlarmFatal = 14,
+  kFaultSafeReq = 15,
+};
+
+enum FaultClass { kClassNone, kClassCorrected, kClassRecovered, kClassFatal };
+
+FaultClass fault_class(int source);
+uint32_t class_mask(FaultClass which);
+const char *fault_name(int source);
+
+// register offsets
+enum RegisterOffset : uint32_t {
+  kId = 0x000,
+  kBuild = 0x004,
+  kLock = 0x008,
+  kCtrl = 0x00C,
+  kStatus = 0x010,
+  kMode = 0x014,
+  kBootAddr = 0x018,
+  kBootAddr1 = 0x01C,
+  kDebugAddr = 0x020,
+  kCkptInterval = 0x024,
+  kBusTimeout = 0x028,
+  kScrubInterval = 0x02C,
+  kWdgCtrl = 0x030,
+  kWdgMin = 0x034,
+  kWdgMax = 0x038,
+  kWdgKick = 0x03C,
+  kReactTimeout = 0x040,
+  kErrpinPeriod = 0x044,
+  kFaultIrqEn = 0x048,
+  kFaultStatus = 0x04C,
+  kFaultAck = 0x050,
+  kFaultFirst = 0x054,
+  kAlarmCount = 0x058,
+  kRollbackCount = 0x05C,
+  kCorrCount = 0x060,
+  kEccAddr = 0x064,
+  kBusErrAddr = 0x068,
+  kCkptCount = 0x06C,
+  kCkptHold = 0x070,
+  kRunCycles = 0x074,
+  kLastRecovery = 0x078,
+  kSelftestStatus = 0x07C,
+  kSelftestPeriod = 0x080,
+  kEccInject = 0x084,
+  kSafeReq = 0x088,
+};
+
+constexpr uint32_t kLockKey1 = 0x4C4F434Bu;
+constexpr uint32_t kLockKey2 = 0xB3B0BCB4u;
+constexpr uint32_t kKickKey = 0x4B49434Bu;
+constexpr uint32_t kSafeReqKey = 0x53414645u;
+constexpr uint32_t kIdValue = 0x43570100u;
+
+enum Domain { kConstant, kPowerOn, kFunctional };
+enum Access { kRO, kRW, kWO, kW1C, kCtrlAccess, kLockAccess };
+
+struct RegisterInfo {
+  uint32_t offset;
+  const char *name;
+  Domain domain;
+  bool locked;
+  Access access;
+  uint32_t reset;
+  uint32_t mask;  // writable and readable bits
+};
+
+const std::vector<RegisterInfo> &register_table();
+const RegisterInfo *register_info(uint32_t offset);
+
+struct BuildConfig {
+  bool split = true;
+  bool rollback = true;
+  bool periodic_selftest = true;
+  // the recovery units are specified but not yet built, so every build treats an alarm as fatal
+  bool recovery_built = false;
+  bool alarm_fatal() const { return !rollback || !recovery_built; }
+  uint32_t build_value() const { return (split ? 1u : 0u) | (rollback ? 2u : 0u) | (periodic_selftest ? 4u : 0u); }
+};
+
+// Island-level model of the register block, fault collection, watchdog and error pin,
+// stepped one clock cycle at a time. Requests are given for the current cycle and take
+// effect at its end; tick() moves to the next cycle.
+class Island {
+ public:
+  explicit Island(const BuildConfig &build);
+
+  void power_on_reset();
+  void functional_reset(bool asserted);
+  bool functional_in_reset() const { return functional_reset_; }
+
+  // register accesses, false means PSLVERR or an error response
+  bool apb_write(uint32_t offset, uint32_t data, uint8_t strobe = 0xF);
+  bool apb_read(uint32_t offset, uint32_t &data) const;
+  bool core_write(uint32_t offset, uint32_t data, int size = 2);
+  bool core_read(uint32_t offset, uint32_t &data, int size = 2) const;
+
+  // external conditions of the current cycle
+  void report(int source) { reports_ |= 1u << source; }
+  void set_init_done(bool done) { init_done_ = done; }
+  void set_selftest_busy(bool busy) { selftest_busy_ = busy; }
+  void ecc_report(uint32_t address, int source);
+  void bus_error_address(uint32_t address) { bus_err_addr_ = address; }
+
+  // a main core output that differs from the checker, driven age cycles ago
+  void divergence(unsigned age = 0);
+  void window_write();
+
+  void tick();
+
+  uint64_t cycle() const { return cycle_; }
+  uint32_t value(uint32_t offset) const;
+  uint32_t fault_status() const { return fault_status_; }
+  uint32_t fault_first() const { return fault_first_; }
+  bool safe_state() const { return safe_aggregator_ || safe_watchdog_; }
+  bool fault_irq() const;
+  bool err_pin() const { return err_pin_; }
+  bool alarm() const { return alarm_now_; }
+  bool run() const { return ctrl_ & 1; }
+  bool cores_halted() const { return !run() || safe_state(); }
+  uint64_t alarm_cycle() const { return alarm_cycle_; }
+  uint64_t safe_state_cycle() const { return safe_state_cycle_; }
+
+ private:
+  bool write_common(uint32_t offset, uint32_t data, bool apb);
+  bool read_common(uint32_t offset, uint32_t &data) const;
+  void apply(uint32_t offset, uint32_t data);
+
+  BuildConfig build_;
+  uint64_t cycle_ = 0;
+  bool functional_reset_ = false;
+  bool init_done_ = false;
+  bool selftest_busy_ = true;
+
+  uint32_t config_[64] = {};
+  std::vector<std::pair<uint32_t, uint32_t>> deferred_;
+  uint32_t ctrl_ = 0;
+  bool locked_ = false;
+  bool lock_armed_ = false;
+
+  uint32_t reports_ = 0;
+  uint32_t fault_status_ = 0;
+  uint32_t clear_mask_ = 0;
+  uint32_t fault_first_ = 0;
+  bool safe_aggregator_ = false;
+  bool safe_watchdog_ = false;
+  uint64_t safe_state_cycle_ = 0;
+  uint32_t alarm_count_ = 0, rollback_count_ = 0, corr_count_ = 0;
+  uint32_t run_cycles_ = 0;
+  uint32_t ecc_addr_ = 0, bus_err_addr_ = 0;
+  int ecc_rank_ = 99;
+  int safe_req_delay_ = 0;
+
+  // detection pipeline, bit k set means alarm k cycles from now
+  uint32_t alarm_pipe_ = 0;
+  bool alarm_now_ = false;
+  bool alarm_last_ = false;
+  uint64_t alarm_cycle_ = 0;
+
+  // watchdog
+  bool wdg_running_ = false;
+  bool wdg_stopped_ = false;
+  uint64_t wdg_start_ = 0;
+  bool wdg_kick_ = false;
+  bool wdg_early_ = false;
+  int wdg_fault_delay_ = 0;
+
+  // reaction timer
+  bool react_running_ = false;
+  uint64_t react_deadline_ = 0;
+  bool ack_now_ = false, ack_effective_ = false;
+
+  // error pin
+  bool err_pin_ = false;
+  uint32_t err_count_ = 0;
+};
+
+// Checkpoint, undo, replay, gate record and escalation of a build with the rollback
+// path, fed with the events seen at the main core and the gate.
+class Recovery {
+ public:
+  enum Kind { kRetire, kException, kInterrupt, kDebug };
+  enum Cause { kCauseInterval = 1, kCauseDevice, kCauseUndo, kCauseReplay, kCauseHorizon };
+
+  struct Event {
+    uint64_t step = 0;
+    Kind kind = kRetire;
+    int cause = 0;           // interrupt cause, or dcsr.cause for a debug entry
+    bool input_read = false;
+    int csr = 0;             // input read: 0xC01 time, 0xC00 cycle, 0xB00 mcycle, 0x344 mip
+    uint64_t value = 0;
+    bool device = false;     // a device access that retires or faults
+  };
+
+  struct Request {
+    bool write = false;
+    uint32_t address = 0;
+    int size = 0;
+    uint64_t data = 0;
+    bool operator==(const Request &other) const {
+      return write == other.write && address == other.address && size == other.size &&
+             (!write || data == other.data);
+    }
+  };
+
+  struct Response {
+    uint64_t data = 0;
+    bool error = false;
+  };
+
+  struct ReplayEntry {
+    uint64_t step = 0;
+    Kind kind = kInterrupt;
+    int cause = 0;
+    int csr = 0;
+    uint64_t value = 0;
+  };
+
+  struct UndoEntry {
+    uint32_t address = 0;
+    uint64_t old_data = 0;
+  };
+
+  struct Escalation {
+    int rule = 0;
+    uint64_t cycle = 0;
+    std::string reason;
+  };
+
+  struct RollbackResult {
+    uint64_t alarm_cycle = 0;
+    uint64_t target_step = 0;
+    uint32_t target_serial = 0;
+    uint64_t horizon = 0;
+    bool replay = false;
+    bool record_armed = false;
+    std::vector<UndoEntry> unwound;   // newest first
+    std::vector<ReplayEntry> to_replay;
+    uint64_t recovery_cycles = 0;
+  };
+
+  explicit Recovery(uint32_t interval = 1024, bool rollback = true, uint32_t serial_bits = 2);
+
+  // inputs, each in the cycle given; cycles must not go backwards
+  void retire(uint64_t cycle, const Event &event);
+  void store(uint64_t cycle, uint32_t address, uint64_t old_data);
+  void request(uint64_t cycle, Cause cause);
+  void hold(uint64_t cycle);  // first held cycle of a freeze
+  void tap(uint64_t cycle, uint64_t step, uint64_t mcycle = 0);
+  void reuse(uint64_t cycle, uint64_t step);
+  void present(uint64_t cycle, const Request &request);
+  bool can_commit(uint64_t cycle) const;
+  bool commit(uint64_t cycle);
+  void respond(uint64_t cycle, const Response &response);
+  void divergence(uint64_t cycle);
+  void resume(uint64_t cycle);
+  void advance(uint64_t cycle);
+
+  // during re-execution: what the replayer presents and the gate answers
+  bool replay_active() const { return replay_; }
+  bool replay_next(ReplayEntry &entry) const;
+  bool record_armed() const { return record_armed_; }
+  bool answered_from_record(const Request &request, Response &response);
+
+  // outcome
+  const std::vector<RollbackResult> &rollbacks() const { return rollbacks_; }
+  const std::vector<Escalation> &escalations() const { return escalations_; }
+  const std::vector<std::string> &violations() const { return violations_; }
+  bool safe_state() const { return !escalations_.empty() || fatal_; }
+  uint32_t fault_status() const { return fault_status_; }
+  uint64_t bus_transactions() const { return bus_transactions_; }
+  uint32_t checkpoint_count() const { return checkpoint_count_; }
+  uint32_t rollback_count() const { return rollback_count_; }
+  uint64_t newest_step() const { return buffers_[newest_].step; }
+  uint64_t pending_causes() const { return causes_; }
+  bool tap_pending() const { return tap_pending_; }
+  size_t undo_live() const { return undo_.size() - undo_freed_; }
+  size_t replay_reserved() const { return reserved_; }
+  size_t replay_log_size() const { return replay_log_.size() - replay_freed_; }
+  bool window_open() const { return window_; }
+  uint64_t mcycle() const { return mcycle_; }
+  void set_mcycle(uint64_t value, bool inhibit) { mcycle_ = value; cy_inhibit_ = inhibit; }
+
+ private:
+  struct Buffer {
+    bool valid = false;
+    uint64_t step = 0;
+    uint32_t serial = 0;
+    size_t undo_position = 0;
+    size_t replay_position = 0;
+    uint64_t mcycle = 0;
+  };
+  struct Pending {
+    uint64_t cycle;
+    Event event;
+    bool recordable;
+  };
+  struct Record {
+    bool exists = false;
+    uint32_t tag = 0;
+    Request request;
+    Response response;
+    bool outstanding = false;
+    bool before_rollback = false;
+  };
+
+  void escalate(uint64_t cycle, int rule, const std::string &reason);
+  void alarm(uint64_t cycle);
+  void validate(uint64_t cycle);
+  void verify(uint64_t cycle, const Pending &pending);
+  void violation(uint64_t cycle, const std::string &text);
+  bool recordable(const Event &event) const;
+  bool first_after_resume_wait_exempt() const;
+
+  uint32_t interval_;
+  bool rollback_build_;
+  uint32_t serial_mask_;
+  uint64_t now_ = 0;
+  uint64_t next_step_ = 0;
+  uint64_t verified_next_ = 0;
+
+  Buffer buffers_[2];
+  int newest_ = 0;
+  uint32_t serial_ = 0;
+  bool tap_pending_ = false;
+  uint64_t tap_cycle_ = 0;
+  Buffer tapped_;
+  uint64_t causes_ = 0;
+  uint64_t cause_cycle_ = 0;
+  bool held_ = false;
+  uint64_t held_from_ = 0;
+  uint64_t retired_since_validation_ = 0;
+  uint32_t checkpoint_count_ = 0;
+  uint32_t rollback_count_ = 0;
+
+  std::vector<UndoEntry> undo_;
+  size_t undo_freed_ = 0;
+
+  std::vector<ReplayEntry> replay_log_;
+  size_t replay_freed_ = 0;
+  size_t reserved_ = 0;
+  std::deque<Pending> pending_;
+  uint64_t last_verified_step_ = 0;
+  bool any_verified_ = false;
+  bool stream_stopped_ = false;
+
+  // alarm
+  uint64_t alarm_at_ = ~0ull;
+  uint64_t first_fail_ = ~0ull;
+  bool in_rollback_ = false;
+  bool fatal_ = false;
+  uint64_t rollback_start_ = 0;
+  uint64_t resume_cycle_ = 0;
+  uint64_t gate_wait_ = 0;
+  uint64_t gate_wait_start_ = 0;
+
+  // replay and recovery window
+  bool replay_ = false;
+  size_t replay_cursor_ = 0;
+  size_t replay_end_ = 0;
+  uint64_t horizon_ = 0;
+  bool window_ = false;
+  bool first_after_resume_ = false;
+  uint64_t mcycle_ = 0;
+  bool cy_inhibit_ = false;
+
+  // gate
+  bool presented_ = false;
+  uint64_t present_cycle_ = 0;
+  Request present_request_;
+  uint64_t present_step_ = 0;
+  bool committed_ = false;
+  Record record_;
+  bool record_armed_ = false;
+  bool answered_ = false;
+  bool record_retire_on_response_ = false;
+  uint64_t bus_transactions_ = 0;
+
+  uint32_t fault_status_ = 0;
+  std::vector<RollbackResult> rollbacks_;
+  std::vector<Escalation> escalations_;
+  std::vector<std::string> violations_;
+};
+
+}  // namespace cw_tlm

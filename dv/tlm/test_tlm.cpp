@@ -1,0 +1,574 @@
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "cw_tlm.h"
+
+using namespace cw_tlm;
+
+namespace {
+
+std::vector<std::string> problems;
+
+void expect(bool condition, const char *what) {
+  if (!condition) problems.push_back(what);
+}
+
+// plays the main core and the gate against the model, one event per cycle
+struct Player {
+  Recovery model;
+  uint64_t cycle = 10;
+  uint64_t step = 0;
+
+  explicit Player(uint32_t interval = 1024) : model(interval) {}
+
+  void idle(int cycles = 1) {
+    cycle += cycles;
+    model.advance(cycle);
+  }
+
+  void retire(int count = 1) {
+    for (int i = 0; i < count; i++) {
+      Recovery::Event event;
+      event.step = step++;
+      model.retire(cycle++, event);
+    }
+  }
+
+  void trap(Recovery::Kind kind, int cause) {
+    Recovery::Event event;
+    event.step = step++;
+    event.kind = kind;
+    event.cause = cause;
+    model.retire(cycle++, event);
+  }
+
+  uint64_t input_read(int csr, uint64_t live) {
+    Recovery::Event event;
+    event.step = step;
+    event.input_read = true;
+    event.csr = csr;
+    event.value = live;
+    Recovery::ReplayEntry entry;
+    if (model.replay_active() && model.replay_next(entry) && entry.step == step) event.value = entry.value;
+    step++;
+    model.retire(cycle++, event);
+    return event.value;
+  }
+
+  void store(uint32_t address, uint64_t old_data) {
+    model.store(cycle, address, old_data);
+    retire();
+  }
+
+  // periodic or forced checkpoint: cause, drain of two cycles, tap
+  void checkpoint(Recovery::Cause cause = Recovery::kCauseInterval) {
+    model.request(cycle, cause);
+    model.hold(cycle + 1);
+    cycle += 2;
+    model.tap(cycle, step);
+    cycle++;
+  }
+
+  void settle() { idle(6); }
+
+  // device access with its forced checkpoint; the response comes after latency cycles
+  void device(const Recovery::Request &request, int latency, bool error = false, bool retire_it = true) {
+    model.present(cycle, request);
+    model.hold(cycle + 1);
+    model.tap(cycle + 1, step);
+    cycle += 2;
+    while (!model.can_commit(cycle) && cycle < 10000000) idle();
+    model.commit(cycle);
+    cycle += latency;
+    model.respond(cycle, {0x1234, error});
+    if (!retire_it) return;
+    Recovery::Event event;
+    event.step = step++;
+    event.device = true;
+    event.kind = error ? Recovery::kException : Recovery::kRetire;
+    event.cause = error ? (request.write ? 7 : 5) : 0;
+    model.retire(++cycle, event);
+    cycle++;
+  }
+
+  void flip(int delay = 0) {
+    model.divergence(cycle + delay);
+    idle(delay + 5);
+  }
+
+  // restart after the rollback at the target step count
+  void resume(int cycles = 40) {
+    idle(cycles);
+    model.resume(cycle);
+    step = model.rollbacks().back().target_step;
+  }
+
+  // re-executed device access after a resume, answered from the record when armed
+  bool reexecute(const Recovery::Request &request, bool error = false) {
+    model.present(cycle, request);
+    Recovery::Response response;
+    bool answered = model.answered_from_record(request, response);
+    if (!answered) {
+      model.hold(cycle + 1);
+      model.tap(cycle + 1, step);
+      cycle += 2;
+      while (!model.can_commit(cycle) && cycle < 10000000) idle();
+      model.commit(cycle);
+      model.respond(cycle + 3, {0, error});
+      cycle += 3;
+    }
+    Recovery::Event event;
+    event.step = step++;
+    event.device = true;
+    event.kind = error ? Recovery::kException : Recovery::kRetire;
+    event.cause = error ? (request.write ? 7 : 5) : 0;
+    model.retire(++cycle, event);
+    cycle++;
+    return answered;
+  }
+
+  bool clean() const { return model.escalations().empty() && model.violations().empty(); }
+};
+
+const Recovery::Request kLoad{false, 0x50002000u, 3, 0};
+const Recovery::Request kStore{true, 0x50001000u, 3, 0x55};
+const Recovery::Request kLoad2{false, 0x50000000u, 3, 0};
+
+// rollback cases
+
+void rb_record_irq_holdoff() {
+  Player p;
+  p.retire(20);
+  p.checkpoint();
+  p.settle();
+  p.retire(5);
+  p.device(kLoad, 300, false, false);
+
+  // flip while the committed load waits, before its retirement is compared
+  p.flip();
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(rollback.record_armed, "record not armed after the rollback");
+  expect(!rollback.replay, "replay set although the target is at the horizon");
+  p.resume();
+  expect(p.reexecute(kLoad), "re-executed load not answered from the record");
+  p.trap(Recovery::kInterrupt, 7);
+  p.retire(3);
+  p.device(kStore, 5);
+  p.retire(5);
+  p.settle();
+  expect(p.model.bus_transactions() == 2, "device accesses not issued exactly once each");
+  expect(p.clean(), "escalation or violation");
+  expect(p.model.fault_status() & (1u << kFaultRecovered), "RECOVERED not set");
+
+  // rejected rule: the interrupt taken before the recorded load escalates
+  Player q;
+  q.retire(20);
+  q.checkpoint();
+  q.settle();
+  q.device(kLoad, 300, false, false);
+  q.flip();
+  q.resume();
+  q.trap(Recovery::kInterrupt, 7);
+  expect(!q.model.escalations().empty() && q.model.escalations()[0].rule == 10,
+         "interrupt ahead of the armed record did not escalate by rule 10");
+}
+
+void rb_error_then_store() {
+  Player p;
+  p.retire(10);
+  p.device(kLoad, 4, true);
+  p.device(kStore, 4);
+  p.retire(4);
+  p.flip();
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(rollback.record_armed, "store record not armed");
+  expect(rollback.target_step == 11, "target is not the store's own checkpoint");
+  p.resume();
+  expect(p.reexecute(kStore), "store not answered from the record");
+  p.retire(10);
+  p.settle();
+  expect(p.model.bus_transactions() == 2, "one AXI read and one AXI write expected");
+  expect(p.clean(), "escalation or violation");
+
+  // rejected rule: reuse of the load's checkpoint for the handler store
+  Player q;
+  q.retire(10);
+  q.device(kLoad, 4, true);
+  q.model.present(q.cycle, kStore);
+  q.model.reuse(q.cycle + 1, q.step);
+  expect(!q.model.violations().empty(), "reuse at a different step count not flagged");
+}
+
+void rb_stale_record() {
+  Player p(256);
+  p.retire(10);
+  p.trap(Recovery::kInterrupt, 11);
+  p.device(kStore, 4);
+  for (int k = 0; k < 4; k++) {
+    p.retire(256);
+    p.checkpoint();
+    p.settle();
+  }
+  p.retire(30);
+  p.flip();
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(!rollback.record_armed, "stale record armed after serial wrap");
+  p.resume();
+  p.retire(30);
+  expect(!p.reexecute(kLoad2), "new load answered from a stale record");
+  p.retire(5);
+  p.settle();
+  expect(p.model.bus_transactions() == 2, "store and load each once on AXI");
+  expect(p.clean(), "escalation or violation");
+}
+
+void rb_mcycle_inhibit() {
+  Player p;
+  p.model.set_mcycle(777, true);
+  p.retire(5);
+  p.checkpoint();
+  p.settle();
+  uint64_t first = p.input_read(0xB00, p.model.mcycle());
+  p.retire(20);
+  uint64_t second = p.input_read(0xB00, p.model.mcycle());
+  p.retire(20);
+  p.flip();
+  p.resume();
+  expect(p.model.replay_active(), "replay not active");
+  p.retire(0);
+  uint64_t third = p.input_read(0xB00, p.model.mcycle());
+  p.retire(20);
+  uint64_t fourth = p.input_read(0xB00, p.model.mcycle());
+  p.retire(21);
+  uint64_t fifth = p.input_read(0xB00, p.model.mcycle());
+  expect(first == 777 && second == 777 && third == 777 && fourth == 777 && fifth == 777,
+         "mcycle moved with mcountinhibit.CY set");
+  expect(p.clean(), "escalation or violation");
+}
+
+void rb_undo_after_boundary() {
+  Player p;
+  p.retire(10);
+  p.checkpoint();
+  p.store(0x80010100u, 41);
+  p.retire(50);
+  p.settle();
+  p.retire(100);
+  p.flip();
+  const auto &rollback = p.model.rollbacks().at(0);
+  bool found = false;
+  for (const auto &entry : rollback.unwound) found |= entry.address == 0x80010100u && entry.old_data == 41;
+  expect(found, "counter AMO after the boundary not unwound");
+  expect(rollback.target_step == 10, "wrong target");
+  expect(p.clean(), "escalation or violation");
+}
+
+void rb_replay_position() {
+  Player p;
+  p.retire(10);
+  p.trap(Recovery::kInterrupt, 7);
+  p.retire(1);
+  p.checkpoint();
+  uint64_t late_step = p.step;
+  p.trap(Recovery::kInterrupt, 3);
+  p.retire(30);
+  p.settle();
+  p.retire(10);
+  p.flip();
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(rollback.to_replay.size() == 1 && rollback.to_replay[0].step == late_step,
+         "replay does not hold exactly the interrupt after the boundary");
+  p.resume();
+  p.trap(Recovery::kInterrupt, 3);
+  p.retire(40);
+  p.settle();
+  expect(p.clean(), "escalation or violation");
+  expect(!p.model.replay_active(), "replay still active past the horizon");
+}
+
+void rb_stream_stop() {
+  Player p;
+  p.retire(10);
+  p.checkpoint();
+  p.settle();
+  p.retire(10);
+  size_t recorded = p.model.replay_log_size();
+  uint64_t last_good = p.step;
+
+  // flipped store data at cycle t, then a trap entry that passes its own compare
+  p.model.divergence(p.cycle);
+  p.store(0x80010200u, 5);
+  p.retire(1);
+  p.trap(Recovery::kInterrupt, 11);
+  p.idle(6);
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(rollback.horizon == last_good, "horizon is not the step after the last verified event");
+  expect(p.model.replay_log_size() == recorded, "event after the failed compare reached the recorder");
+  expect(p.model.replay_reserved() == recorded, "reserved entries of discarded events not released");
+  p.resume();
+  p.retire(20);
+  p.settle();
+
+  // second flip in a later interval
+  p.checkpoint();
+  p.settle();
+  p.retire(20);
+  p.flip();
+  expect(p.model.rollbacks().size() == 2, "second rollback missing");
+  expect(p.clean(), "escalation or violation");
+}
+
+void rb_untagged_record() {
+  Player p(300);
+  p.retire(10);
+  p.device(kStore, 4);
+  p.retire(300);
+  p.checkpoint();
+  p.settle();
+  p.retire(20);
+  p.flip();
+  expect(!p.model.rollbacks().at(0).record_armed, "record of an older checkpoint armed");
+  p.resume();
+  p.retire(20);
+  expect(!p.reexecute(kLoad2), "new device load answered from the record");
+  p.settle();
+  expect(p.model.bus_transactions() == 2, "each access once on AXI");
+  expect(p.clean(), "escalation or violation");
+}
+
+void rb_replay_high_water() {
+  Player p;
+  p.retire(5);
+  p.checkpoint();
+  p.settle();
+  for (int k = 0; k < 60; k++) {
+    p.trap(Recovery::kInterrupt, 7);
+    p.retire(2);
+  }
+  p.settle();
+  size_t before = p.model.replay_log_size();
+  expect(before == 60, "sixty interrupts not recorded");
+  p.flip();
+  p.resume();
+  for (int k = 0; k < 60; k++) {
+    p.trap(Recovery::kInterrupt, 7);
+    p.retire(2);
+  }
+  p.settle();
+  expect(p.model.replay_log_size() == before, "log grew during replay");
+  expect(p.clean(), "escalation or violation");
+}
+
+void ckpt_freeze_wfi() {
+  Player p;
+  p.retire(10);
+  p.checkpoint();  // boundary before the waiting wfi, two held cycles
+  p.idle(40);
+  p.trap(Recovery::kInterrupt, 7);
+  p.retire(3);
+  p.settle();
+  expect(p.clean(), "violation with the boundary before wfi");
+
+  // rejected rule: the boundary waits for the wfi to leave the memory stage
+  Player q;
+  q.retire(10);
+  q.model.request(q.cycle, Recovery::kCauseInterval);
+  q.model.hold(q.cycle + 1);
+  q.cycle += 40;
+  q.model.tap(q.cycle, q.step);
+  expect(!q.model.violations().empty(), "freeze past 8 cycles not flagged");
+}
+
+void ckpt_request_while_tapped() {
+  Player p;
+  p.retire(10);
+  p.checkpoint();
+  uint32_t count = p.model.checkpoint_count();
+  uint64_t presented = p.cycle;
+  p.model.present(p.cycle, kLoad);
+  expect(!p.model.can_commit(presented + 4 - 1), "committed before its compare");
+  p.idle(4);
+  p.model.reuse(p.cycle, p.step);
+  while (!p.model.can_commit(p.cycle)) p.idle();
+  expect(p.model.checkpoint_count() == count + 1, "CKPT_COUNT not incremented exactly once");
+  p.model.commit(p.cycle);
+  p.settle();
+  expect(p.clean(), "escalation or violation");
+
+  Player q;
+  q.retire(10);
+  q.checkpoint();
+  q.model.present(q.cycle, kLoad);
+  q.model.tap(q.cycle + 1, q.step);
+  expect(!q.model.violations().empty(), "second tap while awaiting validation not flagged");
+}
+
+void gate_irq_during_access() {
+  Player p;
+  p.retire(10);
+  p.device(kLoad, 200);
+  p.trap(Recovery::kInterrupt, 11);
+  p.retire(3);
+  p.settle();
+  expect(p.model.bus_transactions() == 1, "one AXI read expected");
+  expect(p.clean(), "violation");
+
+  Player q;
+  q.retire(10);
+  q.device(kLoad, 200, false, false);
+  q.trap(Recovery::kInterrupt, 11);
+  expect(!q.model.violations().empty(), "interrupt while a device access is presented not flagged");
+}
+
+// escalation rules reachable without a core
+
+void rb_second_alarm() {
+  Player p;
+  p.retire(10);
+  p.checkpoint();
+  p.settle();
+  p.retire(20);
+  p.flip();
+  p.resume();
+  p.retire(5);
+  p.flip();
+  expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 1, "second alarm in the window");
+  expect(p.model.safe_state(), "no safe state after escalation");
+}
+
+void rb_replay_missed() {
+  Player p;
+  p.retire(10);
+  p.checkpoint();
+  p.settle();
+  p.retire(5);
+  p.trap(Recovery::kInterrupt, 7);
+  p.retire(20);
+  p.flip();
+  p.resume();
+  p.retire(10);
+  expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 8, "missed replayed interrupt");
+}
+
+// fault collection of the current build
+
+void alarm_fatal_timing() {
+  BuildConfig build;
+  Island island(build);
+  island.set_init_done(true);
+  island.apb_write(kErrpinPeriod, 3);
+  island.tick();
+  island.apb_write(kCtrl, 1);
+  for (int i = 0; i < 20; i++) island.tick();
+  uint64_t t = island.cycle();
+  island.divergence();
+  for (int i = 0; i < 4; i++) {
+    island.tick();
+    expect(!island.safe_state() && island.alarm() == (i == 3), "alarm before t+4");
+  }
+  expect(island.alarm() && island.cycle() == t + 4, "alarm not at t+4");
+  island.tick();
+  expect(island.safe_state() && island.safe_state_cycle() == t + 5, "safe_state not at t+5");
+  expect(island.fault_status() == ((1u << kFaultAlarm) | (1u << kFaultAlarmFatal)), "FAULT_STATUS after alarm");
+  expect(island.fault_first() == (1u << kFaultAlarmFatal), "FAULT_FIRST after alarm");
+  expect(island.value(kAlarmCount) == 1, "ALARM_COUNT");
+  island.tick();
+  for (int i = 0; i < 10; i++, island.tick()) expect(!island.err_pin(), "err_pin not low in safe state");
+}
+
+void watchdog_window() {
+  BuildConfig build;
+  Island island(build);
+  island.set_init_done(true);
+  island.apb_write(kWdgMin, 10);
+  island.tick();
+  island.apb_write(kWdgMax, 50);
+  island.tick();
+  island.apb_write(kWdgCtrl, 1);
+  island.tick();
+  for (int i = 0; i < 200; i++) island.tick();
+  expect(!island.safe_state(), "watchdog ran without RUN");
+  island.apb_write(kCtrl, 1);
+  uint64_t s = island.cycle() + 1;
+  island.tick();
+  while (island.cycle() < s + 19) island.tick();
+  island.apb_write(kWdgKick, kKickKey);  // w + 1 - s = 20
+  s = island.cycle() + 1;
+  island.tick();
+  while (!island.safe_state() && island.cycle() < s + 100) island.tick();
+  expect(island.safe_state_cycle() == s + 50 + 1, "timeout not at s + WDG_MAX with safe_state one cycle later");
+  island.tick();
+  expect(island.fault_status() == (1u << kFaultWatchdog), "WATCHDOG bit one cycle after safe_state");
+}
+
+void fault_clear_race() {
+  BuildConfig build;
+  Island island(build);
+  island.report(kFaultBusTimeout);
+  island.apb_write(kFaultStatus, 1u << kFaultBusTimeout);
+  island.tick();
+  expect(island.fault_status() & (1u << kFaultBusTimeout), "clear beat a new fault of the same source");
+  island.apb_write(kFaultStatus, 1u << kFaultBusTimeout);
+  island.tick();
+  expect(!(island.fault_status() & (1u << kFaultBusTimeout)), "W1C did not clear");
+}
+
+void register_lock() {
+  BuildConfig build;
+  Island island(build);
+  auto write = [&](uint32_t offset, uint32_t data) {
+    bool ok = island.apb_write(offset, data);
+    island.tick();
+    return ok;
+  };
+  write(kLock, kLockKey1);
+  write(kScrubInterval, 5);
+  write(kLock, kLockKey2);
+  expect(island.value(kLock) == 0, "lock set by a broken sequence");
+  write(kLock, kLockKey1);
+  write(kLock, kLockKey2);
+  expect(island.value(kLock) == 1, "lock not set");
+  expect(!write(kDebugAddr, 0x80001000u) && island.value(kDebugAddr) == 0x80000800u, "locked register written");
+  expect(write(kScrubInterval, 9) && island.value(kScrubInterval) == 9, "unlocked register refused");
+}
+
+}  // namespace
+
+int main() {
+  const std::vector<std::pair<const char *, std::function<void()>>> tests = {
+      {"rb_record_irq_holdoff", rb_record_irq_holdoff},
+      {"rb_error_then_store", rb_error_then_store},
+      {"rb_stale_record", rb_stale_record},
+      {"rb_mcycle_inhibit", rb_mcycle_inhibit},
+      {"rb_undo_after_boundary", rb_undo_after_boundary},
+      {"rb_replay_position", rb_replay_position},
+      {"rb_stream_stop", rb_stream_stop},
+      {"rb_untagged_record", rb_untagged_record},
+      {"rb_replay_high_water", rb_replay_high_water},
+      {"ckpt_freeze_wfi", ckpt_freeze_wfi},
+      {"ckpt_request_while_tapped", ckpt_request_while_tapped},
+      {"gate_irq_during_access", gate_irq_during_access},
+      {"rb_second_alarm", rb_second_alarm},
+      {"rb_replay_missed", rb_replay_missed},
+      {"alarm_fatal_timing", alarm_fatal_timing},
+      {"watchdog_window", watchdog_window},
+      {"fault_clear_race", fault_clear_race},
+      {"register_lock", register_lock},
+  };
+  int passed = 0, failed = 0;
+  for (const auto &test : tests) {
+    problems.clear();
+    test.second();
+    if (problems.empty()) {
+      printf("PASS tlm_%s\n", test.first);
+      passed++;
+    } else {
+      printf("FAIL tlm_%s: %s\n", test.first, problems[0].c_str());
+      failed++;
+    }
+  }
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
