@@ -5,8 +5,10 @@ The architecture was reviewed before design work started by reviewers who had
 only the requirements and the plan. Each finding is a concrete case that fails
 under the plan as it stood. The plan was changed for every finding before the
 units were designed, except where the table gives the reason for no change. A
-second review of the plan found six more cases, listed after the first.
-Serious findings lose data, issue an I/O access twice, break a stated target or
+second review of the plan found six more cases, listed after the first. A
+review of the RTL against the specification found eleven more, which were
+fixed in the RTL and are listed last. Serious findings lose data, let an
+uncompared access out, issue an I/O access twice, break a stated target or
 turn a recoverable fault into a fatal one. Minor findings break a corner case
 or a budget and have a local fix.
 
@@ -31,7 +33,10 @@ Review of the architecture
        entry until the access retires or faults, and no trap is entered
        during a checkpoint freeze. The gate commits only a request that the
        core still presents.
-     - none yet
+     - Core hold-off: ``dev_irq_window`` top-level test (interrupt and
+       debug request in every cycle of each device load's wait, each
+       access seen once on AXI). ``gate_irq_during_access`` not yet
+       written.
    * - DR-2
      - With the undo position latched at validation, stores performed after
        the boundary are freed as older than the checkpoint, so a DTCM counter
@@ -42,7 +47,8 @@ Review of the architecture
      - The undo position is latched at the boundary while the core is frozen.
        The replay position is latched at validation, when the verified stream
        has reached the boundary.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
    * - DR-3
      - The main core's store data flips and the main core loads the word back
        before the alarm. Both cores then retire the same wrong value, which
@@ -52,7 +58,8 @@ Review of the architecture
      - The alarm stops the verified stream. Nothing retired after the first
        failed compare is written, and the restore sets the shadow's current
        view back to the checkpoint view.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
    * - DR-4
      - A single untagged gate record is matched against the first device
        access after any rollback. When the target checkpoint's interval has
@@ -64,7 +71,8 @@ Review of the architecture
        retired when a later checkpoint is validated. After a rollback the
        first device access is answered from the record exactly when its tag
        is the rollback target, whether or not replay is active.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
    * - DR-5
      - Exporting the CSRs in six slices made each forced checkpoint cost about
        11 cycles, so a control loop with 14 device accesses per 1,024
@@ -74,7 +82,7 @@ Review of the architecture
      - The CSRs are copied through a one-cycle state tap and verified through
        the state signature. The freeze is the drain plus one cycle, and the
        overhead counter counts each held cycle once.
-     - none yet
+     - None yet. The checkpoint engine is not built.
    * - DR-6
      - A flipped GPR or CSR that is never read again and not overwritten
        before the end leaves a wrong final state without any alarm, an
@@ -82,7 +90,8 @@ Review of the architecture
      - serious
      - Each core drives a 64-bit signature of all architectural state on a
        compared output every cycle.
-     - none yet
+     - Core unit tests, flip run (every architectural state bit must move
+       the signature).
    * - DR-7
      - An alarm while a committed device access waits for a slow device makes
        the rollback wait for the device, and the rollback cycle limit then
@@ -92,7 +101,7 @@ Review of the architecture
        re-execution waits at the gate for the record, and the rollback limit
        does not count that wait. A bus timeout completes the access with a
        recorded error.
-     - none yet
+     - None yet. The rollback path is not built.
    * - DR-8
      - The TCMs are never initialized. The first partial window write, scrub
        read or store reads a word whose address-folded check bits are
@@ -101,7 +110,8 @@ Review of the architecture
      - After power-on reset the controller writes a zero codeword to every
        word. The window, the scrubbers and the release from boot hold wait
        for it.
-     - none yet
+     - TCM unit tests ``init`` and ``init_reset``, and the top-level
+       reset tests.
    * - DR-9
      - A real mismatch during a comparator self-test step is flagged by the
        covering comparator but not by the one under test. The dual-rail pair
@@ -109,7 +119,8 @@ Review of the architecture
      - serious
      - During the checked cycle of a step the alarm comes from the covering
        comparator alone and the pair check is suspended.
-     - none yet
+     - Comparator unit tests, ``test_periodic`` (real mismatches in the
+       checked cycle of a step).
    * - DR-10
      - ``rst_n`` in the middle of a rollback clears the alarm and the half
        unwound undo log. The DTCM keeps uncompared stores and nothing records
@@ -118,7 +129,9 @@ Review of the architecture
      - Alarms are reported to the power-on domain fault status at detection,
        and a functional reset during a rollback leaves a sticky
        rollback-interrupted fault.
-     - none yet
+     - Partly: the ``rst_n`` cases of the lockstep smoke test and
+       ``reset_functional_traffic``. The rollback-interrupted fault needs
+       the rollback path and has no test yet.
    * - DR-11
      - A periodic boundary falls just before a device access, whose forced
        checkpoint arrives while the periodic one is still unvalidated, and
@@ -126,30 +139,33 @@ Review of the architecture
      - minor
      - A new boundary waits for the previous validation. A forced checkpoint
        with no step since the last validated one reuses it.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
    * - DR-12
      - ``minstret`` does not count ``ecall`` and can be inhibited, so an
        interrupt taken after a trap entry is replayed before the trap.
      - minor
      - A private step count of retirements plus trap entries drives the
        replay, the horizon and the retire port.
-     - none yet
+     - None yet. The step count drives replay, which is not built.
    * - DR-13
      - ``mcycle`` restored to its checkpoint value makes cycle reads go
        backwards after the horizon.
      - minor
-     - Cycle reads are replayed input reads, and each replayed read also
-       loads ``mcycle`` with the recorded value, so the counter counts on from
-       the last replayed read and never goes backwards. The first plan, which
-       added the elapsed cycles at restore, was replaced after DR-26.
-     - none yet
+     - ``mcycle`` is restored exactly from the checkpoint. Cycle reads are
+       replayed input reads, and each replayed read of ``cycle`` or
+       ``mcycle`` loads the counter with the recorded value, so it counts on
+       from the last replayed read and never goes backwards.
+     - ``make model``, message model with ``mcountinhibit.CY`` set only. RTL
+       tests not yet written, because the rollback path is not built.
    * - DR-14
      - The recorder keeps appending during replay, doubling the log occupancy,
        and a high-water checkpoint frees entries not yet replayed.
      - minor
      - The recorder is off during replay and resumes after the last replayed
        entry.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
    * - DR-15
      - A freeze waits behind a memory-stage WFI, a store waiting for an undo
        entry or a committed access awaiting its response. The 8-cycle freeze
@@ -157,25 +173,28 @@ Review of the architecture
      - minor
      - The boundary is placed before any memory-stage instruction that waits
        on an outside event.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
    * - DR-16
      - An alarm before the first checkpoint has no valid target.
      - minor
      - After reset one checkpoint buffer holds the reset image and is valid.
-     - none yet
+     - None yet. The rollback path is not built.
    * - DR-17
      - The watchdog expires during a functional reset followed by a long TCM
        reload.
      - minor
      - The first watchdog window opens when the cores leave boot hold.
-     - none yet
+     - None yet. No test runs the watchdog across a functional reset and
+       a TCM reload.
    * - DR-18
      - Gate record and restore data reach both cores through one decoded
        path, so a flip after decoding goes undetected.
      - minor
      - SECDED on the record, and restore data decoded separately for each
        core.
-     - none yet
+     - Gate record SECDED in the bus unit tests. The per-core restore
+       decode needs the rollback path and has no test yet.
    * - DR-19
      - Load-use through SECDED correction (about 3.45 ns), PMP on the
        execute-stage address (about 3.05 ns) and the store merge from read to
@@ -183,7 +202,8 @@ Review of the architecture
      - minor
      - Correction before the bypass, PMP in the memory stage, and the merge
        write two cycles after the read.
-     - none yet
+     - ``make synth`` on the core: worst setup slack +247 ps at the slow
+       corner after synthesis, before placement.
    * - DR-20
      - A program that stores absolute time values ends with a different final
        state after any rollback, whatever the design does.
@@ -191,7 +211,7 @@ Review of the architecture
      - None in the design. The fault campaign compares the final state only
        for programs whose results do not depend on absolute time, and its
        report says so.
-     - none yet
+     - None yet. The fault campaign needs the rollback path.
 
 Second review of the plan
 -------------------------
@@ -216,7 +236,8 @@ Second review of the plan
        live interrupt and no debug entry. The hold-off ends when the recorded
        access retires or faults, so it is re-executed first and answered from
        the record.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
    * - DR-22
      - A device access times out and the next AXI access is issued. The late
        response of the first transaction arrives and is taken as the
@@ -225,7 +246,8 @@ Second review of the plan
      - After a timeout the AXI transaction stays open and its late response
        is discarded. Until it drains, new AXI accesses complete with an error
        without being issued.
-     - none yet
+     - Gate unit tests, and the formal properties ``a_rsp_source`` and
+       ``a_mst_single``.
    * - DR-23
      - ``rst_n`` asserted asynchronously in the cycle of a TCM write leaves a
        retained word, or a power-on domain flop, half written.
@@ -234,7 +256,7 @@ Second review of the plan
        TCM macros are disabled for one quiesce cycle before the functional
        reset asserts from a flop. ``por_n`` stays asynchronous, because the
        TCMs are initialized again after it.
-     - none yet
+     - ``reset_traffic`` in the TCM unit tests, and ``tb_rst``.
    * - DR-24
      - A device access at a forced checkpoint gets an error response and
        traps. The handler's first instruction is another device access, and
@@ -245,7 +267,8 @@ Second review of the plan
      - A checkpoint is reused only when the step count is unchanged. A trap
        entry advances the step count, so the second access gets its own
        checkpoint.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
    * - DR-25
      - A functional reset during the TCM initialization sweep clears the
        controller, and the init-done flag was never set, so the remaining
@@ -254,7 +277,7 @@ Second review of the plan
      - The init-done flag is in the power-on domain, and the sweep restarts
        from row zero whenever the functional reset is released with the flag
        clear.
-     - none yet
+     - ``init_reset`` in the TCM unit tests.
    * - DR-26
      - Software stops ``mcycle`` with ``mcountinhibit.CY``, and a rollback
        restores ``mcycle`` to its checkpoint value plus the elapsed cycles, so
@@ -263,4 +286,92 @@ Second review of the plan
      - ``mcycle`` is restored exactly to its checkpoint value and otherwise
        moves only by counting or by replayed reads, so it stays still while
        ``mcountinhibit.CY`` is set.
-     - none yet
+     - ``make model``. RTL tests not yet written, because the rollback
+       path is not built.
+
+Review of the RTL
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 9 37 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-27
+     - The gate issued the live request payload rather than the copy
+       compared at presentation, so a payload flipped after presentation
+       left the island uncompared.
+     - serious
+     - The gate latches the request in its presentation cycle and issues,
+       records and matches that copy.
+     - ``payload_latched_at_presentation`` in the bus unit tests, and the
+       formal properties ``a_mst_request`` and ``a_reg_request``
+       (``make formal``).
+   * - DR-28
+     - In lockstep mode an AXI response with an id other than 0 was lost,
+       although the response id is not to be checked there.
+     - serious
+     - The response id is ignored in lockstep mode.
+     - ``lockstep_response_id_ignored``
+   * - DR-29
+     - A ``FAULT_STATUS`` clear took effect one cycle after its write.
+     - minor
+     - The clear takes effect in the write cycle and is visible from the
+       next.
+     - ``w1c_takes_effect_in_write_cycle``
+   * - DR-30
+     - The fault class masks were computed in a procedural block that an
+       event-driven simulator never evaluates, so the fault classes were
+       wrong in such a simulator.
+     - minor
+     - The masks are continuous assignments.
+     - ``iv_fault`` Icarus bench
+   * - DR-31
+     - A timeout was reported for a committed access that the quiesced
+       AXI master never issued.
+     - minor
+     - Such an access completes with an error in the timeout cycle,
+       without a fault report or a change of ``BUS_ERR_ADDR``.
+     - ``quiesced_access_no_timeout``, and the formal property
+       ``a_timeout_report``.
+   * - DR-32
+     - With ``WDG_MAX`` at zero the watchdog timed out one cycle late.
+     - minor
+     - The timeout falls in the first cycle of the window.
+     - ``watchdog_small_max``
+   * - DR-33
+     - A safe state raised by the watchdog left the cores running, and
+       the gate committing, for one more cycle.
+     - serious
+     - The core halt and the gate take the safe state of either path from
+       its first cycle.
+     - ``watchdog_safe_state`` in the lockstep smoke test, and the
+       assertion ``a_safe_state_no_issue``.
+   * - DR-34
+     - Periodic self-test steps came one cycle later than
+       ``SELFTEST_PERIOD``.
+     - minor
+     - Steps are exactly one period apart.
+     - ``test_period``
+   * - DR-35
+     - The flipped self-test bit walked past the top of the shorter lanes
+       and stayed there, so their upper bits were never tested again.
+     - minor
+     - The bit is the number of completed rounds modulo the lane width.
+     - ``test_walk``
+   * - DR-36
+     - The alarm was combined from the two rails in a single gate, so one
+       stuck net could let an uncompared access be committed.
+     - serious
+     - The pass condition is derived twice from both rails, and the alarm
+       reaction takes either copy.
+     - ``stuck_compare_nets``
+   * - DR-37
+     - ``apb_prdata`` was not zero in the access phase of a write.
+     - minor
+     - ``apb_prdata`` is zero for every write and every error.
+     - ``apb_prdata`` top-level test

@@ -343,7 +343,8 @@ APB slave
      - out
      - 32
      - 0
-     - Read data, zero for writes and for errors.
+     - Read data. Zero in the access phase of every write and of every
+       error response, for registers and the TCM window alike.
    * - ``apb_pslverr``
      - out
      - 1
@@ -1009,16 +1010,18 @@ response or a bus timeout.
    * - 1
      - ``FAIL``
      - A lane failed to fire. ``FAIL_LANE`` and ``FAIL_SIDE`` name the first.
+       Stays set until the functional reset.
    * - 2
      - ``BUSY``
-     - The boot self-test has not completed, or a step is in flight.
+     - High in every cycle until the boot self-test has completed, and while
+       a step is in flight.
    * - 3
      - ``PERIODIC``
      - The periodic self-test is running (built, boot self-test done and
        ``SELFTEST_PERIOD`` not zero).
    * - 6:4
      - ``FAIL_LANE``
-     - Lane of the first failed step.
+     - Lane of the first failed step (see `Comparator lanes`_).
    * - 7
      - ``FAIL_SIDE``
      - Comparator of the first failed step, 0 for A and 1 for B.
@@ -1028,13 +1031,16 @@ response or a bus timeout.
    * - 11
      - ``NEXT_SIDE``
      - Comparator of the next step.
+   * - 15:12
+     -
+     - Zero.
    * - 31:16
      - ``PASS``
-     - Completed rounds over all 14 lanes, including the boot round. Stops
-       at 0xFFFF.
+     - Completed rounds over all 14 lanes. The boot round counts as 1.
+       Stops at 0xFFFF.
 
 ``SELFTEST_PERIOD`` is the number of cycles between two periodic self-test
-steps, and zero stops the periodic self-test.
+steps (see `Self-test`_).
 
 .. list-table:: ``ECC_INJECT``
    :header-rows: 1
@@ -1204,7 +1210,9 @@ user modes, eight PMP entries and a minimal debug entry. Each is an in-order
 five-stage pipeline. The core is not visible at the island ports, but its
 architectural behaviour and its retire port are observed by the testbench and
 must match the reference simulator (Spike with ``--isa=rv64imac_zicsr_zifencei
---priv=MU --pmpregions=8``), except for the input reads named below.
+--priv=MU --pmpregions=8``), except for the input reads named below. Spike
+opens PMP entry 0 at reset, whereas the core resets with every entry off, so a
+program that is compared with Spike programs the PMP itself.
 
 Architectural state
 ~~~~~~~~~~~~~~~~~~~
@@ -1314,6 +1322,10 @@ in debug mode jumps to ``DEBUG_ADDR`` again. ``dret`` returns to ``dpc`` in
 the privilege of ``dcsr.prv``. In debug mode interrupts and debug requests
 are not taken, and ``dret`` outside debug mode is an illegal instruction.
 
+Debug mode is minimal. Any exception in debug mode jumps to ``DEBUG_ADDR``
+without updating a CSR. ``dcsr.step`` and ``dcsr.mprven`` are not
+supported.
+
 Once a device access has been presented to the commit gate, the core takes no
 interrupt or debug entry until that access retires or faults. No trap is
 entered while the core is frozen for a checkpoint. ``wfi`` waits until an
@@ -1395,9 +1407,37 @@ not input reads. An input read executes only when it is the oldest instruction
 in the pipeline, so it is never squashed after sampling. In normal operation it
 returns ``mtime``, the core's own ``mcycle`` or the live interrupt inputs.
 During replay after a rollback it returns the recorded value. It retires with
-``ret_input_read`` set and, unless ``rd`` is ``x0``, the value read in
-``ret_rd_data``. Because these values depend on timing, a comparison with a
-stand-alone reference run must take them from the retire port.
+``ret_input_read`` set and the value read in ``ret_rd_data``. An input read
+with ``rd`` = ``x0`` reports zero there. Because these values depend on
+timing, a comparison with a stand-alone reference run must take them from the
+retire port.
+
+Pipeline timing
+~~~~~~~~~~~~~~~
+
+The timing below is not architectural, but it sets the cycle at which every
+compared output changes and is needed to predict the core's traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Cost
+   * - Load followed by a use of its result
+     - 3 bubbles. Load data reaches the next instruction only through the
+       writeback register.
+   * - ``jal`` and backward conditional branches
+     - Predicted taken in decode, 4 bubbles.
+   * - Mispredicted branch, and every ``jalr``
+     - 5 bubbles.
+   * - Divide and remainder
+     - Iterative, up to about 66 cycles.
+
+The core drives a registered idle status (``stat_idle``), which is compared
+in the status lane. It is high when no memory access is in flight and no
+instruction past decode can still complete. A ``wfi`` that is waiting, and a
+trap held back by a halt or a checkpoint freeze, count as idle.
 
 State signature
 ~~~~~~~~~~~~~~~
@@ -1437,33 +1477,43 @@ split into seven lanes. The lane numbers are used by the self-test and in
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 14 78
+   :widths: 8 14 10 68
 
    * - Lane
      - Name
+     - Width
      - Core outputs compared
    * - 0
      - fetch
+     - 33
      - Instruction fetch request (valid and address).
    * - 1
      - data
+     - 104
      - TCM data request (valid, address, size, write, AMO operation, write
        data).
    * - 2
      - device
+     - 101
      - Device request (valid, address, size, write, write data, privilege).
    * - 3
      - retire
+     - 302
      - Every retire port field.
    * - 4
      - signature
+     - 64
      - State signature.
    * - 5
      - checkpoint
-     - Checkpoint hold, state tap valid, and a 64-bit fold of the state tap.
+     - 66
+     - Checkpoint hold, state tap valid, and a 64-bit XOR fold of the state
+       tap data.
    * - 6
      - status
-     - Privilege, debug mode, WFI and idle status.
+     - 5
+     - Privilege, debug mode, WFI and idle status (``stat_idle``, see
+       `Pipeline timing`_).
 
 The state tap is compared as a fold rather than bit by bit, and the state
 signature of the tap cycle covers the same words. The checker core leaves
@@ -1513,6 +1563,13 @@ It is registered in cycle t+5 and reported as a comparator pair fault, which
 is fatal, so ``FAULT_STATUS.CMP_PAIR`` and ``safe_state`` are set in cycle
 t+6.
 
+A compare has passed only when both rails read no mismatch, the true rail low
+and the inverted rail high. During the checked cycle of a self-test step the
+covering rail alone decides (see `Self-test`_). The pass condition is derived
+twice at the top level, each copy from both rails, and the alarm reaction acts
+on either copy. A single stuck net therefore cannot let an uncompared access
+out.
+
 Arming
 ~~~~~~
 
@@ -1521,37 +1578,44 @@ Counting the first cycle after the release of the functional reset as cycle
 outputs of cycles 0 and 1 are still the reset values of the delay registers,
 so those cycles are not compared. In the same way the comparators re-arm two
 cycles after the end of every masked period of a rollback. They stay
-disarmed in split mode. A device access presented while the comparators are
-disarmed does not wait for a compare.
+disarmed in split mode, where a device access does not wait for a compare. In
+lockstep mode the commit gate waits while they are disarmed (see
+`Commit gate`_).
 
 Self-test
 ~~~~~~~~~
 
 The self-test proves that every lane of both comparators can still fire. A
 step injects a one-bit difference into one lane of one comparator, on the
-comparator's own copy of the checker value. The flipped bit advances by one
-after every completed round, wrapping to bit 0 past the top of a lane. The
-step passes when the lane and the comparator's rail both fire. A lane that
-fails to fire records ``FAULT_STATUS.SELFTEST``, which is fatal, and
+comparator's own copy of the checker value, and takes four cycles. The step
+passes when the lane and the comparator's rail both fire. A lane that fails to
+fire records ``FAULT_STATUS.SELFTEST``, which is fatal, and
 ``SELFTEST_STATUS.FAIL_LANE`` and ``FAIL_SIDE``.
 
 A round is 14 steps, lanes 0 to 6 of comparator A and then of comparator B.
+The bit flipped in a lane is the number of completed rounds, the boot round
+included, modulo the width of that lane given in `Comparator lanes`_. The boot
+round therefore flips bit 0 of every lane, and the count starts again from
+bit 0 after every functional reset.
 
 * The boot self-test runs one round as soon as the comparators are armed
-  after every functional reset. Each step takes four cycles. Counting the
-  first cycle after the release as cycle 0, ``STATUS.SELFTEST_BUSY`` clears in
-  cycle 58 unless a step was void, and ``SELFTEST_STATUS``, which is a
-  registered copy, shows ``BOOT_DONE`` one cycle later.
+  after every functional reset. Counting the first cycle after the release as
+  cycle 0, ``STATUS.SELFTEST_BUSY`` clears in cycle 58 unless a step was void,
+  and ``SELFTEST_STATUS``, which is a registered copy, shows ``BOOT_DONE`` one
+  cycle later.
 * The periodic self-test, when built and ``SELFTEST_PERIOD`` is not zero,
-  issues one step every ``SELFTEST_PERIOD`` cycles in lockstep mode, so a full
-  round takes 14 periods.
+  runs in lockstep mode with its steps exactly ``SELFTEST_PERIOD`` cycles
+  apart, so a full round takes 14 periods. Values 1 to 3 act as 4, because a
+  step takes four cycles. Zero stops the periodic steps.
 
 In the cycle in which the rail under test is checked, the alarm is taken from
 the other comparator alone and the pair check is suspended. A real mismatch
 in that cycle is therefore still flagged by the covering comparator, and the
 alarm comes exactly four cycles after the main core drove the divergent
 output, as always. A step whose compare is masked, or whose covering
-comparator fires in the same cycle, is void and is issued again.
+comparator fires in the same cycle, is void. A void step is issued again as
+soon as possible, and the next periodic step follows one period after that
+reissue.
 
 TCM
 ---
@@ -1687,15 +1751,23 @@ the response to the main core, and two cycles later through the skew to the
 checker. The checker's device requests are never served. The gate handles one
 access at a time.
 
-A device access presented by the main core in cycle t is committed in cycle
-t+4 at the earliest, when the alarm in cycle t+4 is low, the core still
-presents it and, in builds with the rollback path, the checkpoint forced at
-its boundary has been validated. A register request reaches the register block
-in cycle t+5 at the earliest, and ``axi_arvalid`` or ``axi_awvalid`` rises in
-cycle t+6 at the earliest. An alarm drops every access that has not been
-committed. An access that has been committed is not cancelled by a later
-alarm. Re-execution after a rollback is answered from the response record
-(see `Gate record`_).
+The gate latches a device access in the cycle t in which the main core
+presents it, and it issues and records that latched copy. A later change of
+the presented fields is never issued. A change caused by a fault raises the
+alarm four cycles after it, so a change in cycle t+1 gives an alarm in cycle
+t+5. The copy committed in cycle t+4 has been compared and is not cancelled.
+
+The access is committed in cycle t+4 at the earliest. It is committed only
+when, in that cycle, the comparators are armed, both alarm rails read no
+mismatch (see `Dual-rail alarm`_), the core still holds the request valid
+and, in builds with the rollback path, the checkpoint forced at its boundary
+has been validated. A register request reaches the register block in cycle t+5
+at the earliest, and ``axi_arvalid`` or ``axi_awvalid`` rises in cycle t+6 at
+the earliest. An alarm drops every access that has not been committed. An
+access that has been committed is not cancelled by a later alarm.
+Re-execution after a rollback is answered from the response record, and the
+replayed access is matched against the record using the latched copy (see
+`Gate record`_).
 
 Routing
 ~~~~~~~
@@ -1764,8 +1836,8 @@ the grant alternates between them. A response with an id that has no
 transaction outstanding is a protocol violation, and its outcome is not
 specified.
 
-In the safe state no new transaction is issued. A transaction already issued
-completes on the bus normally.
+In the safe state no new transaction is issued, and a transaction already
+issued completes on the bus normally (see `Safe state`_ for the exact cycle).
 
 .. include:: recovery.rst
 
@@ -1774,9 +1846,14 @@ Fault collection
 
 Every fault source reports to one aggregator in the power-on domain. A fault
 reported in cycle c sets its ``FAULT_STATUS`` bit in cycle c+1, and each bit
-stays set until software clears it by writing a one to it. Reports from the
-functional domain are ignored from the quiesce cycle of a functional reset
-until its end (see `Functional reset`_).
+stays set until software clears it by writing a one to it. A clear that takes
+effect in cycle w is visible from cycle w+1, unless the same source reports in
+cycle w, in which case the new fault wins and the bit stays set. A core read
+that meets an APB clear in the same cycle is served one cycle later (see
+`Access rules`_) and sees the cleared value. Writes to ``FAULT_ACK``,
+``SAFE_REQ`` and ``WDG_KICK`` act with the one-cycle delay given in their own
+sections. Reports from the functional domain are ignored from the quiesce
+cycle of a functional reset until its end (see `Functional reset`_).
 
 Fault sources
 ~~~~~~~~~~~~~
@@ -1884,13 +1961,27 @@ Safe state
 ~~~~~~~~~~
 
 The first fatal fault asserts ``safe_state`` in the same cycle as its
-``FAULT_STATUS`` bit, and ``safe_state`` stays high until ``por_n``. In the
-safe state both cores are halted, the commit gate drops every access it has
-not committed, the AXI master issues no new transaction and ``err_pin`` is
-held low. The APB slave, the register block and TCM window reads keep
-working, so the host can read the fault status and the TCMs. A functional
-reset does not leave the safe state. The watchdog drives ``safe_state`` on its
-own path as well (see `Watchdog`_).
+``FAULT_STATUS`` bit, and ``safe_state`` stays high until ``por_n``. The
+watchdog drives ``safe_state`` on its own path as well (see `Watchdog`_).
+Whichever path raises it, the following holds with s the first cycle in which
+``safe_state`` is high:
+
+* From cycle s both cores are halted and the commit gate commits nothing. It
+  drops every access it has not committed.
+* From cycle s+1 neither ``axi_arvalid`` nor ``axi_awvalid`` rises. A request
+  that the AXI master accepted from the gate in cycle s−1 can still raise its
+  valid in cycle s.
+* An access committed before cycle s but not yet accepted by the AXI master is
+  never issued. It completes with an error response to the core in the cycle
+  in which a bus timeout would have completed it (see `Bus timeout`_), without
+  a ``FAULT_STATUS.BUS_TIMEOUT`` report and without changing
+  ``BUS_ERR_ADDR``. The request stays pending at the master, and every later
+  AXI access completes at once with an error, as after a timeout.
+* ``err_pin`` is held low (see `Error pin`_).
+
+The APB slave, the register block and TCM window reads keep working, so the
+host can read the fault status and the TCMs. A functional reset does not leave
+the safe state.
 
 Error pin
 ~~~~~~~~~
@@ -1964,10 +2055,11 @@ write of the last valid kick took effect. A kick whose write takes effect in
 cycle w is valid when ``WDG_MIN`` ≤ w + 1 − s ≤ ``WDG_MAX``, and the count
 restarts. A kick with w + 1 − s below ``WDG_MIN`` is early and is a watchdog
 fault. Without a valid kick the watchdog times out in cycle s + ``WDG_MAX``,
-which is also a watchdog fault. On a fault the watchdog asserts ``safe_state``
-directly in the next cycle, and ``FAULT_STATUS.WATCHDOG`` follows one cycle
-later. The watchdog then stops. It keeps counting in a safe state caused by
-another fault.
+which is also a watchdog fault. With ``WDG_MAX`` at zero the timeout falls in
+cycle s itself. On a fault the watchdog asserts ``safe_state`` directly in the
+next cycle, and ``FAULT_STATUS.WATCHDOG`` follows one cycle later. The
+watchdog then stops. It keeps counting in a safe state caused by another
+fault.
 
 Split mode
 ----------
@@ -2108,8 +2200,14 @@ Current implementation
 ----------------------
 
 The checkpoint engine, undo log, replay log and rollback controller are
-specified here but not yet built. Every build therefore currently treats an
-alarm as fatal, with ``FAULT_STATUS.ALARM``, ``ALARM_FATAL`` and
-``safe_state`` set in cycle t+5, and the commit gate commits a device access
-as soon as its compare has passed. ``BUILD`` still reports the options as
-selected at build time. Split mode is specified but not yet built.
+specified above but not yet built. Every build therefore treats an alarm as
+fatal, with ``FAULT_STATUS.ALARM``, ``ALARM_FATAL`` and ``safe_state`` set in
+cycle t+5, and the commit gate commits a device access as soon as its compare
+has passed. ``BUILD.ROLLBACK`` still reads 1 in every build that includes the
+option. No checkpoint is ever requested, so ``CKPT_COUNT`` and ``CKPT_HOLD``
+read zero.
+
+Split mode is specified but not yet built. In a build with split mode
+``MODE.SPLIT`` can be written, and ``MODE`` and ``STATUS.SPLIT`` then read 1,
+but the island always runs in lockstep. In the ``CW_NO_SPLIT`` build both read
+0.

@@ -234,7 +234,7 @@ entries.
      - A trap entry with ``ret_trap_kind`` 2.
      - Step count, cause.
    * - debug entry
-     - A trap entry with ``ret_trap_kind`` 3 caused by ``debug_req``.
+     - A trap entry with ``ret_trap_kind`` 3 and cause 3 (halt request).
      - Step count.
    * - input read
      - A retirement with ``ret_input_read`` set.
@@ -242,7 +242,8 @@ entries.
 
 The step count of an entry is the ``ret_step`` of its event. Exceptions,
 ``ebreak`` and every other synchronous event follow from the program and are
-not recorded.
+not recorded. This includes a debug entry made by ``ebreak``, which is
+executed again on re-execution.
 
 Recording
 ~~~~~~~~~
@@ -275,6 +276,11 @@ the value of an input read. While replay is active:
 * the recorder writes nothing, and the log's verified position advances as
   the replayed events pass the verified stream, so a checkpoint validated
   during replay latches the right replay position.
+
+The replayer must present the value of the next input read within 2 cycles of
+the previous input read appearing on the main core's retire port. The core
+holds an input read in writeback until 2 cycles after the previous one has
+retired, so it never takes a value before the replayer has presented it.
 
 The horizon is the step count after the last event that passed comparison
 before the alarm. Replay ends when the core's step count reaches the horizon,
@@ -315,8 +321,10 @@ validated checkpoint.
      - The alarm is high. The gate drops every access that has not been
        committed. The shadow and the recorder stop. A tapped checkpoint that
        awaits validation becomes invalid, and reserved replay entries of
-       unverified events are released. The main core is flushed and halted.
-       The horizon and the target are latched.
+       unverified events are released. The main core is halted, and the
+       controller pulses its flush (``ctl_flush``) once the core reports
+       idle (``stat_idle``, see `Pipeline timing`_). The horizon and the
+       target are latched.
    * - 2
      - T+1
      - ``FAULT_STATUS.ALARM`` and ``STATUS.ROLLBACK`` are set.
