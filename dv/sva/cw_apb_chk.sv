@@ -107,6 +107,11 @@ module cw_apb_chk (
 
   a_win_one :
   assert property (@(posedge clk) disable iff (!por_n) win_req_valid |-> !win_open_q);
+
+  // a window read carries no strobes
+  a_win_read_no_strobe :
+  assert property (@(posedge clk) disable iff (!por_n)
+      (win_req_valid && !win_req_write) |-> (win_req_strb == 4'b0000));
   // verilog_format: on
 
 endmodule

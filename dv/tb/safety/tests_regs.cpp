@@ -44,10 +44,11 @@ void selftest_pending(Bench &bench) {
   bench.power_on();
   uint64_t zero = bench.functional_release_cycle();
   for (uint64_t cycle : {zero + 3, zero + 20, zero + 54}) {
+    // the next lane and side fields (bits 11:8) advance with every boot step
     Bench::Result status = bench.access(false, reg(kSelftestStatus), 0, 0xF, cycle);
-    if (status.data != 0x4)
-      fail("SELFTEST_STATUS in cycle %lu of the boot self-test is 0x%08x, expected 0x00000004", cycle - zero,
-           status.data);
+    if ((status.data & ~0xF00u) != 0x4)
+      fail("SELFTEST_STATUS in cycle %lu of the boot self-test is 0x%08x, expected 0x00000004 outside bits 11:8",
+           cycle - zero, status.data);
   }
   bench.run(10);
   bench.rst_assert();
