@@ -122,15 +122,18 @@ def build_harness(build_dir, filelist, with_sva):
 
 def build_program(build_dir, program):
     sources = [CASES / "common" / "crt0.S"]
+    # a program named folder/name lives in that folder of the cases, others in cases/top
+    folder = CASES if "/" in program else CASES / "top"
     for suffix in (".c", ".S"):
-        candidate = CASES / "top" / (program + suffix)
+        candidate = folder / (program + suffix)
         if candidate.exists():
             sources.append(candidate)
     if len(sources) != 2:
         return None, f"no source for program {program}"
-    elf = build_dir / "tb" / "prog" / (program + ".elf")
+    elf = build_dir / "tb" / "prog" / (program.replace("/", "_") + ".elf")
     elf.parent.mkdir(parents=True, exist_ok=True)
-    command = [GCC] + GCC_FLAGS + ["-I", str(CASES / "common"), "-T", str(CASES / "common" / "link.ld")]
+    command = [GCC] + GCC_FLAGS + ["-I", str(CASES / "common"), "-I", str(ROOT / "include"),
+                                   "-T", str(CASES / "common" / "link.ld")]
     command += [str(source) for source in sources] + ["-o", str(elf)]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
@@ -231,7 +234,7 @@ def run_test(test, binaries, build_dir, spike, spike_cache):
     if out_dir.exists():
         shutil.rmtree(out_dir)
     out_dir.mkdir(parents=True)
-    elf = build_dir / "tb" / "prog" / (test["program"] + ".elf")
+    elf = build_dir / "tb" / "prog" / (test["program"].replace("/", "_") + ".elf")
     if not elf.exists():
         return name, False, "program did not build"
 
