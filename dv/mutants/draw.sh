@@ -33,7 +33,8 @@ pick() {
   fi | shuf --random-source=<(yes "$unit-$kind") -n "$want"
 }
 
-next_id=$(($(wc -l < "$table")))
+last_id=$(tail -n +2 "$table" | cut -f1 | sed 's/^M0*//' | sort -n | tail -1)
+next_id=$((${last_id:-0} + 1))
 half=$((count / 2))
 for kind in control data; do
   want=$half
