@@ -57,6 +57,11 @@ PY
     killed=$((killed + 1))
   fi
   rm -rf "$copy"
-done < "$table"
+done < <(cat "$table"; [ -n "$(tail -c1 "$table")" ] && echo)
 echo "mutants: $killed killed, $survived not killed, $waived waived"
+# every requested row must have been found and run
+if [ $# -gt 0 ] && [ $((killed + survived + waived)) -ne $# ]; then
+  echo "mutants: $# requested, $((killed + survived + waived)) found"
+  exit 1
+fi
 [ "$survived" -eq 0 ]
