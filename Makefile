@@ -2,7 +2,7 @@ BUILD ?= build
 BUILDS := default no_split no_rollback no_periodic_selftest
 UNITS := leaf core tcm bus lockstep
 TOP := cw_dcls_top
-SPIKE ?= $(BUILD)/venv/bin/spike
+SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
 export SPIKE
 export TMPDIR ?= /tmp
 

@@ -24,6 +24,11 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && tar cf - --exclude=./build --exclude=./.git .) | (cd "$copy" && tar xf -)
+  # the tests find spike and its library in build/venv, which the copy shares
+  if [ -d "$root/build/venv" ]; then
+    mkdir -p "$copy/build"
+    ln -s "$root/build/venv" "$copy/build/venv"
+  fi
   original=$(sed -n "${line}p" "$copy/$file")
   mutated=${original/"$old"/"$new"}
   if [ "$original" = "$mutated" ]; then
