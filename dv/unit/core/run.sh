@@ -67,7 +67,9 @@ for entry in "${TESTS[@]}"; do
   tag=$name${args:+_$(echo "$args" | tr -c 'a-z0-9\n' '_')}
   if ! "$SIM" +image="$BUILD/prog/$name.bin" +tohost="$tohost" +spike="$log" ${spike_end:++spike_end=$spike_end} \
     +trace="$BUILD/prog/$tag.trace" $args; then
-    failed=1
+    # a failing program can run to the cycle watchdog, so the run stops at the first one
+    echo "$tag: stopping at the first failing program"
+    exit 1
   fi
 done
 

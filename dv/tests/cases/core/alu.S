@@ -27,6 +27,11 @@ test_main:
   sltu t1, a1, a0
   slti t2, a1, -8
   sltiu t3, a1, -1
+  # equal operands separate less-than from less-or-equal
+  sltu t4, a0, a0
+  slt t5, a1, a1
+  sltiu t6, zero, 0
+  sltu t4, zero, a0
   xor t4, a0, a1
   xori t5, a0, -1
   or t0, a0, a1

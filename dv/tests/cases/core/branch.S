@@ -27,6 +27,12 @@ loop:
   bge a1, a0, 3f
   j fail_branch
 3:
+  # equal operands
+  bltu a1, a1, fail_branch
+  blt a0, a0, fail_branch
+  bgeu a1, a1, 4f
+  j fail_branch
+4:
   # calls and returns, taken jumps into misaligned 32-bit instructions
   call func_a
   EXPECT(a2, 7)

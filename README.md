@@ -89,7 +89,7 @@ The test command is `make ci`. It needs Verilator 5, slang, Yosys with
 | `make elab` | Yosys elaboration of each build, failing on any latch, loop, undriven or multiply driven net |
 | `make test` | unit tests (`dv/unit/*`), top-level programs against Spike (`dv/tb/run_tests.py`) and the safety suite with its reference model (`dv/tb/safety`) |
 | `make formal` | SymbiYosys proofs of the commit gate |
-| `make mutants` | the mutant table `dv/mutants/mutants.tsv` |
+| `make mutants` | the 29 rows of the mutant table `dv/mutants/mutants.tsv`, each applied to a copy of the tree |
 | `make model` | Murphi models of the recovery protocol (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at 2,600 ps (outside CI); `make synth TOP=cw_core` for the core alone |
 
@@ -124,4 +124,6 @@ final state) need the rollback path and have not been measured.
 | full island not synthesized or placed | the core alone meets 2,600 ps after synthesis only; the worst core path (PMP NAPOT decode into fetch) has little margin for placement |
 | TCM address folding misses some address errors | 255 of the 32,767 possible word-address differences give a valid codeword |
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
+| safety test `reg_core_same_cycle` fails | after a core store to `SCRUB_INTERVAL` meets an APB write to the same register 5 or 6 cycles later, the program's later register loads read back as 0; the cause is not found yet |
+| coverage not measured | the 90% line and branch target has no make target yet |
 | the comparator checks the checkpoint tap through a 64-bit fold | some multi-bit differences of the tap can cancel |
