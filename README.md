@@ -116,6 +116,7 @@ final state) need the rollback path and have not been measured.
 |---|---|
 | rollback path not built | checkpoint engine, undo log, replay log and rollback controller are specified and model-checked but have no RTL; every alarm is fatal, `BUILD.ROLLBACK` still reads 1 |
 | recovery time, checkpoint overhead, fault outcome not measured | they need the rollback path |
+| directed recovery tests not written | the twelve cases derived from the model counterexamples (table at the end of `doc/recovery.rst`) need the rollback path |
 | split mode not built | `MODE.SPLIT` can be written and reads back, but the island stays in lockstep |
 | top-level tests `fault_checker_gpr`, `fault_main_gpr`, `fault_early` fail | they expect a rollback in the default build (listed in `dv/tests/known_issues.txt`) |
 | safety tests listed in `dv/tests/safety_known_issues.txt` | each line gives its reason |
