@@ -139,6 +139,10 @@ class AxiSlave {
   void drive();
   void sample(uint64_t cycle, bool in_reset, bool check_quiet);
   bool end_seen() const { return end_seen_; }
+  void clear_end() {
+    end_seen_ = false;
+    end_code_ = 0;
+  }
   uint64_t end_code() const { return end_code_; }
   uint64_t mtimecmp() const { return mtimecmp_; }
   bool line(uint32_t addr) const { return lines_.count(addr) && (lines_.at(addr) & 1); }

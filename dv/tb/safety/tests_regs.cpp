@@ -179,6 +179,8 @@ void core_same_cycle(Bench &bench) {
       {2, 5, 0x0777, 0x1234, 0x0777}, {2, 6, 0x0777, 0x1234, 0x1234},
   };
   for (const Case &test : cases) {
+    // the end marker of the previous case must not end this one
+    bench.axi().clear_end();
     bench.power_on();
     boot_program(bench, kModeRegister);
     int seen = 0;

@@ -119,12 +119,10 @@ final state) need the rollback path and have not been measured.
 | directed recovery tests not written | the twelve cases derived from the model counterexamples (table at the end of `doc/recovery.rst`) need the rollback path |
 | split mode not built | `MODE.SPLIT` can be written and reads back, but the island stays in lockstep |
 | top-level tests `fault_checker_gpr`, `fault_main_gpr`, `fault_early` fail | they expect a rollback in the default build (listed in `dv/tests/known_issues.txt`) |
-| safety tests listed in `dv/tests/safety_known_issues.txt` | each line gives its reason |
 | load-use penalty is three bubbles | the architecture budgets two; load data reaches the next instruction only through the writeback register |
 | `rtl/core/cw_core.v` and `rtl/cw_dcls_top.v` are over 1,400 lines | not yet split into smaller modules |
 | full island not synthesized or placed | the core alone meets 2,600 ps after synthesis only; the worst core path (PMP NAPOT decode into fetch) has little margin for placement |
 | TCM address folding misses some address errors | 255 of the 32,767 possible word-address differences give a valid codeword |
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
-| safety test `reg_core_same_cycle` fails | after a core store to `SCRUB_INTERVAL` meets an APB write to the same register 5 or 6 cycles later, the program's later register loads read back as 0; the cause is not found yet |
 | coverage not measured | the 90% line and branch target has no make target yet |
 | the comparator checks the checkpoint tap through a 64-bit fold | some multi-bit differences of the tap can cancel |
