@@ -72,6 +72,7 @@ module cw_regs (
   /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_regmap.vh"
+  `include "cw_recovery.vh"
   `include "cw_fault.vh"
   /* verilator lint_on UNUSEDPARAM */
 

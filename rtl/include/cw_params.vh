@@ -85,13 +85,4 @@ localparam [1:0] CW_AXI_RESP_EXOKAY = 2'b01;
 localparam [1:0] CW_AXI_RESP_SLVERR = 2'b10;
 localparam [1:0] CW_AXI_RESP_DECERR = 2'b11;
 
-// recovery logs
-localparam CW_UNDO_DEPTH = 256;
-localparam CW_UNDO_IDX_W = 8;
-localparam CW_REPLAY_DEPTH = 64;
-localparam CW_REPLAY_IDX_W = 6;
-localparam CW_CKPT_INTERVAL_MIN = 256;
-localparam CW_CKPT_INTERVAL_MAX = 4096;
-localparam CW_CKPT_FREEZE_MAX = 8;
-localparam CW_RECOVERY_MAX = 400;
 // verilator lint_on UNUSEDPARAM

@@ -1,0 +1,6 @@
+-f rtl/core.f
+-f rtl/tcm.f
+-f rtl/bus.f
+-f rtl/lockstep.f
+-f rtl/recovery.f
+rtl/cw_dcls_top.v

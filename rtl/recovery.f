@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/recovery/cw_recovery.v
