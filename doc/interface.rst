@@ -1632,7 +1632,11 @@ whole banks. The code is a (72,64) SECDED code whose check bits also cover
 the 13-bit word address and a TCM select bit (0 for the ITCM, 1 for the
 DTCM). The address columns of the code have even weight, so a word read at
 the wrong address is never taken for a single-bit error, and an address wrong
-in one to three bits is always reported as uncorrectable.
+in one to three bits is always reported as uncorrectable. Of the 16,383
+nonzero differences between two 14-bit fold addresses, 127 give a zero
+syndrome, so a word read at such an address is taken as correct. Each of them
+changes four or more address bits. The TCM unit test checks every difference
+and prints the 127.
 
 Core accesses
 ~~~~~~~~~~~~~

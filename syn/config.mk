@@ -31,9 +31,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
-# sram macros by platform name, used by the full island only
-export CW_MACROS ?= $(if $(filter cw_dcls_top,$(DESIGN_NAME)),fakeram7_2048x39)
+# every macro shape the ram wrapper maps, used by the full island only
+CW_ALL_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+  fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
+export CW_MACROS ?= $(if $(filter cw_dcls_top,$(DESIGN_NAME)),$(CW_ALL_MACROS))
 ifneq ($(strip $(CW_MACROS)),)
+# the ram wrapper instantiates the macros only under this define
+export VERILOG_DEFINES += -D CW_FAKERAM
 export ADDITIONAL_LEFS = $(foreach m,$(CW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2

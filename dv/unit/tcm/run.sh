@@ -37,4 +37,16 @@ for id in 0 1; do
   done
 done
 
+# every address difference through the encoder and decoder
+echo "tcm: build fold"
+if verilator --cc --exe --build -j 2 -Wall -Wno-UNUSEDPARAM -Irtl/include --top-module cw_fold_harness \
+  dv/unit/tcm/cw_fold_harness.v rtl/common/cw_secded_enc.v rtl/common/cw_secded_dec.v dv/unit/tcm/tb_fold.cpp \
+  -Mdir "$build/fold" -o tb_fold > "$build/fold.build.log" 2>&1; then
+  "$build/fold/tb_fold" > "$build/fold.log" 2>&1 || status=1
+  grep -E "^(ERROR|address|fold)" "$build/fold.log"
+else
+  echo "tcm: build fold failed, see $build/fold.build.log"
+  status=1
+fi
+
 exit $status
