@@ -37,6 +37,12 @@ module cw_fault_chk (
   assert property (@(posedge clk) disable iff (!por_n)
       (src_fault != 0) |=> ((flt_status & $past(src_fault)) == $past(src_fault)));
 
+  // an escalation cause is reported with the escalation itself
+  a_cause_escalates :
+  assert property (@(posedge clk) disable iff (!por_n)
+      (src_fault[CW_FAULT_RB_WINDOW] || src_fault[CW_FAULT_RB_LIMIT] ||
+       src_fault[CW_FAULT_RB_MISMATCH]) |=> flt_status[CW_FAULT_ESCALATED] && safe_state);
+
   // a failed island stops its error pin low
   a_pin_stopped :
   assert property (@(posedge clk) disable iff (!por_n) safe_state |=> !err_pin);

@@ -180,9 +180,24 @@ def main():
             check.equal("%s field %s shift" % (source, name), value, header.get(name + "_SHIFT"))
             check.equal("%s field %s mask" % (source, name), 1 << value, header.get(name + "_MASK"))
 
-    # fault classes
-    for name, mask in sorted(class_masks(fault, fault_raw).items()):
+    # fault sources fill FAULT_STATUS from bit 0, once each, and the header names no other
+    sources = {name: value for name, value in fault.items()
+               if name.startswith("CW_FAULT_") and not name.startswith("CW_FAULT_CLASS") and not name.endswith("_W")}
+    positions = sorted(sources.values())
+    check.equal("fault source positions", list(range(fault["CW_FAULT_SRC_W"])) == positions, True)
+    for name in sorted(header):
+        if name.startswith("CW_FAULT_") and name.endswith("_SHIFT") and name[:-len("_SHIFT")] not in sources:
+            check.equal(name, None, header[name])
+
+    # fault classes, which together cover every source
+    masks = class_masks(fault, fault_raw)
+    for name, mask in sorted(masks.items()):
         check.equal(name, mask, header.get(name))
+    covered = 0
+    for name, value in header.items():
+        if name.startswith("CW_FAULT_CLASS_") and name.endswith("_MASK"):
+            covered |= value
+    check.equal("fault classes together", (1 << fault["CW_FAULT_SRC_W"]) - 1, covered)
 
     for error in check.errors:
         print("check_regs_header: " + error)

@@ -77,6 +77,7 @@ module cw_fault (
   wire [CW_FAULT_SRC_W-1:0] class_recovered;
   wire [CW_FAULT_SRC_W-1:0] class_fatal;
 
+  wire src_escalated;
   wire [CW_FAULT_SRC_W-1:0] src_all;
   wire [CW_FAULT_SRC_W-1:0] status_next;
   wire [CW_FAULT_SRC_W-1:0] src_fatal;
@@ -97,15 +98,20 @@ module cw_fault (
     end
   endgenerate
 
+  // every escalation cause also reports the escalation itself
+  assign src_escalated = src_fault[CW_FAULT_RB_WINDOW] || src_fault[CW_FAULT_RB_LIMIT] ||
+      src_fault[CW_FAULT_RB_MISMATCH];
+
   assign src_all = src_fault | ({{(CW_FAULT_SRC_W - 1) {1'b0}}, react_expire_q} << CW_FAULT_REACTION) |
-      ({{(CW_FAULT_SRC_W - 1) {1'b0}}, flt_safe_req} << CW_FAULT_SAFE_REQ);
+      ({{(CW_FAULT_SRC_W - 1) {1'b0}}, flt_safe_req} << CW_FAULT_SAFE_REQ) |
+      ({{(CW_FAULT_SRC_W - 1) {1'b0}}, src_escalated} << CW_FAULT_ESCALATED);
 
   // a new fault wins over a clear in the same cycle
   assign status_next = (flt_status & ~flt_clear) | src_all;
   assign src_fatal = src_all & class_fatal;
 
-  assign src_ecc = src_fault[CW_FAULT_TCM_CORR] || src_fault[CW_FAULT_LOG_CORR] ||
-      src_fault[CW_FAULT_TCM_UNCORR] || src_fault[CW_FAULT_LOG_UNCORR];
+  // only tcm reports carry a tcm word address
+  assign src_ecc = src_fault[CW_FAULT_TCM_CORR] || src_fault[CW_FAULT_TCM_UNCORR];
   assign src_bus = src_fault[CW_FAULT_BUS_TIMEOUT] || src_fault[CW_FAULT_BUS_ERROR];
   assign src_corr_count = src_fault[CW_FAULT_TCM_CORR] || src_fault[CW_FAULT_LOG_CORR];
 

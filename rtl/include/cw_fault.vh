@@ -1,7 +1,7 @@
 // every module that includes this file gets all of its constants, and most use only some
 // verilator lint_off UNUSEDPARAM
 // fault sources, bit positions in FAULT_STATUS
-localparam CW_FAULT_SRC_W = 16;
+localparam CW_FAULT_SRC_W = 19;
 localparam CW_FAULT_TCM_CORR = 0;
 localparam CW_FAULT_LOG_CORR = 1;
 localparam CW_FAULT_ALARM = 2;
@@ -18,6 +18,9 @@ localparam CW_FAULT_BUS_ERROR = 12;
 localparam CW_FAULT_RB_INTERRUPTED = 13;
 localparam CW_FAULT_ALARM_FATAL = 14;
 localparam CW_FAULT_SAFE_REQ = 15;
+localparam CW_FAULT_RB_WINDOW = 16;
+localparam CW_FAULT_RB_LIMIT = 17;
+localparam CW_FAULT_RB_MISMATCH = 18;
 
 // fault classes
 localparam CW_FAULT_CLASS_W = 2;
@@ -28,6 +31,9 @@ localparam [CW_FAULT_CLASS_W-1:0] CW_CLASS_FATAL = 2'd3;
 
 // class of each source, one two-bit field per source
 localparam [2*CW_FAULT_SRC_W-1:0] CW_FAULT_CLASS_MAP = {
+  CW_CLASS_FATAL,  // replay or gate record mismatch
+  CW_CLASS_FATAL,  // rollback cycle limit
+  CW_CLASS_FATAL,  // alarm inside the recovery window
   CW_CLASS_FATAL,  // safe state requested by software
   CW_CLASS_FATAL,  // alarm without rollback path
   CW_CLASS_FATAL,  // rollback interrupted by reset

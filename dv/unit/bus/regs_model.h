@@ -58,12 +58,16 @@ const uint32_t kKickKey = 0x4B49434B;
 const uint32_t kSafeKey = 0x53414645;
 
 // fault sources and classes
-const int kSources = 16;
-const int kTcmCorr = 0, kLogCorr = 1, kAlarm = 2, kRecovered = 3, kTcmUncorr = 7, kLogUncorr = 8;
+const int kSources = 19;
+const uint32_t kSourceMask = (1u << kSources) - 1;
+const int kTcmCorr = 0, kLogCorr = 1, kAlarm = 2, kRecovered = 3, kEscalated = 4, kTcmUncorr = 7, kLogUncorr = 8;
 const int kWatchdog = 9, kReaction = 10, kBusTimeout_ = 11, kBusError = 12, kSafeReqSrc = 15;
+const int kRbWindow = 16, kRbLimit = 17, kRbMismatch = 18;
 const uint32_t kCorrectedMask = (1u << 0) | (1u << 1) | (1u << 11) | (1u << 12);
 const uint32_t kRecoveredMask = (1u << 3);
-const uint32_t kFatalMask = 0xFFFFu & ~kCorrectedMask & ~kRecoveredMask & ~(1u << kAlarm);
+const uint32_t kFatalMask = kSourceMask & ~kCorrectedMask & ~kRecoveredMask & ~(1u << kAlarm);
+// escalation rules that report a cause of their own, each also reports ESCALATED
+const uint32_t kEscalationCauses = (1u << kRbWindow) | (1u << kRbLimit) | (1u << kRbMismatch);
 
 inline bool is_locked_config(uint32_t off) {
   switch (off) {
@@ -237,10 +241,10 @@ class Model {
 
     // faults see the pulses of the previous write
     uint32_t src = in.src | (wdg_fault ? 1u << kWatchdog : 0) | (react_expire ? 1u << kReaction : 0) |
-                   (safe_pulse ? 1u << kSafeReqSrc : 0);
+                   (safe_pulse ? 1u << kSafeReqSrc : 0) | ((in.src & kEscalationCauses) ? 1u << kEscalated : 0);
     // a clear takes effect in its own write cycle, and a new report of the same cycle wins
     bool clear_now = access && write && !r.err && off == kFaultStatus;
-    uint32_t status_next = (status & ~(clear_now ? wdata & 0xFFFFu : 0u)) | src;
+    uint32_t status_next = (status & ~(clear_now ? wdata & kSourceMask : 0u)) | src;
     bool irq_next = ((status_next & kCorrectedMask) && (irq_en & 1)) ||
                     ((status_next & kRecoveredMask) && (irq_en & 2));
     uint32_t fatal = src & kFatalMask;
@@ -250,10 +254,7 @@ class Model {
     uint32_t alarm_next = (in.src >> kAlarm) & 1 ? bump(alarm_count) : alarm_count;
     uint32_t rollback_next = (in.src >> kRecovered) & 1 ? bump(rollback_count) : rollback_count;
     uint32_t corr_next = (in.src & 3) ? bump(corr_count) : corr_count;
-    uint32_t ecc_next = (in.src & ((1u << kTcmCorr) | (1u << kLogCorr) | (1u << kTcmUncorr) |
-                                   (1u << kLogUncorr)))
-                            ? in.ecc_addr
-                            : ecc_addr;
+    uint32_t ecc_next = (in.src & ((1u << kTcmCorr) | (1u << kTcmUncorr))) ? in.ecc_addr : ecc_addr;
     uint32_t bus_next = (in.src & ((1u << kBusTimeout_) | (1u << kBusError))) ? in.bus_addr : bus_addr;
 
     // reaction timer

@@ -54,9 +54,53 @@ void test_classes(TestLog& log, uint32_t seed) {
   b.tick();
   b.idle(2);
   b.reg_read(regs::kFaultFirst);
-  b.reg_write(regs::kFaultStatus, 0xFFFF);
+  b.reg_write(regs::kFaultStatus, regs::kSourceMask);
   b.reg_read(regs::kFaultFirst);
   b.reg_read(regs::kStatus);
+  log.end();
+}
+
+// each escalation rule with a cause bit of its own sets ESCALATED in the same cycle
+void test_escalation_causes(TestLog& log, uint32_t seed) {
+  log.begin("escalation_causes");
+  for (int cause : {regs::kRbWindow, regs::kRbLimit, regs::kRbMismatch}) {
+    RegsBench b(&log, seed + cause);
+    b.power_on_reset();
+    b.in.src = 1u << cause;
+    b.tick();
+    log.check(b.dut->safe_state, "cause %d: safe_state not set with the status bit", cause);
+    b.idle(2);
+    const uint32_t both = (1u << cause) | (1u << regs::kEscalated);
+    uint32_t status = b.reg_read(regs::kFaultStatus).rdata;
+    uint32_t first = b.reg_read(regs::kFaultFirst).rdata;
+    log.check(status == both, "cause %d: FAULT_STATUS %05x expected %05x", cause, status, both);
+    log.check(first == both, "cause %d: FAULT_FIRST %05x expected %05x", cause, first, both);
+
+    // the two bits clear separately, and FAULT_FIRST keeps both
+    b.reg_write(regs::kFaultStatus, 1u << regs::kEscalated);
+    status = b.reg_read(regs::kFaultStatus).rdata;
+    log.check(status == (1u << cause), "cause %d: FAULT_STATUS %05x after clearing ESCALATED", cause, status);
+    b.reg_write(regs::kFaultStatus, 0xFFFFFFFFu);
+    status = b.reg_read(regs::kFaultStatus).rdata;
+    first = b.reg_read(regs::kFaultFirst).rdata;
+    log.check(status == 0, "cause %d: FAULT_STATUS %05x after clearing all", cause, status);
+    log.check(first == both, "cause %d: FAULT_FIRST %05x after the clear", cause, first);
+  }
+
+  // a later cause while in the safe state sets status only
+  RegsBench b(&log, seed);
+  b.power_on_reset();
+  b.in.src = 1u << regs::kTcmUncorr;
+  b.tick();
+  b.idle(2);
+  b.in.src = 1u << regs::kRbMismatch;
+  b.tick();
+  b.idle(2);
+  uint32_t status = b.reg_read(regs::kFaultStatus).rdata;
+  uint32_t first = b.reg_read(regs::kFaultFirst).rdata;
+  const uint32_t all = (1u << regs::kTcmUncorr) | (1u << regs::kRbMismatch) | (1u << regs::kEscalated);
+  log.check(status == all, "FAULT_STATUS %05x expected %05x", status, all);
+  log.check(first == (1u << regs::kTcmUncorr), "FAULT_FIRST %05x after a later escalation", first);
   log.end();
 }
 
@@ -322,6 +366,7 @@ int main(int argc, char** argv) {
   uint32_t seed = seed_from_args(argc, argv, 1);
   TestLog log;
   test_classes(log, seed);
+  test_escalation_causes(log, seed);
   test_reaction_timer(log, seed);
   test_error_pin(log, seed);
   test_safe_request(log, seed);

@@ -284,7 +284,7 @@ void test_w1c_against_fault(TestLog& log, uint32_t seed) {
   b.pwrite = true;
   b.pstrb = 0xF;
   b.paddr = RegsBench::kRegsBase + regs::kFaultStatus;
-  b.pwdata = 0xFFFF;
+  b.pwdata = regs::kSourceMask;
   b.tick();
   b.penable = true;
   b.in.src = 1u << regs::kTcmCorr;
