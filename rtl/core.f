@@ -11,4 +11,7 @@ rtl/core/cw_core_fetch.v
 rtl/core/cw_core_lsu.v
 rtl/core/cw_core_csr.v
 rtl/core/cw_core_ckpt.v
+rtl/core/cw_core_ctrl.v
+rtl/core/cw_core_mem.v
+rtl/core/cw_core_wb.v
 rtl/core/cw_core.v

@@ -3,6 +3,8 @@ module cw_core_chk (
     input logic rst_n,
     input logic ctl_halt,
     input logic ctl_flush,
+    input logic ctl_input_hold,
+    input logic replay_active,
     input logic imem_req_valid,
     input logic [31:0] imem_req_addr,
     input logic imem_req_ready,
@@ -39,6 +41,8 @@ module cw_core_chk (
 
   localparam logic [1:0] KIND_NONE = 2'd0;
   localparam logic [1:0] KIND_EXCEPTION = 2'd1;
+  localparam logic [1:0] KIND_INTERRUPT = 2'd2;
+  localparam logic [1:0] KIND_DEBUG = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -101,6 +105,18 @@ module cw_core_chk (
   assert property (ret_valid && ret_trap_kind != KIND_NONE && ret_trap_kind != KIND_EXCEPTION |->
       !$past(
       dev_req_valid
+  ));
+
+  // input hold: a held read waits in writeback, and no live trap is chosen in memory
+  input_hold_read_a :
+  assert property (ret_valid && ret_input_read |-> !$past(ctl_input_hold));
+
+  input_hold_trap_a :
+  assert property (ret_valid && (ret_trap_kind == KIND_INTERRUPT || ret_trap_kind == KIND_DEBUG) &&
+      !$past(
+      replay_active, 2
+  ) |-> !$past(
+      ctl_input_hold, 2
   ));
 
   // restore

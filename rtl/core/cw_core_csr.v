@@ -5,6 +5,7 @@ module cw_core_csr (
     cfg_debug_addr,
     cfg_hart_id,
     ctl_halt,
+    ctl_flush,
     mtime,
     csr_mip,
     csr_rd_addr,
@@ -12,6 +13,8 @@ module cw_core_csr (
     csr_wr_en,
     csr_wr_addr,
     csr_wr_data,
+    csr_cycle_load,
+    csr_cycle_value,
     ev_valid,
     ev_retire,
     ev_target,
@@ -41,6 +44,7 @@ module cw_core_csr (
     csr_ebreaku,
     csr_pmp_cfg,
     csr_pmp_addr,
+    csr_pmp_mask,
     csr_resv_valid,
     csr_resv_addr,
     csr_step,
@@ -72,6 +76,7 @@ module cw_core_csr (
   input wire [CW_ADDR_W-1:0] cfg_debug_addr;
   input wire [CW_XLEN-1:0] cfg_hart_id;
   input wire ctl_halt;
+  input wire ctl_flush;
   input wire [CW_XLEN-1:0] mtime;
   input wire [CW_XLEN-1:0] csr_mip;
 
@@ -80,6 +85,8 @@ module cw_core_csr (
   input wire csr_wr_en;
   input wire [CW_CSR_ADDR_W-1:0] csr_wr_addr;
   input wire [CW_XLEN-1:0] csr_wr_data;
+  input wire csr_cycle_load;
+  input wire [CW_XLEN-1:0] csr_cycle_value;
 
   input wire ev_valid;
   input wire ev_retire;
@@ -112,6 +119,7 @@ module cw_core_csr (
   output wire csr_ebreaku;
   output wire [CW_PMP_CFG_ALL_W-1:0] csr_pmp_cfg;
   output wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] csr_pmp_addr;
+  output wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] csr_pmp_mask;
   output wire csr_resv_valid;
   output wire [CW_XLEN-1:0] csr_resv_addr;
   output wire [CW_STEP_W-1:0] csr_step;
@@ -143,6 +151,7 @@ module cw_core_csr (
   reg inhibit_ir_q;
   reg [CW_PMP_CFG_ALL_W-1:0] pmpcfg_q;
   reg [CW_PMP_ADDR_W-1:0] pmpaddr_q[0:CW_PMP_ENTRIES-1];
+  reg [CW_PMP_ADDR_W-1:0] pmpmask_q[0:CW_PMP_ENTRIES-1];
   reg [CW_XLEN-1:0] mcycle_q;
   reg [CW_XLEN-1:0] minstret_q;
   reg [CW_STEP_W-1:0] step_q;
@@ -193,6 +202,12 @@ module cw_core_csr (
   function [CW_XLEN-1:0] pmpaddr_word;
     input [CW_PMP_ADDR_W-1:0] value;
     pmpaddr_word = {{(CW_XLEN - CW_PMP_ADDR_W) {1'b0}}, value};
+  endfunction
+
+  // napot care bits, kept next to each pmpaddr so the checks need no carry chain
+  function [CW_PMP_ADDR_W-1:0] napot_mask;
+    input [CW_PMP_ADDR_W-1:0] value;
+    napot_mask = ~(value ^ (value + 1'b1));
   endfunction
 
   function [1:0] legal_priv;
@@ -380,6 +395,8 @@ module cw_core_csr (
       end
       if (wr_mcycle) begin
         mcycle_q <= csr_wr_data;
+      end else if (csr_cycle_load) begin
+        mcycle_q <= csr_cycle_value;
       end else if (!inhibit_cy_q) begin
         mcycle_q <= mcycle_q + 64'd1;
       end
@@ -470,6 +487,23 @@ module cw_core_csr (
     end
   end
 
+  // napot masks follow every pmpaddr write, the flush clears them and the restore rebuilds them
+  wire restore_pmpaddr = restore_valid && restore_index >= CW_ARCH_PMPADDR0 && restore_index <= CW_ARCH_PMPADDR7;
+  wire [2:0] restore_entry = restore_index[2:0] - CW_ARCH_PMPADDR0[2:0];
+  wire write_pmpaddr = csr_wr_en && csr_wr_addr[11:3] == CW_CSR_PMPADDR0[11:3] && !pmpaddr_locked[csr_wr_addr[2:0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < CW_PMP_ENTRIES; e = e + 1) pmpmask_q[e] <= napot_mask({CW_PMP_ADDR_W{1'b0}});
+    end else if (ctl_flush) begin
+      for (e = 0; e < CW_PMP_ENTRIES; e = e + 1) pmpmask_q[e] <= napot_mask({CW_PMP_ADDR_W{1'b0}});
+    end else if (restore_pmpaddr) begin
+      pmpmask_q[restore_entry] <= napot_mask(restore_data[CW_PMP_ADDR_W-1:0]);
+    end else if (write_pmpaddr && !restore_csr) begin
+      pmpmask_q[csr_wr_addr[2:0]] <= napot_mask(csr_wr_data[CW_PMP_ADDR_W-1:0]);
+    end
+  end
+
   // outputs
   assign csr_pc = pc_q;
   assign csr_priv = priv_q;
@@ -495,6 +529,7 @@ module cw_core_csr (
   generate
     for (g = 0; g < CW_PMP_ENTRIES; g = g + 1) begin : g_pmpaddr
       assign csr_pmp_addr[g*CW_PMP_ADDR_W+:CW_PMP_ADDR_W] = pmpaddr_q[g];
+      assign csr_pmp_mask[g*CW_PMP_ADDR_W+:CW_PMP_ADDR_W] = pmpmask_q[g];
       assign csr_arch_words[(CW_ARCH_PMPADDR0-CW_ARCH_MODE+g)*CW_XLEN+:CW_XLEN] = pmpaddr_word(
           pmpaddr_q[g]
       );

@@ -8,6 +8,7 @@ module cw_core_fetch (
     fetch_priv,
     fetch_pmp_cfg,
     fetch_pmp_addr,
+    fetch_pmp_mask,
     imem_req_valid,
     imem_req_addr,
     imem_req_ready,
@@ -49,6 +50,7 @@ module cw_core_fetch (
   input wire [1:0] fetch_priv;
   input wire [CW_PMP_CFG_ALL_W-1:0] fetch_pmp_cfg;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] fetch_pmp_addr;
+  input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] fetch_pmp_mask;
 
   output wire imem_req_valid;
   output wire [CW_ADDR_W-1:0] imem_req_addr;
@@ -100,6 +102,7 @@ module cw_core_fetch (
   cw_core_pmp u_pmp_lo (
       .pmp_cfg  (fetch_pmp_cfg),
       .pmp_addr (fetch_pmp_addr),
+      .pmp_mask (fetch_pmp_mask),
       .chk_addr ({req_addr_q[CW_XLEN-1:3], 3'b000}),
       .chk_size (CW_SIZE_W32),
       .chk_read (1'b0),
@@ -112,6 +115,7 @@ module cw_core_fetch (
   cw_core_pmp u_pmp_hi (
       .pmp_cfg  (fetch_pmp_cfg),
       .pmp_addr (fetch_pmp_addr),
+      .pmp_mask (fetch_pmp_mask),
       .chk_addr ({req_addr_q[CW_XLEN-1:3], 3'b100}),
       .chk_size (CW_SIZE_W32),
       .chk_read (1'b0),

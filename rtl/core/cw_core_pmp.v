@@ -1,6 +1,7 @@
 module cw_core_pmp (
     pmp_cfg,
     pmp_addr,
+    pmp_mask,
     chk_addr,
     chk_size,
     chk_read,
@@ -30,6 +31,7 @@ module cw_core_pmp (
 
   input wire [CW_PMP_ENTRIES*CFG_W-1:0] pmp_cfg;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] pmp_addr;
+  input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] pmp_mask;
   // Accesses are naturally aligned, so the byte offset never changes a match.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CW_XLEN-1:0] chk_addr;
@@ -72,7 +74,7 @@ module cw_core_pmp (
       wire pmp_last_lo;
       wire pmp_first_tor;
       wire pmp_last_tor;
-      wire [CW_PMP_ADDR_W-1:0] pmp_napot_care = ~(pmp_bound ^ (pmp_bound + 1'b1));
+      wire [CW_PMP_ADDR_W-1:0] pmp_napot_care = pmp_mask[i*CW_PMP_ADDR_W+:CW_PMP_ADDR_W];
       wire pmp_napot_hit = (((chk_word ^ pmp_bound) & pmp_napot_care) == {CW_PMP_ADDR_W{1'b0}});
       reg pmp_hit_first;
       reg pmp_hit_last;

@@ -15,7 +15,7 @@ SPIKE_MEM=-m0x80000000:0x20000,0x40000000:0x10000
 
 mkdir -p "$BUILD/prog"
 
-verilator --cc --exe --build -j 4 -O2 --assert --public-flat-rw -Wno-fatal \
+verilator --cc --exe --build -j 2 -O2 --assert --public-flat-rw -Wno-fatal \
   -Mdir "$BUILD/obj" -f rtl/core.f dv/sva/cw_core_chk.sv --top-module cw_core \
   -CFLAGS "-O2" dv/unit/core/tb_core.cpp >"$BUILD/verilator.log" 2>&1 ||
   { cat "$BUILD/verilator.log"; exit 1; }
@@ -40,13 +40,21 @@ TESTS=(
   "memory +ckpt=97"
   "atomic +ckpt=53 +rollback=2"
   "memory +ckpt=61 +rollback=1 +seed=5"
+  "loaduse"
+  "loaduse +stall=50 +seed=3"
   "trap +ckpt=41 +rollback=3 +seed=9"
+  "pmp +ckpt=37 +rollback=2 +seed=13"
   "memory +gate +stall=30"
   "pmp +gate +ckpt=29 +seed=6"
   "irq +async +gate +seed=8"
   "irq +async +replay"
   "debug +async +replay +stall=30 +seed=4"
   "csr +replay"
+  "counter"
+  "counter +replay +horizon=30 +boot_hold=400"
+  "counter +replay +horizon=55 +boot_hold=400 +stall=40 +seed=12"
+  "hold +input_hold"
+  "hold +input_hold +stall=40 +seed=11"
   "alu +flip"
 )
 

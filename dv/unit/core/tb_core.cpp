@@ -54,6 +54,9 @@ struct Options {
   bool async_events = false;
   bool replay = false;
   bool gate = false;
+  bool input_hold = false;
+  int horizon_percent = 100;
+  int boot_hold = 0;
 };
 
 static std::mt19937_64 rng;
@@ -168,6 +171,23 @@ static bool load_spike(const std::string& path, uint64_t tohost, std::vector<Eve
   return true;
 }
 
+// counter rule: cycle reads never go backwards, and never move while mcountinhibit.CY stays set
+struct CounterRule {
+  bool known = false;
+  uint64_t bound = 0;
+  bool moved = false;
+  uint64_t inhibit = 0;
+};
+
+static const int CSR_CYCLE = 0xC00;
+static const int CSR_MCYCLE = 0xB00;
+static const int CSR_MCOUNTINHIBIT = 0x320;
+
+static bool is_counter_read(const Event& e) {
+  int csr = (int)(e.insn >> 20);
+  return e.kind == KIND_NONE && e.input_read && e.rd > 0 && (csr == CSR_CYCLE || csr == CSR_MCYCLE);
+}
+
 static std::string describe(const Event& e) {
   char buf[160];
   if (e.kind != KIND_NONE)
@@ -201,6 +221,19 @@ struct Bench {
   uint64_t done_cycle = 0;
   uint64_t first_retire_cycle = 0;
   uint64_t regs[32] = {0};
+  CounterRule counter;
+  CounterRule tap_counter;
+  size_t counter_reads = 0;
+  // input hold: held like a full replay log, with an interrupt or debug request pending meanwhile
+  bool hold = false;
+  int hold_cycles = 0;
+  uint32_t hold_history = 0;
+  int holds = 0;
+  int held_taps = 0;
+  int input_reads_since_hold = 0;
+  bool expect_held_read = false;
+  bool request_pending = false;
+  uint64_t request_deadline = 0;
   // checkpoint bookkeeping
   int ckpt_wait = -1;
   int freeze_cycles = 0;
@@ -220,20 +253,56 @@ struct Bench {
     errors++;
   }
 
+  // track mcycle writes and mcountinhibit from the retire stream, with the registers before the event
+  void check_counter(const Event& e, const uint64_t* before) {
+    if (e.kind != KIND_NONE || (e.insn & 0x7f) != 0x73) return;
+    int funct3 = (e.insn >> 12) & 7;
+    if (funct3 == 0 || funct3 == 4) return;
+    int csr = (int)(e.insn >> 20);
+    int rs1 = (e.insn >> 15) & 31;
+    uint64_t source = funct3 >= 5 ? (uint64_t)rs1 : before[rs1];
+    bool writes = (funct3 & 3) == 1 || rs1 != 0;
+    if (is_counter_read(e)) {
+      counter_reads++;
+      if (counter.known && counter.moved && e.value < counter.bound) fail("cycle read went backwards");
+      if (counter.known && !counter.moved && e.value != counter.bound)
+        fail("cycle read moved while mcountinhibit.CY was set");
+      counter.known = true;
+      counter.bound = e.value;
+      counter.moved = !(counter.inhibit & 1);
+    }
+    if (csr == CSR_MCYCLE && writes) {
+      counter.known = (funct3 & 3) == 1;
+      counter.bound = source;
+      counter.moved = !(counter.inhibit & 1);
+    }
+    if (csr == CSR_MCOUNTINHIBIT && writes) {
+      if ((funct3 & 3) == 1) counter.inhibit = source;
+      else if ((funct3 & 3) == 2) counter.inhibit |= source;
+      else counter.inhibit &= ~source;
+      counter.inhibit &= 5;
+      if (!(counter.inhibit & 1)) counter.moved = true;
+    }
+  }
+
   // replay: the next recorded interrupt or debug entry and the next recorded input read
   const std::vector<Event>* recorded = nullptr;
+  size_t horizon = 0;
 
   void drive_replay() {
-    top->replay_active = recorded != nullptr;
+    // the step count of the core is one ahead of the stream while an event sits on the retire port
+    size_t retired = events.size() + (top->ret_valid ? 1 : 0);
+    top->replay_active = recorded != nullptr && retired < horizon;
     top->replay_event_valid = 0;
     top->replay_event_step = 0;
     top->replay_event_kind = 0;
     top->replay_event_cause = 0;
     top->replay_read_valid = 0;
     top->replay_read_value = 0;
-    if (!recorded) return;
+    if (!top->replay_active) return;
     bool have_event = false, have_read = false;
-    for (size_t i = events.size(); i < recorded->size() && !(have_event && have_read); i++) {
+    size_t end = std::min(recorded->size(), horizon);
+    for (size_t i = events.size(); i < end && !(have_event && have_read); i++) {
       const Event& e = (*recorded)[i];
       // an ebreak that enters debug mode is synchronous and is not replayed
       bool asynchronous = e.kind == KIND_IRQ || (e.kind == KIND_DEBUG && e.cause == 3);
@@ -280,6 +349,7 @@ struct Bench {
     }
     top->ctl_halt = halt;
     top->ctl_flush = flush;
+    top->ctl_input_hold = hold;
     top->ckpt_req = ckpt || gate_pulse;
     top->restore_valid = restore_index >= 0;
     top->restore_index = restore_index >= 0 ? restore_index : 0;
@@ -391,15 +461,25 @@ struct Bench {
       if (top->ret_rd_we) {
         e.rd = top->ret_rd;
         e.value = top->ret_rd_data;
-        regs[e.rd] = e.value;
       }
+      check_counter(e, regs);
+      if (e.rd >= 0) regs[e.rd] = e.value;
       if (e.step != events.size()) fail("step count does not follow the retire stream");
       if (check_next_pc && e.pc != next_pc) fail("first event after a tap is not at the tapped pc");
       check_next_pc = false;
+      // the hold history holds the input in the two previous cycles, when writeback and memory decided
+      if (e.input_read && (hold_history & 1)) fail("input read retired while the input hold was high");
+      if ((e.kind == KIND_IRQ || e.kind == KIND_DEBUG) && (hold_history & 2))
+        fail("interrupt or debug entry taken while the input hold was high");
+      if (expect_held_read && !e.input_read) fail("first event after a tap under the input hold is not the held read");
+      expect_held_read = false;
+      if (e.input_read) input_reads_since_hold++;
+      if (e.kind == KIND_IRQ || e.kind == KIND_DEBUG) request_pending = false;
       if (events.empty()) first_retire_cycle = cycle;
       events.push_back(e);
     }
     step_clock();
+    hold_history = (hold_history << 1) | (hold ? 1u : 0u);
     if (dev_now) {
       dev_countdown = -1;
       gate_state = 0;
@@ -407,7 +487,7 @@ struct Bench {
     else if (dev_countdown > 0) dev_countdown--;
   }
 
-  void reset() {
+  void reset(int extra_hold) {
     top->rst_n = 0;
     top->clk = 0;
     top->cfg_boot_addr = TCM_BASE;
@@ -417,7 +497,39 @@ struct Bench {
     for (int i = 0; i < 4; i++) step_clock();
     top->rst_n = 1;
     top->eval();
-    for (int i = 0; i < 8; i++) cycle_once(true, false, false, -1, 0);
+    for (int i = 0; i < 8 + extra_hold; i++) cycle_once(true, false, false, -1, 0);
+  }
+
+  // raise the hold after an input read retires, request a checkpoint while it is held, then release
+  void input_hold_step() {
+    static const int HOLD_CYCLES = 60;
+    static const int HOLD_CKPT_AT = 40;
+    if (!hold) {
+      if (request_pending && cycle > request_deadline) {
+        fail("interrupt or debug request not taken after the input hold");
+        request_pending = false;
+      }
+      if (!request_pending && top->ret_valid && top->ret_input_read && input_reads_since_hold >= 6) {
+        hold = true;
+        hold_cycles = 0;
+        holds++;
+        input_reads_since_hold = 0;
+        irq_lines = (holds % 2) ? 1 : 8;
+        request_pending = true;
+      }
+      cycle_once(false, false, false, -1, 0);
+      return;
+    }
+    hold_cycles++;
+    if (hold_cycles == HOLD_CKPT_AT) {
+      checkpoint(holds % 3 == 0);
+      return;
+    }
+    if (hold_cycles >= HOLD_CYCLES) {
+      hold = false;
+      request_deadline = cycle + 60;
+    }
+    cycle_once(false, false, false, -1, 0);
   }
 
   // pulse a checkpoint request, check the freeze, optionally roll back to the tap
@@ -435,7 +547,12 @@ struct Bench {
           for (int k = 0; k < 2; k++) tap_words[w] |= (uint64_t)top->ckpt_tap_data[2 * w + k] << (32 * k);
         }
         if (tap_words[2] != events.size()) fail("tap step count differs from the retire stream");
+        if (hold) {
+          expect_held_read = true;
+          held_taps++;
+        }
         memcpy(tap_regs, regs, sizeof regs);
+        tap_counter = counter;
         tap_events = events.size();
         taps++;
         undo.clear();
@@ -470,15 +587,15 @@ struct Bench {
     if (quiet < 6) {
       auto* r = top->rootp;
       fprintf(stderr, "drain state: de %d em %d mw %d mw_wfi %d dreq %d dev %d fetch %d\n",
-              r->cw_core__DOT__de_valid, r->cw_core__DOT__em_valid, r->cw_core__DOT__mw_valid,
-              r->cw_core__DOT__mw_wfi, r->cw_core__DOT__u_lsu__DOT__dreq_valid_q, r->cw_core__DOT__u_lsu__DOT__dev_valid_q,
+              r->cw_core__DOT__de_valid, r->cw_core__DOT__u_mem__DOT__em_valid, r->cw_core__DOT__u_wb__DOT__mw_valid,
+              r->cw_core__DOT__u_wb__DOT__mw_wfi, r->cw_core__DOT__u_mem__DOT__u_lsu__DOT__dreq_valid_q, r->cw_core__DOT__u_mem__DOT__u_lsu__DOT__dev_valid_q,
               r->cw_core__DOT__fetch_busy);
       fprintf(stderr, "w: pc %llx exc %d load %d got %d amo %d acc %d write %d csr %d; m: pc %llx exc %d load %d tcm %d issued %d acc %d\n",
-              (unsigned long long)r->cw_core__DOT__mw_pc, r->cw_core__DOT__mw_exc, r->cw_core__DOT__mw_load_tcm,
-              r->cw_core__DOT__mw_got, r->cw_core__DOT__mw_amo, r->cw_core__DOT__mw_amo_accepted,
-              r->cw_core__DOT__mw_write_tcm, r->cw_core__DOT__mw_csr, (unsigned long long)r->cw_core__DOT__em_pc,
-              r->cw_core__DOT__em_exc, r->cw_core__DOT__em_load, r->cw_core__DOT__em_tcm,
-              r->cw_core__DOT__em_issued, r->cw_core__DOT__em_accepted);
+              (unsigned long long)r->cw_core__DOT__u_wb__DOT__mw_pc, r->cw_core__DOT__u_wb__DOT__mw_exc, r->cw_core__DOT__u_wb__DOT__mw_load_tcm,
+              r->cw_core__DOT__u_wb__DOT__mw_got, r->cw_core__DOT__u_wb__DOT__mw_amo, r->cw_core__DOT__u_wb__DOT__mw_amo_accepted,
+              r->cw_core__DOT__u_wb__DOT__mw_write_tcm, r->cw_core__DOT__u_wb__DOT__mw_csr, (unsigned long long)r->cw_core__DOT__u_mem__DOT__em_pc,
+              r->cw_core__DOT__u_mem__DOT__em_exc, r->cw_core__DOT__u_mem__DOT__em_load, r->cw_core__DOT__u_mem__DOT__em_tcm,
+              r->cw_core__DOT__u_mem__DOT__em_issued, r->cw_core__DOT__u_mem__DOT__em_accepted);
       fail("core did not drain under halt");
       return;
     }
@@ -495,6 +612,7 @@ struct Bench {
     undo_active = false;
     events.resize(tap_events);
     memcpy(regs, tap_regs, sizeof regs);
+    counter = tap_counter;
     rollbacks++;
     last_rollback_events = tap_events;
     check_next_pc = true;
@@ -528,6 +646,9 @@ int main(int argc, char** argv) {
     else if (a == "+async") opt.async_events = true;
     else if (a == "+replay") opt.replay = true;
     else if (a == "+gate") opt.gate = true;
+    else if (a == "+input_hold") opt.input_hold = true;
+    else if (auto v = val("+horizon=")) opt.horizon_percent = atoi(v);
+    else if (auto v = val("+boot_hold=")) opt.boot_hold = atoi(v);
   }
   rng.seed(opt.seed);
 
@@ -541,7 +662,7 @@ int main(int argc, char** argv) {
   Bench b;
   b.top = new Vcw_core;
   b.opt = opt;
-  b.reset();
+  b.reset(opt.boot_hold);
 
   if (opt.flip_test) {
     flip_test(b);
@@ -551,6 +672,10 @@ int main(int argc, char** argv) {
 
   int ckpt_count = 0;
   while (!b.done && b.cycle < opt.max_cycles) {
+    if (opt.input_hold) {
+      b.input_hold_step();
+      continue;
+    }
     if (opt.ckpt_period && b.cycle % opt.ckpt_period == 0) {
       ckpt_count++;
       b.checkpoint(opt.rollback_every && ckpt_count % opt.rollback_every == 0);
@@ -575,16 +700,32 @@ int main(int argc, char** argv) {
     r.top = new Vcw_core;
     r.opt = opt;
     r.recorded = &recorded;
-    r.reset();
+    r.horizon = recorded.size() * (size_t)opt.horizon_percent / 100;
+    // the replay run leaves boot hold earlier, so its own counter runs behind the recorded reads
+    r.reset(0);
     while (!r.done && r.cycle < opt.max_cycles) r.cycle_once(false, false, false, -1, 0);
     for (int i = 0; i < 20; i++) r.cycle_once(false, false, false, -1, 0);
     size_t n = std::min(recorded.size(), r.events.size());
     size_t async_events = 0;
+    size_t replayed_counter_reads = 0;
     for (size_t i = 0; i < n; i++) {
       const Event& x = recorded[i];
       const Event& y = r.events[i];
+      bool replayed = i < r.horizon;
+      // past the horizon input reads are live and interrupts may land elsewhere
+      if (!replayed && (x.kind == KIND_IRQ || x.kind == KIND_DEBUG || y.kind == KIND_IRQ || y.kind == KIND_DEBUG))
+        break;
       if (x.kind == KIND_IRQ || (x.kind == KIND_DEBUG && x.cause == 3)) async_events++;
-      if (x.pc != y.pc || x.kind != y.kind || x.cause != y.cause || x.rd != y.rd || x.value != y.value ||
+      if (replayed && is_counter_read(x)) {
+        replayed_counter_reads++;
+        if (y.value != x.value) {
+          fprintf(stderr, "replayed cycle read at event %zu returned %016llx, recorded %016llx\n", i,
+                  (unsigned long long)y.value, (unsigned long long)x.value);
+          b.errors++;
+        }
+      }
+      bool same_value = x.value == y.value || (!replayed && x.input_read);
+      if (x.pc != y.pc || x.kind != y.kind || x.cause != y.cause || x.rd != y.rd || !same_value ||
           x.step != y.step || x.insn != y.insn) {
         fprintf(stderr, "replay differs at event %zu\n  first:  %s\n  replay: %s\n", i, describe(x).c_str(),
                 describe(y).c_str());
@@ -597,7 +738,8 @@ int main(int argc, char** argv) {
       fprintf(stderr, "replay run did not pass\n");
       b.errors++;
     }
-    printf("replay: %zu events, %zu asynchronous events replayed\n", r.events.size(), async_events);
+    printf("replay: %zu events, horizon %zu, %zu asynchronous events and %zu cycle reads replayed, %zu cycle reads\n",
+           r.events.size(), r.horizon, async_events, replayed_counter_reads, r.counter_reads);
     b.errors += r.errors;
     b.top = r.top;
   }
@@ -656,10 +798,15 @@ int main(int argc, char** argv) {
   if (b.errors) status = 1;
 
   uint64_t span = b.done_cycle - b.first_retire_cycle;
+  if (opt.input_hold && (b.holds == 0 || b.held_taps == 0)) {
+    fprintf(stderr, "input hold: %d holds, %d taps under a hold\n", b.holds, b.held_taps);
+    status = 1;
+  }
   printf("%s: %s, %zu events, %zu compared, %llu cycles, cpi %.3f, taps %d, rollbacks %d, max freeze %d, device taps %d\n",
          opt.image.c_str(), status ? "FAIL" : "PASS", b.events.size(), compared, (unsigned long long)span,
          b.events.empty() ? 0.0 : (double)span / (double)b.events.size(), b.taps, b.rollbacks, b.max_freeze,
          b.gate_taps);
+  if (opt.input_hold) printf("input hold: %d holds, %d taps under a hold\n", b.holds, b.held_taps);
   b.top->final();
   delete b.top;
   return status;

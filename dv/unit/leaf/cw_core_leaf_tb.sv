@@ -104,9 +104,21 @@ module cw_core_leaf_tb (
       .div_result(div_result)
   );
 
+  // the core keeps these masks in flops next to pmpaddr
+  wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] pmp_mask;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < CW_PMP_ENTRIES; entry = entry + 1) begin : g_mask
+      wire [CW_PMP_ADDR_W-1:0] bound = pmp_addr[entry*CW_PMP_ADDR_W+:CW_PMP_ADDR_W];
+      assign pmp_mask[entry*CW_PMP_ADDR_W+:CW_PMP_ADDR_W] = ~(bound ^ (bound + 1'b1));
+    end
+  endgenerate
+
   cw_core_pmp u_pmp (
       .pmp_cfg  (pmp_cfg),
       .pmp_addr (pmp_addr),
+      .pmp_mask (pmp_mask),
       .chk_addr (chk_addr),
       .chk_size (chk_size),
       .chk_read (chk_read),
