@@ -1,6 +1,6 @@
 BUILD ?= build
 BUILDS := default no_split no_rollback no_periodic_selftest
-UNITS := leaf core tcm bus lockstep
+UNITS := leaf core tcm bus lockstep recovery/ckpt recovery/logs recovery/rb
 TOP := cw_dcls_top
 SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
 export SPIKE
@@ -33,11 +33,16 @@ elab:
 
 test: unit top safety
 
-unit:
-	@set -e; for u in $(UNITS); do \
-	  echo "unit: $$u"; \
-	  bash dv/unit/$$u/run.sh $(BUILD)/unit/$$u; \
-	done
+# each unit is its own target, so make -j runs them side by side
+UNIT_TARGETS := $(addprefix unit-,$(UNITS))
+
+unit: $(UNIT_TARGETS)
+
+.PHONY: $(UNIT_TARGETS)
+
+$(UNIT_TARGETS): unit-%:
+	@echo "unit: $*"
+	bash dv/unit/$*/run.sh $(BUILD)/unit/$*
 
 top:
 	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim

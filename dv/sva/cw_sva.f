@@ -11,3 +11,8 @@ dv/sva/cw_gate_rec_chk.sv
 dv/sva/cw_bus_bind.sv
 dv/sva/cw_lockstep_chk.sv
 dv/sva/cw_top_chk.sv
+dv/sva/cw_ckpt_chk.sv
+dv/sva/cw_undo_log_chk.sv
+dv/sva/cw_replay_log_chk.sv
+dv/sva/cw_rb_ctl_chk.sv
+dv/sva/cw_recovery_chk.sv

@@ -20,7 +20,12 @@ module cw_gate (
     gate_ckpt_tag,
     gate_replay_arm,
     gate_replay_tag,
+    gate_replay_armed,
+    gate_replay_wait,
     gate_replay_mismatch,
+    gate_ckpt_wait,
+    gate_dev_parked,
+    gate_rec_retire,
     rec_valid,
     rec_done,
     rec_addr,
@@ -113,7 +118,14 @@ module cw_gate (
   // replay from the record
   input wire gate_replay_arm;
   input wire [TAG_W-1:0] gate_replay_tag;
+  output wire gate_replay_armed;
+  output wire gate_replay_wait;
   output wire gate_replay_mismatch;
+
+  // rollback status
+  output wire gate_ckpt_wait;
+  output wire gate_dev_parked;
+  input wire gate_rec_retire;
 
   // record read port, decoded
   output wire rec_valid;
@@ -180,7 +192,6 @@ module cw_gate (
   wire gate_bus_free;
   wire gate_commit;
   wire gate_replay_match;
-  wire gate_replay_armed;
   wire gate_to_replay;
   wire gate_to_issue;
   wire gate_in_regs;
@@ -210,6 +221,11 @@ module cw_gate (
       gate_cmp_ok && gate_ckpt_ready && (gate_bus_free || gate_replay_armed);
   assign gate_to_replay = gate_commit && gate_replay_armed && gate_replay_match;
   assign gate_to_issue = gate_commit && !gate_replay_armed;
+
+  // a compared access that only waits for its checkpoint, and one the core holds without answer
+  assign gate_ckpt_wait = (gate_state_q == ST_WAIT) && dev_req_valid && !gate_drop_now &&
+      gate_cmp_ok && !gate_ckpt_ready;
+  assign gate_dev_parked = dev_req_valid && ((gate_state_q == ST_DROP) || (gate_state_q == ST_BUSY));
 
   // routing
   assign gate_in_regs = (gate_addr_q[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
@@ -415,6 +431,7 @@ module cw_gate (
           .rec_commit_wdata(gate_wdata_q),
           .rec_commit_priv(gate_priv_q),
           .rec_commit_tag(gate_ckpt_ok_q ? gate_tag_q : gate_ckpt_tag),
+          .rec_retire(gate_rec_retire),
           .rec_resp(bus_done),
           .rec_resp_rdata(bus_rdata),
           .rec_resp_err(bus_err),
@@ -437,6 +454,7 @@ module cw_gate (
           (rec_size == gate_size_q) && (rec_write == gate_write_q) &&
           (rec_priv == gate_priv_q) && (!gate_write_q || (rec_wdata == gate_wdata_q));
       assign gate_replay_armed = replay_armed_q;
+      assign gate_replay_wait = (gate_state_q == ST_REPLAY) && dev_req_valid && !rec_done;
 
       // a double error at arm time cannot be trusted to name its tag, so it escalates at once
       always @(posedge clk or negedge rst_n) begin
@@ -473,11 +491,11 @@ module cw_gate (
       assign rec_double = 1'b0;
       assign gate_replay_match = 1'b0;
       assign gate_replay_armed = 1'b0;
-
+      assign gate_replay_wait = 1'b0;
       assign gate_replay_mismatch = 1'b0;
 
       wire unused_replay;
-      assign unused_replay = ^{gate_replay_arm, gate_replay_tag, gate_tag_q};
+      assign unused_replay = ^{gate_replay_arm, gate_replay_tag, gate_tag_q, gate_rec_retire};
     end
   endgenerate
 

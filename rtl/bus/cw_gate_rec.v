@@ -8,6 +8,7 @@ module cw_gate_rec (
     rec_commit_wdata,
     rec_commit_priv,
     rec_commit_tag,
+    rec_retire,
     rec_resp,
     rec_resp_rdata,
     rec_resp_err,
@@ -66,6 +67,9 @@ module cw_gate_rec (
   input wire [CW_XLEN-1:0] rec_commit_wdata;
   input wire rec_commit_priv;
   input wire [TAG_W-1:0] rec_commit_tag;
+
+  // a validation retires the record, a commit in the same cycle wins
+  input wire rec_retire;
 
   // write at response
   input wire rec_resp;
@@ -175,6 +179,8 @@ module cw_gate_rec (
         rec_req_check_q <= enc_req_check;
         rec_wdata_q <= rec_commit_wdata;
         rec_wdata_check_q <= enc_wdata_check;
+      end else if (rec_retire) begin
+        rec_present_q <= 1'b0;
       end
       if (rec_commit || rec_resp) begin
         rec_rdata_q <= enc_rdata_word;

@@ -5,6 +5,7 @@ module cw_recovery (
     func_quiesce,
     cfg_split,
     cfg_ckpt_interval,
+    cfg_boot_addr,
     safe_state,
     cmp_alarm,
     cmp_mask,
@@ -46,6 +47,9 @@ module cw_recovery (
     gate_ckpt_req,
     gate_ckpt_done,
     gate_ckpt_tag,
+    gate_ckpt_wait,
+    gate_dev_parked,
+    gate_rec_retire,
     gate_replay_arm,
     gate_replay_tag,
     gate_replay_armed,
@@ -97,6 +101,7 @@ module cw_recovery (
   // configuration
   input wire cfg_split;
   input wire [REG_DATA_W-1:0] cfg_ckpt_interval;
+  input wire [CW_ADDR_W-1:0] cfg_boot_addr;
   input wire safe_state;
 
   // comparator, alarm high in cycle t+4 for a divergent output of cycle t
@@ -150,6 +155,9 @@ module cw_recovery (
   input wire gate_ckpt_req;
   output wire gate_ckpt_done;
   output wire [CW_CKPT_TAG_W-1:0] gate_ckpt_tag;
+  input wire gate_ckpt_wait;
+  input wire gate_dev_parked;
+  output wire gate_rec_retire;
   output wire gate_replay_arm;
   output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   input wire gate_replay_armed;
@@ -188,95 +196,305 @@ module cw_recovery (
   output wire flt_rb_mismatch;
   output wire flt_rb_interrupted;
 
-  // placeholder until the recovery units land: no checkpoints, the gate commits at its compare
-  reg [2:0] gate_ckpt_delay_q;
+  reg vfy_valid_q;
+  reg [CW_INSN_W-1:0] vfy_insn_q;
+  reg [CW_STEP_W-1:0] vfy_step_q;
+  reg [CW_REG_IDX_W-1:0] vfy_rd_q;
+  reg vfy_rd_we_q;
+  reg [CW_XLEN-1:0] vfy_rd_data_q;
+  reg vfy_input_read_q;
+  reg [CW_TRAP_KIND_W-1:0] vfy_trap_kind_q;
+  reg [CW_CAUSE_W-1:0] vfy_trap_cause_q;
 
+  reg late_valid_q;
+  reg [CW_INSN_W-1:0] late_insn_q;
+  reg [CW_STEP_W-1:0] late_step_q;
+  reg [CW_REG_IDX_W-1:0] late_rd_q;
+  reg late_rd_we_q;
+  reg [CW_XLEN-1:0] late_rd_data_q;
+  reg late_input_read_q;
+  reg [CW_TRAP_KIND_W-1:0] late_trap_kind_q;
+  reg [CW_CAUSE_W-1:0] late_trap_cause_q;
+
+  wire cfg_active;
+  wire stream_stop;
+  wire vfy_valid;
+  wire vfy_trap;
+
+  wire rb_start;
+  wire horizon_req;
+  wire undo_high;
+  wire replay_high;
+  wire replay_full;
+  wire [CW_UNDO_POS_W-1:0] undo_head;
+  wire [CW_REPLAY_POS_W-1:0] replay_vpos;
+  wire valid_pulse;
+  wire [CW_STEP_W-1:0] valid_step;
+  wire [CW_UNDO_POS_W-1:0] valid_undo;
+  wire [CW_REPLAY_POS_W-1:0] valid_replay;
+  wire [CW_STEP_W-1:0] target_step;
+  wire [CW_CKPT_TAG_W-1:0] target_serial;
+  wire [CW_UNDO_POS_W-1:0] target_undo;
+  wire [CW_REPLAY_POS_W-1:0] target_replay;
+  wire [CW_ARCH_IDX_W-1:0] rst_index;
+  wire [CW_RESTORE_CODE_W-1:0] rst_code;
+  wire restore_done;
+
+  wire unwind_start;
+  wire [CW_UNDO_POS_W-1:0] unwind_to;
+  wire unwind_busy;
+  wire unwind_done;
+  wire undo_err_corr;
+  wire undo_err_uncorr;
+
+  wire replay_start;
+  wire [CW_REPLAY_POS_W-1:0] replay_from;
+  wire [CW_STEP_W-1:0] replay_step;
+  wire [CW_STEP_W-1:0] replay_horizon;
+  wire replay_end;
+  wire replay_mismatch;
+  wire replay_err_corr;
+  wire replay_err_uncorr;
+
+  // split mode leaves every recovery unit idle
+  assign cfg_active = !cfg_split;
+
+  // verified stream, the comparator's retire port taken two cycles further to t+4
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gate_ckpt_delay_q <= 3'b000;
+      late_valid_q <= 1'b0;
+      late_insn_q <= {CW_INSN_W{1'b0}};
+      late_step_q <= {CW_STEP_W{1'b0}};
+      late_rd_q <= {CW_REG_IDX_W{1'b0}};
+      late_rd_we_q <= 1'b0;
+      late_rd_data_q <= {CW_XLEN{1'b0}};
+      late_input_read_q <= 1'b0;
+      late_trap_kind_q <= CW_TRAP_NONE;
+      late_trap_cause_q <= {CW_CAUSE_W{1'b0}};
+      vfy_valid_q <= 1'b0;
+      vfy_insn_q <= {CW_INSN_W{1'b0}};
+      vfy_step_q <= {CW_STEP_W{1'b0}};
+      vfy_rd_q <= {CW_REG_IDX_W{1'b0}};
+      vfy_rd_we_q <= 1'b0;
+      vfy_rd_data_q <= {CW_XLEN{1'b0}};
+      vfy_input_read_q <= 1'b0;
+      vfy_trap_kind_q <= CW_TRAP_NONE;
+      vfy_trap_cause_q <= {CW_CAUSE_W{1'b0}};
     end else begin
-      gate_ckpt_delay_q <= {gate_ckpt_delay_q[1:0], gate_ckpt_req};
+      late_valid_q <= cmp_ret_valid && cfg_active;
+      late_insn_q <= cmp_ret_insn;
+      late_step_q <= cmp_ret_step;
+      late_rd_q <= cmp_ret_rd;
+      late_rd_we_q <= cmp_ret_rd_we;
+      late_rd_data_q <= cmp_ret_rd_data;
+      late_input_read_q <= cmp_ret_input_read;
+      late_trap_kind_q <= cmp_ret_trap_kind;
+      late_trap_cause_q <= cmp_ret_trap_cause;
+      vfy_valid_q <= late_valid_q;
+      vfy_insn_q <= late_insn_q;
+      vfy_step_q <= late_step_q;
+      vfy_rd_q <= late_rd_q;
+      vfy_rd_we_q <= late_rd_we_q;
+      vfy_rd_data_q <= late_rd_data_q;
+      vfy_input_read_q <= late_input_read_q;
+      vfy_trap_kind_q <= late_trap_kind_q;
+      vfy_trap_cause_q <= late_trap_cause_q;
     end
   end
 
-  assign cmp_mask = 1'b0;
-  assign rb_halt = 1'b0;
-  assign rb_flush = 1'b0;
-  assign rb_ckpt_req = 1'b0;
-  assign rb_input_hold = 1'b0;
-  assign rb_irq_holdoff = 1'b0;
-  assign rb_replay_active = 1'b0;
-  assign rb_replay_event_valid = 1'b0;
-  assign rb_replay_event_step = {CW_STEP_W{1'b0}};
-  assign rb_replay_event_kind = CW_REPLAY_IRQ;
-  assign rb_replay_event_cause = {CW_CAUSE_W{1'b0}};
-  assign rb_replay_read_valid = 1'b0;
-  assign rb_replay_read_value = {CW_XLEN{1'b0}};
-  assign rb_restore_valid = 1'b0;
-  assign rb_restore_index = CW_ARCH_PC;
-  assign rb_restore_code = {CW_RESTORE_CODE_W{1'b0}};
-  assign gate_ckpt_done = gate_ckpt_delay_q[2];
-  assign gate_ckpt_tag = {CW_CKPT_TAG_W{1'b0}};
-  assign gate_replay_arm = 1'b0;
-  assign gate_replay_tag = {CW_CKPT_TAG_W{1'b0}};
-  assign undo_ready = 1'b1;
-  assign unwind_valid = 1'b0;
-  assign unwind_addr = {CW_TCM_WORD_ADDR_W{1'b0}};
-  assign unwind_data = {CW_TCM_DATA_W{1'b0}};
-  assign stat_rollback = 1'b0;
-  assign stat_replay = 1'b0;
-  assign stat_ckpt_valid = 1'b0;
-  assign stat_ckpt_hold = 1'b0;
-  assign stat_recovery_valid = 1'b0;
-  assign stat_recovery_cycles = {REG_DATA_W{1'b0}};
-  assign flt_log_corr = 1'b0;
-  assign flt_log_uncorr = 1'b0;
-  assign flt_recovered = 1'b0;
-  assign flt_escalated = 1'b0;
-  assign flt_rb_window = 1'b0;
-  assign flt_rb_limit = 1'b0;
-  assign flt_rb_mismatch = 1'b0;
-  assign flt_rb_interrupted = 1'b0;
+  // the stream stops at the first failed compare and restarts after the restore
+  assign vfy_valid = vfy_valid_q && !cmp_alarm && !stream_stop;
+  assign vfy_trap  = (vfy_trap_kind_q != CW_TRAP_NONE);
 
-  wire unused_inputs = &{
-    1'b0,
-    por_rst_n,
-    func_quiesce,
-    cfg_split,
-    cfg_ckpt_interval,
-    safe_state,
-    cmp_alarm,
-    main_ret_valid,
-    main_ret_step,
-    main_ret_input_read,
-    main_ret_trap_kind,
-    main_ret_trap_cause,
-    main_stat_idle,
-    main_ckpt_hold,
-    main_ckpt_tap_valid,
-    main_ckpt_tap_data,
-    cmp_ret_valid,
-    cmp_ret_insn,
-    cmp_ret_step,
-    cmp_ret_rd,
-    cmp_ret_rd_we,
-    cmp_ret_rd_data,
-    cmp_ret_input_read,
-    cmp_ret_trap_kind,
-    cmp_ret_trap_cause,
-    restore_uncorr_main,
-    restore_uncorr_check,
-    gate_replay_armed,
-    gate_replay_wait,
-    gate_replay_mismatch,
-    gate_rec_valid,
-    gate_rec_tag,
-    gate_rec_single,
-    gate_rec_double,
-    undo_valid,
-    undo_addr,
-    undo_data,
-    unwind_ready
-  };
+  // checkpoint engine and register shadow
+  cw_ckpt u_ckpt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_active     (cfg_active),
+      .cfg_interval   (cfg_ckpt_interval),
+      .cfg_boot_addr  (cfg_boot_addr),
+      .alarm          (cmp_alarm),
+      .gate_ckpt_req  (gate_ckpt_req),
+      .undo_high      (undo_high),
+      .replay_high    (replay_high),
+      .horizon_req    (horizon_req),
+      .core_ckpt_req  (rb_ckpt_req),
+      .core_hold      (main_ckpt_hold),
+      .core_tap_valid (main_ckpt_tap_valid),
+      .core_tap_data  (main_ckpt_tap_data),
+      .gate_ckpt_wait (gate_ckpt_wait),
+      .vfy_valid      (vfy_valid),
+      .vfy_trap       (vfy_trap),
+      .vfy_rd         (vfy_rd_q),
+      .vfy_rd_we      (vfy_rd_we_q),
+      .vfy_rd_data    (vfy_rd_data_q),
+      .undo_head      (undo_head),
+      .replay_vpos    (replay_vpos),
+      .valid_pulse    (valid_pulse),
+      .valid_step     (valid_step),
+      .valid_undo     (valid_undo),
+      .valid_replay   (valid_replay),
+      .gate_ckpt_done (gate_ckpt_done),
+      .gate_ckpt_tag  (gate_ckpt_tag),
+      .rb_start       (rb_start),
+      .target_step    (target_step),
+      .target_serial  (target_serial),
+      .target_undo    (target_undo),
+      .target_replay  (target_replay),
+      .rst_index      (rst_index),
+      .rst_code       (rst_code),
+      .rb_restore_done(restore_done),
+      .stat_ckpt_valid(stat_ckpt_valid),
+      .stat_ckpt_hold (stat_ckpt_hold)
+  );
+
+  // undo log
+  cw_undo_log #(
+      .DEPTH(CW_UNDO_DEPTH),
+      .HIGH (CW_UNDO_HIGH),
+      .POS_W(CW_UNDO_POS_W)
+  ) u_undo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_active  (cfg_active),
+      .app_valid   (undo_valid),
+      .app_addr    (undo_addr),
+      .app_data    (undo_data),
+      .app_ready   (undo_ready),
+      .head        (undo_head),
+      .high        (undo_high),
+      .free_valid  (valid_pulse),
+      .free_pos    (valid_undo),
+      .unwind_start(unwind_start),
+      .unwind_to   (unwind_to),
+      .unwind_busy (unwind_busy),
+      .unwind_done (unwind_done),
+      .tcm_valid   (unwind_valid),
+      .tcm_addr    (unwind_addr),
+      .tcm_data    (unwind_data),
+      .tcm_ready   (unwind_ready),
+      .err_corr    (undo_err_corr),
+      .err_uncorr  (undo_err_uncorr)
+  );
+
+  // replay log
+  cw_replay_log #(
+      .DEPTH(CW_REPLAY_DEPTH),
+      .HIGH (CW_REPLAY_HIGH),
+      .POS_W(CW_REPLAY_POS_W)
+  ) u_replay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_active    (cfg_active),
+      .ret_valid     (main_ret_valid),
+      .ret_step      (main_ret_step),
+      .ret_input_read(main_ret_input_read),
+      .ret_trap_kind (main_ret_trap_kind),
+      .ret_trap_cause(main_ret_trap_cause),
+      .rb_start      (rb_start),
+      .vfy_valid     (vfy_valid),
+      .vfy_step      (vfy_step_q),
+      .vfy_insn      (vfy_insn_q),
+      .vfy_input_read(vfy_input_read_q),
+      .vfy_trap_kind (vfy_trap_kind_q),
+      .vfy_trap_cause(vfy_trap_cause_q),
+      .vfy_rd_data   (vfy_rd_data_q),
+      .high          (replay_high),
+      .full          (replay_full),
+      .vpos          (replay_vpos),
+      .free_valid    (valid_pulse),
+      .free_pos      (valid_replay),
+      .replay_start  (replay_start),
+      .replay_from   (replay_from),
+      .replay_step   (replay_step),
+      .replay_horizon(replay_horizon),
+      .replay_active (rb_replay_active),
+      .event_valid   (rb_replay_event_valid),
+      .event_step    (rb_replay_event_step),
+      .event_kind    (rb_replay_event_kind),
+      .event_cause   (rb_replay_event_cause),
+      .read_valid    (rb_replay_read_valid),
+      .read_value    (rb_replay_read_value),
+      .replay_end    (replay_end),
+      .mismatch      (replay_mismatch),
+      .err_corr      (replay_err_corr),
+      .err_uncorr    (replay_err_uncorr)
+  );
+
+  // rollback controller
+  cw_rb_ctl u_rb_ctl (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .por_rst_n           (por_rst_n),
+      .func_quiesce        (func_quiesce),
+      .cfg_active          (cfg_active),
+      .safe_state          (safe_state),
+      .alarm               (cmp_alarm),
+      .cmp_mask            (cmp_mask),
+      .main_stat_idle      (main_stat_idle),
+      .main_ret_valid      (main_ret_valid),
+      .vfy_valid           (vfy_valid),
+      .vfy_step            (vfy_step_q),
+      .stream_stop         (stream_stop),
+      .rb_start            (rb_start),
+      .rb_halt             (rb_halt),
+      .rb_flush            (rb_flush),
+      .target_step         (target_step),
+      .target_serial       (target_serial),
+      .target_undo         (target_undo),
+      .target_replay       (target_replay),
+      .valid_pulse         (valid_pulse),
+      .valid_step          (valid_step),
+      .unwind_start        (unwind_start),
+      .unwind_to           (unwind_to),
+      .unwind_done         (unwind_done),
+      .undo_err_corr       (undo_err_corr),
+      .undo_err_uncorr     (undo_err_uncorr),
+      .rst_index           (rst_index),
+      .rst_code            (rst_code),
+      .restore_valid       (rb_restore_valid),
+      .restore_index       (rb_restore_index),
+      .restore_code        (rb_restore_code),
+      .restore_uncorr_main (restore_uncorr_main),
+      .restore_uncorr_check(restore_uncorr_check),
+      .restore_done        (restore_done),
+      .replay_start        (replay_start),
+      .replay_from         (replay_from),
+      .replay_step         (replay_step),
+      .replay_horizon      (replay_horizon),
+      .replay_end          (replay_end),
+      .replay_mismatch     (replay_mismatch),
+      .replay_err_corr     (replay_err_corr),
+      .replay_err_uncorr   (replay_err_uncorr),
+      .horizon_req         (horizon_req),
+      .gate_replay_arm     (gate_replay_arm),
+      .gate_replay_tag     (gate_replay_tag),
+      .gate_replay_armed   (gate_replay_armed),
+      .gate_replay_wait    (gate_replay_wait),
+      .gate_replay_mismatch(gate_replay_mismatch),
+      .gate_rec_single     (gate_rec_single),
+      .gate_rec_double     (gate_rec_double),
+      .gate_dev_parked     (gate_dev_parked),
+      .stat_rollback       (stat_rollback),
+      .stat_recovery_valid (stat_recovery_valid),
+      .stat_recovery_cycles(stat_recovery_cycles),
+      .flt_log_corr        (flt_log_corr),
+      .flt_log_uncorr      (flt_log_uncorr),
+      .flt_recovered       (flt_recovered),
+      .flt_escalated       (flt_escalated),
+      .flt_rb_window       (flt_rb_window),
+      .flt_rb_limit        (flt_rb_limit),
+      .flt_rb_mismatch     (flt_rb_mismatch),
+      .flt_rb_interrupted  (flt_rb_interrupted)
+  );
+
+  // core holds, a validation retires the gate record
+  // replayed events take no new entry, so a full log holds nothing during replay
+  assign rb_input_hold = replay_full && !rb_replay_active;
+  assign rb_irq_holdoff = gate_replay_armed || (replay_full && !rb_replay_active);
+  assign stat_replay = rb_replay_active;
+  assign gate_rec_retire = valid_pulse;
+
+  wire unused_inputs = &{1'b0, gate_rec_valid, gate_rec_tag, unwind_busy};
 
 endmodule

@@ -31,6 +31,7 @@ struct Inputs {
   uint32_t ckpt_tag = 0;
   bool replay_arm = false;
   uint32_t replay_tag = 0;
+  bool rec_retire = false;
   bool reg_req_ready = true;
   bool reg_rsp_valid = false;
   uint32_t reg_rsp_rdata = 0;
@@ -48,6 +49,14 @@ struct Record {
   uint64_t rdata = 0;
   bool err = false;
   uint32_t tag = 0;
+};
+
+// status that follows the inputs of the same cycle
+struct Status {
+  bool replay_armed = false;
+  bool replay_wait = false;
+  bool ckpt_wait = false;
+  bool parked = false;
 };
 
 struct Outputs {
@@ -89,6 +98,18 @@ class Model {
 
   // counts requests that left on the register or axi port
   int issues = 0;
+
+  Status status(uint64_t cycle, const Inputs& in) const {
+    Status st;
+    bool drop = in.drop || (!in.split && in.cmp_alarm);
+    bool compared = split_ || (cycle >= start_cycle_ + kCompareLatency && in.cmp_armed);
+    bool ckpt_ok = ckpt_seen_ || in.ckpt_done;
+    st.replay_armed = replay_armed_;
+    st.replay_wait = phase_ == Phase::kFromRecord && in.req.valid && !out.view.done;
+    st.ckpt_wait = phase_ == Phase::kWaiting && in.req.valid && !drop && compared && !ckpt_ok;
+    st.parked = in.req.valid && (phase_ == Phase::kRefused || phase_ == Phase::kIssued);
+    return st;
+  }
 
   void step(uint64_t cycle, const Inputs& in) {
     Outputs next = out;
@@ -249,9 +270,12 @@ class Model {
       stored_next.rdata = done_rdata;
       stored_next.err = done_err;
     }
+    // a validation retires the record unless a commit rewrites it in the same cycle
+    if (in.rec_retire && !issue) stored_next.valid = false;
 
     // the read port shows the record one cycle after it is stored
     next.view = stored_;
+    next.view.done = stored_.valid && stored_.done;
     stored_ = stored_next;
     draining_ = drain_next;
 

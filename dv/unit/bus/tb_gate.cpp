@@ -73,6 +73,7 @@ class Bench {
     dut->gate_ckpt_tag = in.ckpt_tag;
     dut->gate_replay_arm = in.replay_arm;
     dut->gate_replay_tag = in.replay_tag;
+    dut->gate_rec_retire = in.rec_retire;
     dut->reg_req_ready = in.reg_req_ready;
     dut->reg_rsp_valid = in.reg_rsp_valid;
     dut->reg_rsp_rdata = in.reg_rsp_rdata;
@@ -117,6 +118,12 @@ class Bench {
     }
     log->check(dut->gate_replay_mismatch == e.mismatch, "cycle %lu replay_mismatch %d expected %d",
                cycle, dut->gate_replay_mismatch, e.mismatch);
+    const gate::Status st = model.status(cycle, in);
+    log->check(dut->gate_replay_armed == st.replay_armed && dut->gate_replay_wait == st.replay_wait &&
+                   dut->gate_ckpt_wait == st.ckpt_wait && dut->gate_dev_parked == st.parked,
+               "cycle %lu armed/replay wait/ckpt wait/parked %d%d%d%d expected %d%d%d%d", cycle,
+               dut->gate_replay_armed, dut->gate_replay_wait, dut->gate_ckpt_wait,
+               dut->gate_dev_parked, st.replay_armed, st.replay_wait, st.ckpt_wait, st.parked);
     log->check(dut->rec_valid == e.view.valid && dut->rec_done == e.view.done,
                "cycle %lu record valid/done %d%d expected %d%d", cycle, dut->rec_valid,
                dut->rec_done, e.view.valid, e.view.done);
@@ -565,6 +572,72 @@ void test_replay(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+void test_record_retire_and_wait(TestLog& log, uint32_t seed) {
+  log.begin("record_retire_and_wait");
+  Bench b(&log, seed);
+  b.reset();
+  b.axi_latency = 30;
+  b.in.ckpt_tag = 0x40;
+  Request load = axi_read(0x90000200);
+  b.in.req = load;
+  b.run(8);
+  // committed, then the alarm parks the core's access until the flush
+  b.in.cmp_alarm = true;
+  b.tick();
+  b.in.cmp_alarm = false;
+  log.check(b.dut->gate_dev_parked, "committed access not parked after the alarm");
+  b.run(3);
+  b.in.req.valid = false;
+  b.run(2);
+  b.in.replay_arm = true;
+  b.in.replay_tag = 0x40;
+  b.tick();
+  b.in.replay_arm = false;
+  log.check(b.dut->gate_replay_armed, "record not armed for its tag");
+  // the re-executed load waits for the outstanding response
+  b.in.req = load;
+  int waits = 0;
+  int before = b.responses;
+  for (int i = 0; i < 60 && b.responses == before; i++) {
+    b.tick();
+    waits += b.dut->gate_replay_wait;
+  }
+  b.in.req.valid = false;
+  log.check(b.responses == before + 1 && b.axi_issued == 1, "replayed load answered %d issued %d",
+            b.responses - before, b.axi_issued);
+  log.check(waits > 0, "no replay wait reported");
+  b.run(3);
+
+  // a validation retires the record, so the same tag no longer arms it
+  b.in.rec_retire = true;
+  b.tick();
+  b.in.rec_retire = false;
+  b.run(2);
+  log.check(!b.dut->rec_valid, "record still valid after retirement");
+  b.in.replay_arm = true;
+  b.in.replay_tag = 0x40;
+  b.tick();
+  b.in.replay_arm = false;
+  log.check(!b.dut->gate_replay_armed, "retired record armed");
+
+  // checkpoint wait after the compare
+  b.in.ckpt_done = false;
+  b.in.ckpt_tag = 0x41;
+  b.in.req = axi_read(0x90000208);
+  int ckpt_waits = 0;
+  for (int i = 0; i < 12; i++) {
+    b.tick();
+    ckpt_waits += b.dut->gate_ckpt_wait;
+  }
+  log.check(ckpt_waits > 0 && b.axi_issued == 1, "checkpoint wait %d issued %d", ckpt_waits,
+            b.axi_issued);
+  b.in.ckpt_done = true;
+  b.access(b.in.req);
+  log.check(b.axi_issued == 2, "access after its checkpoint not issued");
+  b.run(3);
+  log.end();
+}
+
 void test_replay_corrected(TestLog& log, uint32_t seed) {
   log.begin("replay_corrects_record");
   Bench b(&log, seed);
@@ -688,6 +761,7 @@ void test_random(TestLog& log, uint32_t seed, int cycles) {
     b.in.ckpt_tag = b.rand(256);
     b.in.replay_arm = b.rand(150) == 0;
     b.in.replay_tag = b.rand(256);
+    b.in.rec_retire = b.rand(400) == 0;
     if (b.in.replay_arm && b.rand(2)) {
       b.in.replay_tag = b.dut->rec_tag;
       copy_record = true;
@@ -762,6 +836,7 @@ int main(int argc, char** argv) {
   test_record_secded(log, seed);
   test_replay(log, seed);
   test_replay_corrected(log, seed);
+  test_record_retire_and_wait(log, seed);
   test_split_mode(log, seed);
   test_disarmed_waits(log, seed);
   test_reset_mid_access(log, seed);

@@ -1,0 +1,108 @@
+module cw_rb_ctl_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_active,
+    input wire alarm,
+    input wire cmp_mask,
+    input wire rb_start,
+    input wire rb_halt,
+    input wire rb_flush,
+    input wire unwind_start,
+    input wire unwind_done,
+    input wire restore_valid,
+    input wire [5:0] restore_index,
+    input wire restore_done,
+    input wire replay_start,
+    input wire gate_replay_arm,
+    input wire stat_rollback,
+    input wire stat_recovery_valid,
+    input wire [31:0] stat_recovery_cycles,
+    input wire flt_recovered,
+    input wire flt_escalated,
+    input wire flt_rb_window,
+    input wire flt_rb_limit,
+    input wire flt_rb_mismatch,
+    input wire flt_log_uncorr
+);
+
+  `include "cw_params.vh"
+  `include "cw_recovery.vh"
+
+  // start and split mode
+  a_start_on_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_start |-> alarm && rb_halt && cmp_mask);
+  a_split_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cfg_active |-> !(rb_start || rb_halt || cmp_mask || rb_flush || restore_valid));
+
+  // every step of the sequence happens with the cores halted and the comparators masked
+  a_flush_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_flush |-> rb_halt && cmp_mask);
+  a_unwind_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_start |-> rb_halt && cmp_mask);
+  a_restore_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_valid |-> rb_halt && cmp_mask);
+  a_setup_halted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (replay_start || gate_replay_arm || restore_done) |-> rb_halt && cmp_mask);
+
+  // restore words in index order, one a cycle
+  a_restore_order :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_valid && $past(
+      restore_valid
+  ) |-> restore_index == $past(
+      restore_index
+  ) + 6'd1);
+  a_restore_first :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_valid && !$past(
+      restore_valid
+  ) |-> restore_index == 6'd0);
+
+  // the flush comes before the unwind and the restore
+  a_unwind_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_flush |-> !restore_valid && !unwind_start);
+
+  // reports
+  a_escalation_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_escalated == (flt_rb_window || flt_rb_limit || flt_rb_mismatch || flt_log_uncorr));
+  a_recovered_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_recovered |-> stat_recovery_valid && !flt_escalated);
+  a_recovery_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_recovery_valid |-> (stat_recovery_cycles != 32'd0) &&
+      (stat_recovery_cycles <= CW_RB_LIMIT));
+  a_rollback_status :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_rollback |-> rb_halt || !cmp_mask);
+  a_unwind_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_done |-> !$past(unwind_done));
+
+endmodule
+
+bind cw_rb_ctl cw_rb_ctl_chk u_rb_ctl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_active(cfg_active),
+    .alarm(alarm),
+    .cmp_mask(cmp_mask),
+    .rb_start(rb_start),
+    .rb_halt(rb_halt),
+    .rb_flush(rb_flush),
+    .unwind_start(unwind_start),
+    .unwind_done(unwind_done),
+    .restore_valid(restore_valid),
+    .restore_index(restore_index),
+    .restore_done(restore_done),
+    .replay_start(replay_start),
+    .gate_replay_arm(gate_replay_arm),
+    .stat_rollback(stat_rollback),
+    .stat_recovery_valid(stat_recovery_valid),
+    .stat_recovery_cycles(stat_recovery_cycles),
+    .flt_recovered(flt_recovered),
+    .flt_escalated(flt_escalated),
+    .flt_rb_window(flt_rb_window),
+    .flt_rb_limit(flt_rb_limit),
+    .flt_rb_mismatch(flt_rb_mismatch),
+    .flt_log_uncorr(flt_log_uncorr)
+);

@@ -1,0 +1,104 @@
+module cw_recovery_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_split,
+    input wire cmp_alarm,
+    input wire vfy_valid,
+    input wire stream_stop,
+    input wire rb_halt,
+    input wire rb_flush,
+    input wire rb_ckpt_req,
+    input wire rb_input_hold,
+    input wire rb_irq_holdoff,
+    input wire replay_full,
+    input wire gate_replay_armed,
+    input wire gate_replay_wait,
+    input wire gate_ckpt_wait,
+    input wire gate_ckpt_req,
+    input wire gate_ckpt_done,
+    input wire rb_restore_valid,
+    input wire unwind_valid,
+    input wire unwind_ready,
+    input wire [12:0] unwind_addr,
+    input wire [63:0] unwind_data,
+    input wire undo_valid,
+    input wire undo_ready,
+    input wire stat_rollback,
+    input wire stat_replay,
+    input wire rb_replay_active
+);
+
+  // the verified stream never carries an event of an alarm cycle or of a stopped stream
+  a_stream_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) vfy_valid |-> !cmp_alarm && !stream_stop);
+
+  // unwind writes and restore words only while the cores are halted
+  a_unwind_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_valid |-> rb_halt);
+  a_restore_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_restore_valid |-> rb_halt);
+
+  // unwind write held until taken
+  a_unwind_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unwind_valid && !unwind_ready |=> unwind_valid && $stable(
+      unwind_addr
+  ) && $stable(
+      unwind_data
+  ));
+
+  // core holds
+  a_input_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_input_hold == replay_full);
+  a_irq_holdoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_irq_holdoff == (gate_replay_armed || replay_full));
+  a_replay_status :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_replay == rb_replay_active);
+
+  // the gate waits for its checkpoint or for the record, never both
+  a_gate_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gate_ckpt_wait && gate_replay_wait));
+
+  // split mode: nothing but the gate answer
+  a_split_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_split |-> !(rb_halt || rb_flush || rb_ckpt_req || rb_restore_valid || unwind_valid ||
+      stat_rollback || rb_replay_active));
+  a_split_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_split |-> gate_ckpt_done == gate_ckpt_req);
+  a_split_undo :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_split && undo_valid |-> undo_ready);
+
+endmodule
+
+bind cw_recovery cw_recovery_chk u_recovery_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_split(cfg_split),
+    .cmp_alarm(cmp_alarm),
+    .vfy_valid(vfy_valid),
+    .stream_stop(stream_stop),
+    .rb_halt(rb_halt),
+    .rb_flush(rb_flush),
+    .rb_ckpt_req(rb_ckpt_req),
+    .rb_input_hold(rb_input_hold),
+    .rb_irq_holdoff(rb_irq_holdoff),
+    .replay_full(replay_full),
+    .gate_replay_armed(gate_replay_armed),
+    .gate_replay_wait(gate_replay_wait),
+    .gate_ckpt_wait(gate_ckpt_wait),
+    .gate_ckpt_req(gate_ckpt_req),
+    .gate_ckpt_done(gate_ckpt_done),
+    .rb_restore_valid(rb_restore_valid),
+    .unwind_valid(unwind_valid),
+    .unwind_ready(unwind_ready),
+    .unwind_addr(unwind_addr),
+    .unwind_data(unwind_data),
+    .undo_valid(undo_valid),
+    .undo_ready(undo_ready),
+    .stat_rollback(stat_rollback),
+    .stat_replay(stat_replay),
+    .rb_replay_active(rb_replay_active)
+);

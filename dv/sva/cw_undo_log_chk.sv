@@ -1,0 +1,136 @@
+module cw_undo_log_chk (
+    clk,
+    rst_n,
+    cfg_active,
+    app_valid,
+    app_ready,
+    app_write,
+    head,
+    head_q,
+    tail,
+    count,
+    high,
+    free_valid,
+    free_pos,
+    unwind_start,
+    unwind_to,
+    unwind_target,
+    unwind_busy,
+    unwind_done,
+    tcm_valid,
+    tcm_addr,
+    tcm_data,
+    tcm_ready,
+    err_corr,
+    err_uncorr
+);
+
+  `include "cw_params.vh"
+
+  parameter DEPTH = 256;
+  parameter HIGH = 254;
+  parameter POS_W = 9;
+
+  localparam [POS_W-1:0] POS_DEPTH = DEPTH;
+  localparam [POS_W-1:0] POS_HIGH = HIGH;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_active;
+  input wire app_valid;
+  input wire app_ready;
+  input wire app_write;
+  input wire [POS_W-1:0] head;
+  input wire [POS_W-1:0] head_q;
+  input wire [POS_W-1:0] tail;
+  input wire [POS_W-1:0] count;
+  input wire high;
+  input wire free_valid;
+  input wire [POS_W-1:0] free_pos;
+  input wire unwind_start;
+  input wire [POS_W-1:0] unwind_to;
+  input wire [POS_W-1:0] unwind_target;
+  input wire unwind_busy;
+  input wire unwind_done;
+  input wire tcm_valid;
+  input wire [CW_TCM_WORD_ADDR_W-1:0] tcm_addr;
+  input wire [CW_TCM_DATA_W-1:0] tcm_data;
+  input wire tcm_ready;
+  input wire err_corr;
+  input wire err_uncorr;
+
+  wire [POS_W-1:0] head_offset = head_q - tail;
+  wire [POS_W-1:0] free_offset = free_pos - tail;
+  wire [POS_W-1:0] unwind_offset = unwind_to - tail;
+
+  // occupancy, the head output counts an append in the same cycle
+  a_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head == head_q + {{(POS_W - 1) {1'b0}}, app_write});
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count == head_offset);
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= POS_DEPTH);
+  a_high :
+  assert property (@(posedge clk) disable iff (!rst_n) high == (cfg_active && count >= POS_HIGH));
+
+  // the tap appends two cycles after the tcm accepted the store
+  a_append_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_active && app_valid |-> $past(
+      app_ready, 2
+  ));
+  a_no_append_while_unwinding :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_active && app_valid && unwind_busy));
+
+  // positions from the rollback controller and the checkpoint engine
+  a_free_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_offset <= head_offset);
+  a_unwind_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_start |-> unwind_offset <= head_offset);
+  a_unwind_idle_start :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_start |-> !unwind_busy);
+
+  // unwind writes
+  a_tcm_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tcm_valid && !tcm_ready |=> tcm_valid && $stable(
+      {tcm_addr, tcm_data}
+  ));
+  a_tcm_only_unwinding :
+  assert property (@(posedge clk) disable iff (!rst_n) tcm_valid |-> unwind_busy);
+  a_done_at_target :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_done |-> !unwind_busy && head_q == unwind_target);
+
+  a_err_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(err_corr && err_uncorr));
+
+endmodule
+
+bind cw_undo_log cw_undo_log_chk #(
+    .DEPTH(DEPTH),
+    .HIGH (HIGH),
+    .POS_W(POS_W)
+) u_undo_log_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_active(cfg_active),
+    .app_valid(app_valid),
+    .app_ready(app_ready),
+    .app_write(app_write),
+    .head(head),
+    .head_q(head_q),
+    .tail(tail_q),
+    .count(count_q),
+    .high(high),
+    .free_valid(free_valid),
+    .free_pos(free_pos),
+    .unwind_start(unwind_start),
+    .unwind_to(unwind_to),
+    .unwind_target(target_q),
+    .unwind_busy(unwind_busy),
+    .unwind_done(unwind_done),
+    .tcm_valid(tcm_valid),
+    .tcm_addr(tcm_addr),
+    .tcm_data(tcm_data),
+    .tcm_ready(tcm_ready),
+    .err_corr(err_corr),
+    .err_uncorr(err_uncorr)
+);

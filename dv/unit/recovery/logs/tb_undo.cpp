@@ -1,0 +1,525 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vcw_undo_log.h"
+#include "Vcw_undo_log___024root.h"
+#include "undo_model.h"
+#include "verilated.h"
+
+namespace {
+
+// the tap delivers a store's old word two cycles after the tcm accepted it
+constexpr int kTapDelay = 2;
+// stored entry bits: data word and its check byte, then address and its check byte
+constexpr int kDataCodeBits = 72;
+constexpr int kEntryBits = kDataCodeBits + undo::kAddrBits + 8;
+// start, read, decode, write-back and done registers, then the cycle that sees done
+constexpr uint64_t kUnwindOverhead = 5;
+
+struct Store {
+  bool valid = false;
+  uint16_t addr = 0;
+  uint64_t data = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    ctx_->randReset(2);
+    dut_ = std::make_unique<Vcw_undo_log>(ctx_.get());
+    tap_.assign(kTapDelay, Store{});
+    reset(3);
+  }
+
+  ~Bench() { dut_->final(); }
+
+  int errors = 0;
+  uint64_t cycle = 0;
+  undo::Model model;
+  bool active = true;
+  double store_rate = 0.0;
+  double ready_rate = 1.0;
+
+  void error(const char* what) {
+    if (errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
+    errors++;
+  }
+
+  uint64_t random64() { return rng_(); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+  unsigned below(unsigned n) { return unsigned(rng_() % n); }
+
+  void reset(int cycles) {
+    dut_->rst_n = 0;
+    drive_idle();
+    for (int i = 0; i < cycles; i++) {
+      dut_->clk = 0;
+      dut_->eval();
+      if (dut_->app_ready) error("app_ready in reset");
+      if (dut_->tcm_valid) error("tcm_valid in reset");
+      dut_->clk = 1;
+      dut_->eval();
+    }
+    dut_->rst_n = 1;
+    model.reset();
+    tap_.assign(kTapDelay, Store{});
+    in_flight_ = 0;
+    skip_.clear();
+    settled_ = false;
+    pending_free_ = false;
+    unwinding_ = false;
+    expected_.clear();
+  }
+
+  void drive_idle() {
+    dut_->cfg_active = active;
+    dut_->app_valid = 0;
+    dut_->app_addr = 0;
+    dut_->app_data = 0;
+    dut_->free_valid = 0;
+    dut_->free_pos = 0;
+    dut_->unwind_start = 0;
+    dut_->unwind_to = 0;
+    dut_->tcm_ready = 0;
+  }
+
+  // one clock cycle with the stimulus chosen by the test
+  void step() {
+    const Store tap = tap_.front();
+    tap_.pop_front();
+    dut_->cfg_active = active;
+    dut_->app_valid = tap.valid;
+    dut_->app_addr = tap.addr;
+    dut_->app_data = tap.data;
+    dut_->free_valid = pending_free_;
+    dut_->free_pos = free_pos_;
+    dut_->unwind_start = start_now_;
+    dut_->unwind_to = unwind_to_;
+    dut_->tcm_ready = chance(ready_rate);
+    dut_->clk = 0;
+    dut_->eval();
+
+    // tcm side: accept a store only while the log has room
+    Store accepted;
+    if (store_rate > 0.0 && chance(store_rate) && dut_->app_ready) {
+      accepted.valid = true;
+      accepted.addr = uint16_t(random64() & ((1u << undo::kAddrBits) - 1));
+      accepted.data = random64();
+      in_flight_++;
+    }
+    if (!dut_->app_ready && settled_ && !dut_->unwind_busy && !start_now_) {
+      // refused only when a store accepted now could find the log full
+      if (!active || model.occupancy() + in_flight_ + 1 < undo::kDepth - 1) error("app_ready low with room");
+    }
+    tap_.push_back(accepted);
+
+    // reference
+    if (tap.valid) {
+      in_flight_--;
+      if (active && !model.append(tap.addr, tap.data)) error("append beyond the depth");
+    }
+    if (pending_free_) model.free(free_pos_);
+    if (start_now_) {
+      expected_.clear();
+      for (const undo::Entry& entry : model.unwind(unwind_to_)) expected_.push_back(entry);
+      unwinding_ = true;
+      unwind_writes = 0;
+      write_gaps = 0;
+      corr_seen = 0;
+      uncorr_seen = 0;
+    }
+    if (dut_->tcm_valid && dut_->tcm_ready) {
+      if (unwind_writes > 0 && last_write_ + 1 != cycle) write_gaps++;
+      last_write_ = cycle;
+      check_write();
+    }
+    if (dut_->err_corr) corr_seen++;
+    if (dut_->err_uncorr) uncorr_seen++;
+    // a checkpoint tap in this cycle latches head, which must count every store performed two
+    // or more cycles ago
+    if (!unwinding_ && !dut_->unwind_busy && !start_now_ && dut_->head != (active ? model.head : 0)) {
+      error("head differs from the model");
+    }
+    if (dut_->unwind_done) {
+      if (!unwinding_) error("unwind_done without an unwind");
+      std::deque<undo::Entry> left;
+      for (const undo::Entry& entry : expected_) {
+        if (!skip_.count(entry.pos)) left.push_back(entry);
+      }
+      expected_.swap(left);
+      if (!expected_.empty()) error("unwind_done with entries left");
+      unwinding_ = false;
+      done_seen = true;
+    }
+
+    dut_->clk = 1;
+    dut_->eval();
+    cycle++;
+    pending_free_ = false;
+    start_now_ = false;
+    // the first cycle after reset refuses stores, later ones must not without cause
+    settled_ = true;
+
+    // high is defined again once the unwind is done
+    if (!unwinding_ && !dut_->unwind_busy && dut_->high != (active && model.high())) {
+      error("high differs from the model");
+    }
+  }
+
+  void check_write() {
+    unwind_writes++;
+    while (!expected_.empty() && skip_.count(expected_.front().pos)) expected_.pop_front();
+    if (expected_.empty()) {
+      error("unwind write with no entry left");
+      return;
+    }
+    const undo::Entry entry = expected_.front();
+    expected_.pop_front();
+    if (dut_->tcm_addr != entry.addr || dut_->tcm_data != entry.data) {
+      char text[160];
+      std::snprintf(text, sizeof text, "unwind write pos %u: got %04x %016llx, want %04x %016llx", entry.pos,
+                    unsigned(dut_->tcm_addr), (unsigned long long)dut_->tcm_data, entry.addr,
+                    (unsigned long long)entry.data);
+      error(text);
+    }
+  }
+
+  void free(unsigned pos) {
+    pending_free_ = true;
+    free_pos_ = pos;
+  }
+
+  // stops the stores and lets the tap drain, as the halted core does before an unwind
+  void drain() {
+    const double rate = store_rate;
+    store_rate = 0.0;
+    for (int i = 0; i < kTapDelay + 1; i++) step();
+    store_rate = rate;
+  }
+
+  void begin_unwind(unsigned to) {
+    start_now_ = true;
+    unwind_to_ = to;
+    done_seen = false;
+  }
+
+  // returns the cycles from start to done
+  uint64_t unwind(unsigned to, uint64_t limit) {
+    begin_unwind(to);
+    uint64_t cycles = 0;
+    while (!done_seen && cycles < limit) {
+      step();
+      cycles++;
+    }
+    if (!done_seen) error("unwind did not finish");
+    while (!expected_.empty() && skip_.count(expected_.front().pos)) expected_.pop_front();
+    if (!expected_.empty()) error("entries not written back");
+    skip_.clear();
+    if (dut_->unwind_busy) error("busy after done");
+    if (head() != to) error("head after the unwind");
+    return cycles;
+  }
+
+  // the rollback controller writes nothing for an entry it escalates
+  void skip(unsigned pos) { skip_.insert(pos); }
+
+  void flip(unsigned pos, int bit) {
+    auto& mem = dut_->rootp->cw_undo_log__DOT__u_ram__DOT__gen_model__DOT__ram_mem;
+    mem[pos % undo::kDepth][bit / 32] ^= 1u << (bit % 32);
+  }
+
+  // head with no append in the cycle
+  unsigned head() {
+    dut_->app_valid = 0;
+    dut_->clk = 0;
+    dut_->eval();
+    return dut_->head;
+  }
+
+  bool app_ready() {
+    dut_->clk = 0;
+    dut_->eval();
+    return dut_->app_ready;
+  }
+
+  Vcw_undo_log* dut() { return dut_.get(); }
+
+  unsigned unwind_writes = 0;
+  unsigned write_gaps = 0;
+  unsigned corr_seen = 0;
+  unsigned uncorr_seen = 0;
+  bool done_seen = false;
+
+ private:
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vcw_undo_log> dut_;
+  std::deque<Store> tap_;
+  unsigned in_flight_ = 0;
+  bool pending_free_ = false;
+  unsigned free_pos_ = 0;
+  bool start_now_ = false;
+  unsigned unwind_to_ = 0;
+  bool unwinding_ = false;
+  std::deque<undo::Entry> expected_;
+  std::set<unsigned> skip_;
+  bool settled_ = false;
+  uint64_t last_write_ = 0;
+};
+
+// stores until the log refuses them
+unsigned fill(Bench& bench, unsigned limit, double rate = 1.0) {
+  bench.store_rate = rate;
+  unsigned refused = 0;
+  for (unsigned i = 0; i < limit && refused < 8; i++) {
+    refused = bench.app_ready() ? 0 : refused + 1;
+    bench.step();
+  }
+  bench.drain();
+  bench.store_rate = 0.0;
+  return bench.model.occupancy();
+}
+
+int test_fill(Bench& bench) {
+  const unsigned occupancy = fill(bench, 2000);
+  std::printf("filled to %u entries\n", occupancy);
+  if (occupancy != undo::kDepth) bench.error("a full-rate stream does not fill the log");
+  if (!bench.dut()->high) bench.error("high not asserted when full");
+  if (bench.app_ready()) bench.error("app_ready with a full log");
+
+  // a validation frees the older half, stores resume
+  const unsigned half = (bench.model.tail + undo::kDepth / 2) % undo::kPosMod;
+  bench.free(half);
+  bench.step();
+  bench.step();
+  if (bench.dut()->high) bench.error("high after the free");
+  if (!bench.app_ready()) bench.error("app_ready low after the free");
+  const unsigned refilled = fill(bench, 2000);
+  if (refilled != undo::kDepth) bench.error("refill does not reach the depth");
+
+  // frees up to the head empty the log
+  bench.free(bench.model.head);
+  bench.step();
+  bench.step();
+  if (bench.model.occupancy() != 0) bench.error("model not empty");
+  if (!bench.app_ready()) bench.error("app_ready low on an empty log");
+
+  // gaps between stores leave one of them unseen by the log when it decides
+  for (int round = 0; round < 40; round++) {
+    const unsigned filled = fill(bench, 4000, 0.3 + 0.1 * (round % 7));
+    if (filled < undo::kHigh || filled > undo::kDepth) bench.error("random-rate fill");
+    bench.free(bench.model.head);
+    bench.step();
+  }
+  return bench.errors;
+}
+
+int test_unwind_sizes(Bench& bench, double ready_rate) {
+  const unsigned sizes[] = {0, 1, 2, 3, 17, undo::kDepth};
+  for (unsigned size : sizes) {
+    bench.free(bench.model.head);
+    bench.step();
+    const unsigned target = bench.model.head;
+    if (size == undo::kDepth) {
+      fill(bench, 2000);
+    } else {
+      bench.store_rate = 1.0;
+      while (bench.model.occupancy() + 2 < size) bench.step();
+      bench.store_rate = 0.0;
+      bench.drain();
+      while (bench.model.occupancy() < size) {
+        bench.store_rate = 1.0;
+        bench.step();
+        bench.store_rate = 0.0;
+        bench.drain();
+      }
+    }
+    if (bench.model.occupancy() != size) bench.error("setup size");
+    bench.ready_rate = ready_rate;
+    const uint64_t cycles = bench.unwind(target, 4 * size + 100);
+    bench.ready_rate = 1.0;
+    std::printf("unwind of %u entries, ready %.2f: %llu cycles, %u writes\n", size, ready_rate,
+                (unsigned long long)cycles, bench.unwind_writes);
+    if (bench.unwind_writes != size) bench.error("unwind write count");
+    if (ready_rate == 1.0 && (cycles > size + kUnwindOverhead || bench.write_gaps != 0)) {
+      bench.error("unwind slower than one entry a cycle");
+    }
+  }
+  return bench.errors;
+}
+
+int test_random(Bench& bench) {
+  std::vector<unsigned> boundaries;
+  for (int round = 0; round < 60; round++) {
+    bench.store_rate = 0.2 + 0.8 * (bench.below(5) / 4.0);
+    const unsigned length = 20 + bench.below(300);
+    for (unsigned i = 0; i < length; i++) {
+      if (bench.chance(0.02)) boundaries.push_back(bench.model.head);
+      // validation of an earlier boundary
+      if (!boundaries.empty() && bench.chance(0.01)) {
+        const unsigned pos = boundaries[bench.below(unsigned(boundaries.size()))];
+        if (bench.model.holds(pos) && undo::Model::offset(bench.model.tail, pos) <=
+                                          undo::Model::offset(bench.model.tail, bench.model.head)) {
+          bench.free(pos);
+        }
+      }
+      bench.step();
+      std::vector<unsigned> kept;
+      for (unsigned pos : boundaries) {
+        if (bench.model.holds(pos)) kept.push_back(pos);
+      }
+      boundaries.swap(kept);
+    }
+    bench.drain();
+    if (bench.chance(0.5)) {
+      unsigned target = bench.model.tail;
+      if (!boundaries.empty() && bench.chance(0.7)) target = boundaries[bench.below(unsigned(boundaries.size()))];
+      if (!bench.model.holds(target)) target = bench.model.head;
+      bench.ready_rate = 0.3 + 0.7 * bench.chance(0.5);
+      const unsigned size = undo::Model::offset(target, bench.model.head);
+      bench.unwind(target, 8 * size + 100);
+      bench.ready_rate = 1.0;
+      bench.free(target);
+      boundaries.clear();
+    }
+  }
+  return bench.errors;
+}
+
+int test_ecc(Bench& bench) {
+  for (int round = 0; round < 40; round++) {
+    bench.free(bench.model.head);
+    bench.step();
+    const unsigned target = bench.model.head;
+    bench.store_rate = 1.0;
+    const unsigned wanted = 4 + bench.below(60);
+    while (bench.model.occupancy() < wanted) bench.step();
+    bench.store_rate = 0.0;
+    bench.drain();
+    const unsigned size = bench.model.occupancy();
+    unsigned singles = 0;
+    unsigned doubles = 0;
+    for (const undo::Entry& entry : bench.model.entries) {
+      const unsigned kind = bench.below(4);
+      if (kind == 1) {
+        bench.flip(entry.pos, int(bench.below(kEntryBits)));
+        singles++;
+      } else if (kind == 2) {
+        // two bits of one codeword
+        const bool data_word = bench.chance(0.5);
+        const int base = data_word ? 0 : kDataCodeBits;
+        const int width = data_word ? kDataCodeBits : kEntryBits - kDataCodeBits;
+        const int first = int(bench.below(unsigned(width)));
+        const int second = (first + 1 + int(bench.below(unsigned(width - 1)))) % width;
+        bench.flip(entry.pos, base + first);
+        bench.flip(entry.pos, base + second);
+        bench.skip(entry.pos);
+        doubles++;
+      }
+    }
+    bench.ready_rate = bench.chance(0.5) ? 1.0 : 0.5;
+    bench.unwind(target, 8 * size + 100);
+    bench.step();
+    bench.ready_rate = 1.0;
+    if (bench.corr_seen != singles) bench.error("corrected error count");
+    if (bench.uncorr_seen != doubles) bench.error("uncorrectable error count");
+    if (bench.unwind_writes != size - doubles) {
+      std::printf("size %u singles %u doubles %u writes %u corr %u uncorr %u\n", size, singles, doubles,
+                  bench.unwind_writes, bench.corr_seen, bench.uncorr_seen);
+      bench.error("writes with errors");
+    }
+  }
+  return bench.errors;
+}
+
+int test_reset(Bench& bench) {
+  for (int round = 0; round < 20; round++) {
+    // reset while appending, or part way through an unwind
+    bench.store_rate = 1.0;
+    const unsigned length = 5 + bench.below(200);
+    for (unsigned i = 0; i < length; i++) bench.step();
+    if (round % 2 == 1) {
+      bench.drain();
+      bench.store_rate = 0.0;
+      bench.ready_rate = 0.5;
+      bench.begin_unwind(bench.model.tail);
+      const unsigned partial = 2 + bench.below(length / 2 + 1);
+      for (unsigned i = 0; i < partial; i++) bench.step();
+    }
+    bench.reset(1 + int(bench.below(3)));
+    if (bench.head() != 0 || bench.dut()->unwind_busy || bench.dut()->tcm_valid || bench.dut()->high) {
+      bench.error("state after reset");
+    }
+
+    // a store offered from the first cycle after reset waits at most one cycle
+    bench.ready_rate = 1.0;
+    bench.store_rate = 1.0;
+    bench.step();
+    bench.step();
+    bench.store_rate = 0.0;
+    bench.drain();
+    if (bench.model.occupancy() == 0) bench.error("no store accepted after reset");
+    const unsigned size = bench.model.occupancy();
+    bench.unwind(0, 4 * size + 20);
+    if (bench.unwind_writes != size) bench.error("unwind after reset");
+    bench.free(0);
+    bench.step();
+  }
+  return bench.errors;
+}
+
+int test_split(Bench& bench) {
+  bench.active = false;
+  bench.reset(2);
+  bench.store_rate = 1.0;
+  for (int i = 0; i < 600; i++) {
+    if (!bench.app_ready() && i > 1) bench.error("app_ready low in split mode");
+    bench.step();
+  }
+  bench.drain();
+  if (bench.head() != 0 || bench.dut()->high) bench.error("split mode keeps entries");
+  return bench.errors;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string test = "random";
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strncmp(argv[i], "--test=", 7)) test = argv[i] + 7;
+    if (!std::strncmp(argv[i], "--seed=", 7)) seed = std::strtoull(argv[i] + 7, nullptr, 0);
+  }
+  Verilated::commandArgs(argc, argv);
+  Bench bench(seed);
+  int errors = 0;
+  if (test == "fill") {
+    errors = test_fill(bench);
+  } else if (test == "unwind") {
+    errors = test_unwind_sizes(bench, 1.0);
+  } else if (test == "unwind_backpressure") {
+    errors = test_unwind_sizes(bench, 0.4);
+  } else if (test == "random") {
+    errors = test_random(bench);
+  } else if (test == "ecc") {
+    errors = test_ecc(bench);
+  } else if (test == "reset") {
+    errors = test_reset(bench);
+  } else if (test == "split") {
+    errors = test_split(bench);
+  } else {
+    std::printf("ERROR unknown test %s\n", test.c_str());
+    return 2;
+  }
+  std::printf("%s undo %s seed %llu, %llu cycles, %d errors\n", errors ? "FAIL" : "PASS", test.c_str(),
+              (unsigned long long)seed, (unsigned long long)bench.cycle, errors);
+  return errors ? 1 : 0;
+}

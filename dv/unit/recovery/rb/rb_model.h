@@ -1,0 +1,102 @@
+#pragma once
+
+#include <cstdint>
+
+// rollback sequencing as the recovery chapter states it: horizon, recovery time, cycle limit,
+// recovery window and the interrupted-rollback flag
+namespace rb {
+
+const int kArchWords = 58;
+const int kLimit = 400;
+
+enum class Phase { kIdle, kRollback, kWindow, kStopped };
+
+class Model {
+ public:
+  Phase phase = Phase::kIdle;
+  uint64_t horizon_live = 0;
+  uint64_t horizon = 0;
+  uint64_t alarm_cycle = 0;
+  int counted = 0;
+  bool open = false;
+
+  // expected reports of the cycle after step()
+  bool start = false;
+  bool recovered = false;
+  int recovery_time = 0;
+  bool window = false;
+  bool limit = false;
+
+  void reset() {
+    phase = Phase::kIdle;
+    horizon_live = 0;
+    horizon = 0;
+    counted = 0;
+  }
+
+  void por_reset() {
+    reset();
+    open = false;
+  }
+
+  // one cycle of inputs: the verified event, the alarm, whether the replayed access waits for
+  // its response, the first retirement, whether the gate record is armed, and a validation with
+  // its step count
+  void step(uint64_t cycle, bool active, bool vfy, uint64_t vfy_step, bool alarm, bool wait,
+            bool retire, bool armed, bool valid, uint64_t valid_step) {
+    start = false;
+    recovered = false;
+    window = false;
+    limit = false;
+    switch (phase) {
+      case Phase::kIdle:
+        if (active && alarm) {
+          start = true;
+          phase = Phase::kRollback;
+          horizon = horizon_live;
+          alarm_cycle = cycle;
+          counted = 0;
+          open = true;
+        }
+        break;
+      case Phase::kRollback:
+        if (!wait) counted++;
+        if (!wait && counted > kLimit) {
+          limit = true;
+          phase = Phase::kStopped;
+        } else if (alarm) {
+          window = true;
+          phase = Phase::kStopped;
+        } else if (retire && armed) {
+          // the first event after the resume must be the recorded access
+          phase = Phase::kStopped;
+        } else if (retire) {
+          recovered = true;
+          recovery_time = counted;
+          phase = Phase::kWindow;
+          open = false;
+        }
+        break;
+      case Phase::kWindow:
+        if (alarm) {
+          window = true;
+          phase = Phase::kStopped;
+        } else if (valid && valid_step >= horizon) {
+          phase = Phase::kIdle;
+        }
+        break;
+      case Phase::kStopped:
+        break;
+    }
+    if (vfy && !alarm) horizon_live = vfy_step + 1;
+  }
+
+  // a functional reset reports when it finds the flag set, and clears it
+  bool quiesce() {
+    bool report = open;
+    open = false;
+    return report;
+  }
+};
+
+}  // namespace rb

@@ -1,0 +1,807 @@
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcw_rb_ctl.h"
+#include "bus_tb.h"
+#include "rb_model.h"
+#include "tcm_model.h"
+#include "verilated.h"
+
+namespace {
+
+const int kIdxBits = 6;
+
+// checkpoint engine, undo log, replay log, gate and main core stand-ins
+struct Setup {
+  bool active = true;
+  int idle_delay = 3;
+  bool parked = false;
+  int undo_entries = 0;
+  uint64_t target_step = 100;
+  uint32_t target_serial = 0x17;
+  uint32_t target_undo = 0x40;
+  uint32_t target_replay = 0x05;
+  uint64_t verified_steps = 120;
+  bool record_ours = false;
+  int replay_wait = 0;
+  int refill = 6;
+  bool never_retire = false;
+  int replay_end_after = 20;
+  int flip_word = -1;
+  int flip_bits = 1;
+};
+
+struct Trace {
+  int flushes = 0;
+  uint64_t flush_cycle = 0;
+  bool idle_before_flush = false;
+  int unwind_starts = 0;
+  uint32_t unwind_to = 0;
+  uint64_t unwind_start_cycle = 0;
+  uint64_t unwind_done_cycle = 0;
+  std::vector<int> restore_order;
+  std::vector<uint64_t> restore_cycles;
+  int restore_bad_code = 0;
+  int restore_dones = 0;
+  uint64_t restore_done_cycle = 0;
+  int replay_starts = 0;
+  uint64_t replay_start_cycle = 0;
+  uint32_t replay_from = 0;
+  uint64_t replay_step = 0;
+  uint64_t replay_horizon = 0;
+  int horizon_reqs = 0;
+  int arms = 0;
+  uint32_t arm_tag = 0;
+  uint64_t arm_cycle = 0;
+  uint64_t resume_cycle = 0;
+  bool resumed = false;
+  bool mask_gap = false;
+  uint64_t retire_cycle = 0;
+  int recovered = 0;
+  int recovery_valid = 0;
+  uint32_t recovery_cycles = 0;
+  int escalated = 0;
+  int window = 0;
+  int limit = 0;
+  int uncorr = 0;
+  int mismatch = 0;
+  int corr = 0;
+  int interrupted = 0;
+  bool rollback_seen = false;
+  bool rollback_after_f = false;
+  int halt_in_split = 0;
+};
+
+tcm::Secded secded;
+
+uint64_t word_data(int index) { return 0x0101010101010101ull * uint64_t(index + 1) ^ 0x5A00ull; }
+
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vcw_rb_ctl> dut;
+  TestLog* log;
+  rb::Model model;
+  Setup setup;
+  Trace trace;
+  uint64_t cycle = 0;
+  std::mt19937 rng;
+
+  // inputs of the current cycle
+  bool rst_n = true;
+  bool por_rst_n = true;
+  bool quiesce = false;
+  bool want_alarm = false;
+  bool safe_state = false;
+  bool vfy = false;
+  uint64_t vfy_step = 0;
+  bool valid = false;
+  uint64_t valid_step = 0;
+  bool inject_undo_corr = false;
+  bool inject_undo_uncorr = false;
+  bool inject_replay_corr = false;
+  bool inject_replay_uncorr = false;
+  bool inject_replay_mismatch = false;
+  bool inject_gate_mismatch = false;
+  bool inject_rec_single = false;
+  bool inject_rec_double = false;
+  bool inject_restore_uncorr_main = false;
+  bool inject_restore_uncorr_check = false;
+  bool extra_retire = false;
+
+  // stand-in state
+  bool prev_mask = false;
+  bool prev_halt = false;
+  int halted_for = 0;
+  bool core_idle = false;
+  int unwind_left = -1;
+  uint32_t undo_pos = 0;
+  bool unwind_done_next = false;
+  uint32_t rst_index_q = 0;
+  bool armed = false;
+  int wait_left = 0;
+  int refill_count = 0;
+  bool retire_now = false;
+  int replay_end_left = -1;
+
+  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed) {
+    context.reset(new VerilatedContext);
+    context->randReset(2);
+    context->fatalOnError(false);
+    dut.reset(new Vcw_rb_ctl(context.get()));
+    dut->clk = 0;
+    dut->rst_n = 1;
+    dut->por_rst_n = 1;
+    dut->eval();
+  }
+
+  ~Bench() { dut->final(); }
+
+  void set_code(int index) {
+    uint64_t data = word_data(index);
+    uint8_t check = secded.check(data, uint32_t(index));
+    if (index == setup.flip_word) {
+      data ^= 1ull << 7;
+      if (setup.flip_bits > 1) data ^= 1ull << 40;
+    }
+    dut->rst_code[0] = uint32_t(data);
+    dut->rst_code[1] = uint32_t(data >> 32);
+    dut->rst_code[2] = check;
+  }
+
+  bool code_ok(int index) const {
+    uint64_t data = uint64_t(dut->restore_code[0]) | (uint64_t(dut->restore_code[1]) << 32);
+    uint8_t check = uint8_t(dut->restore_code[2] & 0xFF);
+    uint64_t want = word_data(index);
+    if (index == setup.flip_word) {
+      want ^= 1ull << 7;
+      if (setup.flip_bits > 1) want ^= 1ull << 40;
+    }
+    return data == want && check == secded.check(word_data(index), uint32_t(index));
+  }
+
+  void apply() {
+    bool alarm = want_alarm && !prev_mask;
+    dut->rst_n = rst_n;
+    dut->por_rst_n = por_rst_n;
+    dut->func_quiesce = quiesce;
+    dut->cfg_active = setup.active;
+    dut->safe_state = safe_state;
+    dut->alarm = alarm;
+    dut->main_stat_idle = core_idle;
+    dut->main_ret_valid = retire_now || extra_retire;
+    dut->vfy_valid = vfy;
+    dut->vfy_step = vfy_step;
+    dut->target_step = setup.target_step;
+    dut->target_serial = setup.target_serial;
+    dut->target_undo = setup.target_undo;
+    dut->target_replay = setup.target_replay;
+    dut->valid_pulse = valid;
+    dut->valid_step = valid_step;
+    dut->unwind_done = unwind_done_next;
+    dut->undo_err_corr = inject_undo_corr;
+    dut->undo_err_uncorr = inject_undo_uncorr;
+    set_code(int(rst_index_q));
+    dut->restore_uncorr_main = inject_restore_uncorr_main;
+    dut->restore_uncorr_check = inject_restore_uncorr_check;
+    dut->replay_end = replay_end_left == 0;
+    dut->replay_mismatch = inject_replay_mismatch;
+    dut->replay_err_corr = inject_replay_corr;
+    dut->replay_err_uncorr = inject_replay_uncorr;
+    dut->gate_replay_armed = armed;
+    dut->gate_replay_wait = armed && wait_left > 0 && trace.resumed && !prev_halt &&
+                            refill_count >= setup.refill;
+    dut->gate_replay_mismatch = inject_gate_mismatch;
+    dut->gate_rec_single = inject_rec_single;
+    dut->gate_rec_double = inject_rec_double;
+    dut->gate_dev_parked = setup.parked;
+  }
+
+  void observe() {
+    bool alarm = dut->alarm;
+    bool halt = dut->rb_halt;
+    if (dut->rb_start) log->check(alarm, "cycle %lu rb_start without alarm", cycle);
+    if (!setup.active && (halt || dut->cmp_mask || dut->rb_start)) trace.halt_in_split++;
+    if (dut->rb_flush) {
+      trace.flushes++;
+      trace.flush_cycle = cycle;
+      trace.idle_before_flush = core_idle || setup.parked;
+      log->check(halt, "cycle %lu flush while not halted", cycle);
+    }
+    if (dut->unwind_start) {
+      trace.unwind_starts++;
+      trace.unwind_to = dut->unwind_to;
+      trace.unwind_start_cycle = cycle;
+    }
+    if (dut->restore_valid) {
+      trace.restore_order.push_back(dut->restore_index);
+      trace.restore_cycles.push_back(cycle);
+      if (!code_ok(dut->restore_index)) trace.restore_bad_code++;
+      log->check(halt && dut->cmp_mask, "cycle %lu restore word while running or unmasked", cycle);
+    }
+    if (dut->restore_done) {
+      trace.restore_dones++;
+      trace.restore_done_cycle = cycle;
+    }
+    if (dut->replay_start) {
+      trace.replay_starts++;
+      trace.replay_start_cycle = cycle;
+      trace.replay_from = dut->replay_from;
+      trace.replay_step = dut->replay_step;
+      trace.replay_horizon = dut->replay_horizon;
+    }
+    if (dut->horizon_req) trace.horizon_reqs++;
+    if (dut->gate_replay_arm) {
+      trace.arms++;
+      trace.arm_tag = dut->gate_replay_tag;
+      trace.arm_cycle = cycle;
+    }
+    if (model.phase == rb::Phase::kRollback && !trace.resumed && !dut->cmp_mask &&
+        cycle > model.alarm_cycle && halt) {
+      trace.mask_gap = true;
+    }
+    if (prev_halt && !halt && model.phase == rb::Phase::kRollback) {
+      trace.resumed = true;
+      trace.resume_cycle = cycle;
+    }
+    if (dut->stat_rollback) {
+      trace.rollback_seen = true;
+      if (trace.recovered) trace.rollback_after_f = true;
+    }
+    if (dut->flt_recovered) trace.recovered++;
+    if (dut->stat_recovery_valid) {
+      trace.recovery_valid++;
+      trace.recovery_cycles = dut->stat_recovery_cycles;
+    }
+    if (dut->flt_escalated) trace.escalated++;
+    if (dut->flt_rb_window) trace.window++;
+    if (dut->flt_rb_limit) trace.limit++;
+    if (dut->flt_log_uncorr) trace.uncorr++;
+    if (dut->flt_rb_mismatch) trace.mismatch++;
+    if (dut->flt_log_corr) trace.corr++;
+    if (dut->flt_rb_interrupted) trace.interrupted++;
+    if (dut->flt_escalated) {
+      log->check(dut->flt_rb_window || dut->flt_rb_limit || dut->flt_log_uncorr ||
+                     dut->flt_rb_mismatch,
+                 "cycle %lu escalation without a source", cycle);
+    }
+  }
+
+  // model expectations for the reports of the previous cycle
+  void check_reports() {
+    log->check(dut->flt_recovered == model.recovered, "cycle %lu recovered %d expected %d", cycle,
+               dut->flt_recovered, model.recovered);
+    log->check(dut->stat_recovery_valid == model.recovered, "cycle %lu recovery valid %d expected %d",
+               cycle, dut->stat_recovery_valid, model.recovered);
+    if (model.recovered) {
+      log->check(dut->stat_recovery_cycles == uint32_t(model.recovery_time),
+                 "cycle %lu recovery time %u expected %d", cycle, dut->stat_recovery_cycles,
+                 model.recovery_time);
+    }
+    log->check(dut->flt_rb_window == model.window, "cycle %lu rb_window %d expected %d", cycle,
+               dut->flt_rb_window, model.window);
+    log->check(dut->flt_rb_limit == model.limit, "cycle %lu rb_limit %d expected %d", cycle,
+               dut->flt_rb_limit, model.limit);
+  }
+
+  void environment_after() {
+    bool halt = dut->rb_halt;
+
+    // main core: idle some cycles into the halt, then after the resume a refill, the wait of an
+    // armed device access for its response, and the first retirement
+    halted_for = halt ? halted_for + 1 : 0;
+    if (halt) refill_count = 0;
+    core_idle = halt && halted_for > setup.idle_delay;
+    retire_now = false;
+    if (trace.resumed && !halt && trace.retire_cycle == 0 && !setup.never_retire) {
+      if (refill_count < setup.refill) {
+        refill_count++;
+      } else if (armed) {
+        if (wait_left > 0) {
+          wait_left--;
+        } else {
+          armed = false;
+        }
+      } else {
+        retire_now = true;
+        trace.retire_cycle = cycle + 1;
+      }
+    }
+
+    // undo log: entries newest first, one a cycle
+    unwind_done_next = false;
+    if (dut->unwind_start) {
+      unwind_left = setup.undo_entries;
+      undo_pos = setup.target_undo + setup.undo_entries;
+    }
+    if (unwind_left == 0) {
+      unwind_done_next = true;
+      unwind_left = -1;
+      trace.unwind_done_cycle = cycle + 1;
+    } else if (unwind_left > 0) {
+      undo_pos--;
+      unwind_left--;
+    }
+
+    // checkpoint engine restore port, one cycle behind the index
+    rst_index_q = dut->rst_index;
+
+    // gate record
+    if (dut->gate_replay_arm) {
+      armed = setup.record_ours && dut->gate_replay_tag == setup.target_serial;
+      wait_left = setup.replay_wait;
+    }
+
+    // replay log
+    if (dut->replay_start && setup.target_step < dut->replay_horizon) {
+      replay_end_left = setup.replay_end_after;
+    }
+    if (replay_end_left >= 0 && trace.resumed) replay_end_left--;
+    if (replay_end_left < -1) replay_end_left = -1;
+
+    prev_mask = dut->cmp_mask;
+    prev_halt = halt;
+  }
+
+  void tick() {
+    apply();
+    dut->clk = 0;
+    dut->eval();
+    if (rst_n) check_reports();
+    observe();
+    bool wait = dut->gate_replay_wait;
+    if (rst_n) {
+      model.step(cycle, setup.active, vfy, vfy_step, dut->alarm, wait, dut->main_ret_valid,
+                 dut->gate_replay_armed, valid, valid_step);
+    } else {
+      model.reset();
+    }
+    if (quiesce) {
+      bool want = model.quiesce();
+      log->check(dut->flt_rb_interrupted == want, "cycle %lu interrupted %d expected %d", cycle,
+                 dut->flt_rb_interrupted, want);
+    } else {
+      log->check(!dut->flt_rb_interrupted, "cycle %lu interrupted without quiesce", cycle);
+    }
+    environment_after();
+    dut->clk = 1;
+    dut->eval();
+    sva_check(context.get(), log, cycle);
+    context->timeInc(1);
+    cycle++;
+    if (!rst_n || !por_rst_n) reset_stand_ins();
+  }
+
+  void reset_stand_ins() {
+    prev_mask = false;
+    prev_halt = false;
+    halted_for = 0;
+    core_idle = false;
+    unwind_left = -1;
+    unwind_done_next = false;
+    armed = false;
+    wait_left = 0;
+    refill_count = 0;
+    retire_now = false;
+    replay_end_left = -1;
+    if (!por_rst_n) model.por_reset();
+  }
+
+  void reset() {
+    rst_n = false;
+    por_rst_n = false;
+    for (int i = 0; i < 3; i++) tick();
+    rst_n = true;
+    por_rst_n = true;
+    tick();
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+
+  // verified events up to the given step count, one every other cycle
+  void verify_until(uint64_t last_step) {
+    for (uint64_t s = last_step > 20 ? last_step - 20 : 0; s <= last_step; s++) {
+      vfy = true;
+      vfy_step = s;
+      tick();
+      vfy = false;
+      tick();
+    }
+  }
+
+  void alarm() {
+    want_alarm = true;
+    tick();
+    want_alarm = false;
+  }
+
+  // runs until the rollback completes, escalates or gives up
+  void run_rollback(int limit = 2000) {
+    for (int i = 0; i < limit; i++) {
+      tick();
+      if (trace.recovered || trace.escalated) break;
+    }
+    run(3);
+  }
+};
+
+// checks of one completed rollback against the sequence table
+void check_sequence(TestLog& log, Bench& b) {
+  const Setup& s = b.setup;
+  const Trace& t = b.trace;
+  log.check(t.flushes == 1, "flush pulses %d", t.flushes);
+  log.check(t.idle_before_flush, "flush before the core reported idle");
+  log.check(t.unwind_starts == 1 && t.unwind_to == s.target_undo, "unwind starts %d to %x",
+            t.unwind_starts, t.unwind_to);
+  log.check(t.unwind_start_cycle > t.flush_cycle, "unwind before the flush");
+  log.check(int(t.restore_order.size()) == rb::kArchWords, "restored %zu words",
+            t.restore_order.size());
+  std::vector<int> seen(rb::kArchWords, 0);
+  for (int index : t.restore_order) {
+    if (index < rb::kArchWords) seen[index]++;
+  }
+  for (int i = 0; i < rb::kArchWords; i++) log.check(seen[i] == 1, "word %d restored %d times", i, seen[i]);
+  for (size_t i = 1; i < t.restore_cycles.size(); i++) {
+    log.check(t.restore_cycles[i] == t.restore_cycles[i - 1] + 1, "restore not one word a cycle");
+  }
+  if (!t.restore_cycles.empty()) {
+    log.check(t.restore_cycles.front() > t.flush_cycle, "restore before the flush");
+    log.check(t.restore_done_cycle > t.restore_cycles.back(), "shadow reset before the last word");
+  }
+  log.check(t.restore_bad_code == 0, "%d restore words with a wrong code", t.restore_bad_code);
+  log.check(t.restore_dones == 1 && t.restore_done_cycle >= t.unwind_done_cycle,
+            "restore done %d at %lu, unwind done at %lu", t.restore_dones, t.restore_done_cycle,
+            t.unwind_done_cycle);
+  log.check(t.replay_starts == 1 && t.replay_start_cycle > t.restore_done_cycle - 1,
+            "replay starts %d", t.replay_starts);
+  log.check(t.replay_from == s.target_replay && t.replay_step == s.target_step &&
+                t.replay_horizon == b.model.horizon,
+            "replay from %x step %lu horizon %lu expected %x %lu %lu", t.replay_from, t.replay_step,
+            t.replay_horizon, s.target_replay, s.target_step, b.model.horizon);
+  log.check(t.arms == 1 && t.arm_tag == s.target_serial && t.arm_cycle < t.resume_cycle,
+            "record armed %d times with tag %x", t.arms, t.arm_tag);
+  log.check(t.resumed && t.resume_cycle > t.replay_start_cycle, "no resume after the replay start");
+  log.check(!t.mask_gap, "comparators unmasked before the resume");
+  log.check(t.recovered == 1 && t.recovery_valid == 1, "recovered %d, recovery valid %d",
+            t.recovered, t.recovery_valid);
+  log.check(t.escalated == 0 && t.uncorr == 0 && t.mismatch == 0, "escalation %d", t.escalated);
+  log.check(t.rollback_seen && !t.rollback_after_f, "STATUS.ROLLBACK seen %d after F %d",
+            t.rollback_seen, t.rollback_after_f);
+}
+
+void test_rollback(TestLog& log, uint32_t seed, int entries) {
+  log.begin("rollback_undo_" + std::to_string(entries));
+  Bench b(&log, seed);
+  b.setup.undo_entries = entries;
+  b.setup.replay_end_after = 2;
+  b.reset();
+  b.verify_until(b.setup.verified_steps);
+  b.run(5);
+  b.alarm();
+  b.run_rollback();
+  check_sequence(log, b);
+  log.check(b.trace.horizon_reqs == 1, "past-horizon requests %d", b.trace.horizon_reqs);
+  log.check(b.trace.recovery_cycles <= uint32_t(rb::kLimit), "recovery time %u over the limit",
+            b.trace.recovery_cycles);
+  // the unwind dominates once the log holds more than the restore
+  if (entries == 256) {
+    log.check(b.trace.recovery_cycles > 256, "full log recovered in %u cycles",
+              b.trace.recovery_cycles);
+  }
+  std::printf("  undo entries %d: recovery time %u cycles\n", entries, b.trace.recovery_cycles);
+
+  // the window stays open until a checkpoint at or beyond the horizon is validated
+  b.run(10);
+  b.valid = true;
+  b.valid_step = b.model.horizon - 1;
+  b.tick();
+  b.valid = false;
+  log.check(b.model.phase == rb::Phase::kWindow, "window closed by an older checkpoint");
+  b.run(3);
+  b.valid = true;
+  b.valid_step = b.model.horizon;
+  b.tick();
+  b.valid = false;
+  b.run(3);
+
+  // a later alarm is a new rollback
+  b.trace = Trace();
+  b.refill_count = 0;
+  b.alarm();
+  b.run_rollback();
+  log.check(b.trace.recovered == 1 && b.trace.escalated == 0, "second rollback after the window");
+  log.end();
+}
+
+void test_past_horizon(TestLog& log, uint32_t seed) {
+  log.begin("past_horizon");
+  Bench b(&log, seed);
+  b.setup.target_step = 121;
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  b.run_rollback();
+  check_sequence(log, b);
+  log.check(b.model.horizon == 121, "horizon %lu", b.model.horizon);
+  log.check(b.trace.horizon_reqs == 1, "past-horizon cause raised %d times", b.trace.horizon_reqs);
+  log.end();
+}
+
+void test_replay_then_end(TestLog& log, uint32_t seed) {
+  log.begin("replay_end_requests_checkpoint");
+  Bench b(&log, seed);
+  b.setup.target_step = 90;
+  b.setup.replay_end_after = 30;
+  b.reset();
+  b.verify_until(130);
+  b.alarm();
+  b.run_rollback();
+  check_sequence(log, b);
+  log.check(b.trace.horizon_reqs == 0, "past-horizon cause at the resume");
+  b.run(40);
+  log.check(b.trace.horizon_reqs == 1, "replay end raised %d requests", b.trace.horizon_reqs);
+  log.end();
+}
+
+void test_record_armed(TestLog& log, uint32_t seed) {
+  log.begin("record_armed_wait");
+  Bench b(&log, seed);
+  b.setup.record_ours = true;
+  b.setup.replay_wait = 500;
+  b.setup.undo_entries = 3;
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  b.run_rollback(3000);
+  check_sequence(log, b);
+  // the recovery time leaves out the cycles spent waiting for the outstanding response
+  uint64_t span = b.trace.retire_cycle - b.model.alarm_cycle;
+  log.check(span > 500 && b.trace.recovery_cycles + 500 == span, "span %lu recovery time %u", span,
+            b.trace.recovery_cycles);
+  log.end();
+}
+
+void test_parked_access(TestLog& log, uint32_t seed) {
+  log.begin("parked_device_access");
+  Bench b(&log, seed);
+  b.setup.idle_delay = 100000;
+  b.setup.parked = true;
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  b.run_rollback();
+  check_sequence(log, b);
+  log.end();
+}
+
+void test_restore_words(TestLog& log, uint32_t seed) {
+  // a single-bit error in a restore word is corrected and reported, every word index
+  log.begin("restore_corrected_words");
+  for (int word : {0, 1, 31, 32, 33, 57}) {
+    Bench b(&log, seed);
+    b.setup.flip_word = word;
+    b.reset();
+    b.verify_until(120);
+    b.alarm();
+    b.run_rollback();
+    check_sequence(log, b);
+    log.check(b.trace.corr == 1, "word %d corrected reports %d", word, b.trace.corr);
+  }
+  log.end();
+}
+
+enum class Fault {
+  kUndoUncorr, kReplayUncorr, kRecordUncorr, kRestoreMain, kRestoreCheck,
+  kReplayMismatch, kGateMismatch, kRetireArmed, kUndoCorr, kReplayCorr, kRecordCorr
+};
+
+void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name) {
+  log.begin(std::string("escalation_") + name);
+  Bench b(&log, seed);
+  b.setup.undo_entries = 20;
+  b.setup.record_ours = fault == Fault::kRecordUncorr || fault == Fault::kRetireArmed ||
+                        fault == Fault::kRecordCorr || fault == Fault::kGateMismatch;
+  b.setup.replay_wait = 30;
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  bool injected = false;
+  for (int i = 0; i < 1000 && !b.trace.escalated; i++) {
+    b.inject_undo_uncorr = b.inject_undo_corr = false;
+    b.inject_replay_uncorr = b.inject_replay_corr = b.inject_replay_mismatch = false;
+    b.inject_restore_uncorr_main = b.inject_restore_uncorr_check = false;
+    b.inject_gate_mismatch = b.extra_retire = false;
+    b.inject_rec_single = b.inject_rec_double = false;
+    if (!injected) {
+      bool unwinding = b.trace.unwind_starts == 1 && b.trace.unwind_done_cycle == 0;
+      bool restoring = !b.trace.restore_order.empty() && b.trace.restore_dones == 0;
+      bool resumed = b.trace.resumed && !b.dut->rb_halt;
+      switch (fault) {
+        case Fault::kUndoUncorr: injected = b.inject_undo_uncorr = unwinding; break;
+        case Fault::kUndoCorr: injected = b.inject_undo_corr = unwinding; break;
+        case Fault::kReplayUncorr: injected = b.inject_replay_uncorr = resumed; break;
+        case Fault::kReplayCorr: injected = b.inject_replay_corr = resumed; break;
+        case Fault::kReplayMismatch: injected = b.inject_replay_mismatch = resumed; break;
+        case Fault::kRestoreMain: injected = b.inject_restore_uncorr_main = restoring; break;
+        case Fault::kRestoreCheck: injected = b.inject_restore_uncorr_check = restoring; break;
+        case Fault::kGateMismatch: injected = b.inject_gate_mismatch = resumed; break;
+        case Fault::kRetireArmed: injected = b.extra_retire = resumed && b.armed; break;
+        case Fault::kRecordUncorr:
+          injected = b.inject_rec_double = resumed && b.armed;
+          break;
+        case Fault::kRecordCorr:
+          b.inject_rec_single = b.armed;
+          injected = b.trace.corr > 0;
+          break;
+      }
+    }
+    b.tick();
+  }
+  b.inject_rec_single = false;
+  b.run(5);
+  bool corrected = fault == Fault::kUndoCorr || fault == Fault::kReplayCorr ||
+                   fault == Fault::kRecordCorr;
+  if (corrected) {
+    b.run_rollback();
+    log.check(b.trace.corr == 1 && b.trace.escalated == 0 && b.trace.recovered == 1,
+              "correction reports %d escalations %d recovered %d", b.trace.corr, b.trace.escalated,
+              b.trace.recovered);
+  } else {
+    bool uncorr = fault == Fault::kUndoUncorr || fault == Fault::kReplayUncorr ||
+                  fault == Fault::kRecordUncorr || fault == Fault::kRestoreMain ||
+                  fault == Fault::kRestoreCheck;
+    log.check(injected, "fault never injected");
+    log.check(b.trace.escalated == 1, "escalation reports %d", b.trace.escalated);
+    log.check(b.trace.uncorr == (uncorr ? 1 : 0) && b.trace.mismatch == (uncorr ? 0 : 1),
+              "log uncorrectable %d mismatch %d", b.trace.uncorr, b.trace.mismatch);
+    log.check(b.trace.recovered == 0, "escalated rollback reported as recovered");
+    log.check(b.dut->rb_halt && b.dut->cmp_mask, "cores released after the escalation");
+  }
+  log.end();
+}
+
+void test_second_alarm(TestLog& log, uint32_t seed, bool during_rollback) {
+  log.begin(during_rollback ? "second_alarm_before_f" : "second_alarm_in_window");
+  Bench b(&log, seed);
+  b.setup.refill = 12;
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  if (during_rollback) {
+    while (!b.trace.resumed && b.cycle < 2000) b.tick();
+    b.tick();
+    b.alarm();
+  } else {
+    b.run_rollback();
+    b.run(30);
+    b.alarm();
+  }
+  b.run(5);
+  log.check(b.trace.window == 1 && b.trace.escalated == 1, "window escalation %d escalated %d",
+            b.trace.window, b.trace.escalated);
+  log.check(b.trace.recovered == (during_rollback ? 0 : 1), "recovered %d", b.trace.recovered);
+  log.end();
+}
+
+void test_limit(TestLog& log, uint32_t seed, bool with_wait) {
+  log.begin(with_wait ? "limit_not_counting_wait" : "limit_escalates");
+  Bench b(&log, seed);
+  b.setup.undo_entries = 256;
+  if (with_wait) {
+    // the wait is not counted, so a rollback that spans more than 400 cycles still completes
+    b.setup.record_ours = true;
+    b.setup.replay_wait = 300;
+  } else {
+    b.setup.never_retire = true;
+  }
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  b.run_rollback(3000);
+  if (with_wait) {
+    log.check(b.trace.recovered == 1 && b.trace.limit == 0, "recovered %d limit %d",
+              b.trace.recovered, b.trace.limit);
+    log.check(b.trace.retire_cycle - b.model.alarm_cycle > uint64_t(rb::kLimit), "span too short");
+  } else {
+    log.check(b.trace.limit == 1 && b.trace.escalated == 1 && b.trace.recovered == 0,
+              "limit %d escalated %d", b.trace.limit, b.trace.escalated);
+  }
+  log.end();
+}
+
+void test_reset_during_rollback(TestLog& log, uint32_t seed) {
+  log.begin("rst_n_during_rollback");
+  Bench b(&log, seed);
+  b.setup.undo_entries = 100;
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  b.run(40);
+  // quiesce cycle, then the functional reset alone
+  b.quiesce = true;
+  b.tick();
+  b.quiesce = false;
+  log.check(b.trace.interrupted == 1, "interrupted reports %d", b.trace.interrupted);
+  b.rst_n = false;
+  b.run(4);
+  b.rst_n = true;
+  b.tick();
+  log.check(!b.dut->rb_halt && !b.dut->cmp_mask && !b.dut->stat_rollback,
+            "controller not idle after the functional reset");
+  // a functional reset outside a rollback reports nothing
+  b.run(5);
+  b.quiesce = true;
+  b.tick();
+  b.quiesce = false;
+  b.rst_n = false;
+  b.run(2);
+  b.rst_n = true;
+  b.tick();
+  log.check(b.trace.interrupted == 1, "interrupted reports %d after a quiet reset",
+            b.trace.interrupted);
+  // a rollback right after the reset completes
+  b.trace = Trace();
+  b.refill_count = 0;
+  b.verify_until(60);
+  b.setup.target_step = 40;
+  b.alarm();
+  b.run_rollback();
+  check_sequence(log, b);
+  log.end();
+}
+
+void test_split_idle(TestLog& log, uint32_t seed) {
+  log.begin("split_mode_idle");
+  Bench b(&log, seed);
+  b.setup.active = false;
+  b.reset();
+  b.verify_until(40);
+  for (int i = 0; i < 5; i++) {
+    b.alarm();
+    b.run(30);
+  }
+  log.check(b.trace.halt_in_split == 0 && b.trace.flushes == 0 && b.trace.unwind_starts == 0 &&
+                b.trace.restore_order.empty() && b.trace.arms == 0 && b.trace.replay_starts == 0,
+            "split mode activity");
+  log.end();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = seed_from_args(argc, argv, 1);
+  TestLog log;
+  test_rollback(log, seed, 0);
+  test_rollback(log, seed, 1);
+  test_rollback(log, seed, 256);
+  test_past_horizon(log, seed);
+  test_replay_then_end(log, seed);
+  test_record_armed(log, seed);
+  test_parked_access(log, seed);
+  test_restore_words(log, seed);
+  test_escalation(log, seed, Fault::kUndoUncorr, "undo_uncorrectable");
+  test_escalation(log, seed, Fault::kReplayUncorr, "replay_uncorrectable");
+  test_escalation(log, seed, Fault::kRecordUncorr, "record_uncorrectable");
+  test_escalation(log, seed, Fault::kRestoreMain, "restore_main");
+  test_escalation(log, seed, Fault::kRestoreCheck, "restore_checker");
+  test_escalation(log, seed, Fault::kReplayMismatch, "replay_mismatch");
+  test_escalation(log, seed, Fault::kGateMismatch, "record_mismatch");
+  test_escalation(log, seed, Fault::kRetireArmed, "retire_while_armed");
+  test_escalation(log, seed, Fault::kUndoCorr, "undo_corrected");
+  test_escalation(log, seed, Fault::kReplayCorr, "replay_corrected");
+  test_escalation(log, seed, Fault::kRecordCorr, "record_corrected");
+  test_second_alarm(log, seed, true);
+  test_second_alarm(log, seed, false);
+  test_limit(log, seed, false);
+  test_limit(log, seed, true);
+  test_reset_during_rollback(log, seed);
+  test_split_idle(log, seed);
+  return log.finish("tb_rb");
+}

@@ -1,0 +1,553 @@
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcw_recovery.h"
+#include "bus_tb.h"
+#include "rb_model.h"
+#include "tcm_model.h"
+#include "verilated.h"
+
+namespace {
+
+const int kGprs = 32;
+const int kTapWords = 27;
+const uint32_t kBootAddr = 0x80000000u;
+
+tcm::Secded secded;
+
+uint64_t mix(uint64_t x) {
+  x ^= x >> 31;
+  x *= 0x9E3779B97F4A7C15ull;
+  x ^= x >> 29;
+  return x;
+}
+
+// architectural state of the stand-in core at an instruction boundary
+struct ArchState {
+  uint64_t step = 0;
+  std::vector<uint64_t> gpr = std::vector<uint64_t>(kGprs, 0);
+  std::vector<uint64_t> tap = std::vector<uint64_t>(kTapWords, 0);
+  uint32_t undo_count = 0;
+};
+
+struct RetireEvent {
+  bool valid = false;
+  uint64_t step = 0;
+  int rd = 0;
+  uint64_t data = 0;
+};
+
+struct UndoEntry {
+  bool valid = false;
+  uint32_t addr = 0;
+  uint64_t data = 0;
+};
+
+// main core, comparator delay, gate and tcm stand-ins around the recovery subsystem
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vcw_recovery> dut;
+  TestLog* log;
+  uint64_t cycle = 0;
+  std::mt19937 rng;
+
+  // core
+  ArchState arch;
+  bool split = false;
+  uint32_t interval = 256;
+  bool unwind_stalls = true;
+  uint64_t horizon_at_alarm = 0;
+  bool halted = false;
+  int halted_for = 0;
+  int freeze = 0;
+  bool tap_now = false;
+  bool store_every = false;
+  int store_period = 0;
+  bool pause = false;
+  std::deque<RetireEvent> delay = std::deque<RetireEvent>(2);
+  std::vector<UndoEntry> undo;
+  std::deque<UndoEntry> appends = std::deque<UndoEntry>(2);
+  std::map<uint64_t, ArchState> taps;
+  ArchState validated;
+  uint64_t last_tap_step = 0;
+  std::map<uint64_t, uint64_t> retired_at;
+  bool alarm = false;
+
+  // gate stand-in
+  bool gate_req = false;
+  bool rec_valid = false;
+  uint32_t rec_tag = 0;
+  bool armed = false;
+
+  // observations
+  std::vector<UndoEntry> unwound;
+  std::vector<int> restore_index;
+  std::vector<uint64_t> restore_data;
+  int restore_bad = 0;
+  int flushes = 0;
+  size_t undo_at_flush = 0;
+  int validations = 0;
+  int arms = 0;
+  uint32_t arm_tag = 0;
+  int ckpt_done = 0;
+  uint32_t ckpt_tag = 0;
+  int recovered = 0;
+  uint32_t recovery_time = 0;
+  int escalated = 0;
+  int replay_cycles = 0;
+  int ckpt_reqs = 0;
+  int halt_cycles = 0;
+  uint64_t alarm_cycle = 0;
+  uint64_t first_retire = 0;
+  bool resumed = false;
+
+  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed) {
+    context.reset(new VerilatedContext);
+    context->randReset(2);
+    context->fatalOnError(false);
+    dut.reset(new Vcw_recovery(context.get()));
+    dut->clk = 0;
+    dut->rst_n = 1;
+    dut->por_rst_n = 1;
+    dut->eval();
+  }
+
+  ~Bench() { dut->final(); }
+
+  static void put64(uint32_t* words, int index, uint64_t value) {
+    words[2 * index] = uint32_t(value);
+    words[2 * index + 1] = uint32_t(value >> 32);
+  }
+
+  void fill_tap() {
+    arch.tap[0] = kBootAddr + 4 * arch.step;
+    for (int k = 1; k < kTapWords; k++) arch.tap[k] = mix(arch.step * 64 + k);
+    // mode word: machine mode, step count
+    arch.tap[1] = 3;
+    arch.tap[2] = arch.step;
+  }
+
+  void apply() {
+    dut->func_quiesce = 0;
+    dut->cfg_split = split;
+    dut->cfg_ckpt_interval = interval;
+    dut->cfg_boot_addr = kBootAddr;
+    dut->safe_state = 0;
+    dut->cmp_alarm = alarm;
+
+    // old-data tap of a store accepted two cycles ago
+    const UndoEntry& append = appends.front();
+    dut->undo_valid = append.valid;
+    dut->undo_addr = append.valid ? append.addr : 0;
+    dut->undo_data = append.valid ? append.data : 0;
+    dut->clk = 0;
+    dut->eval();
+
+    // retire port at the core and two cycles later at the comparator, a store only with a
+    // free entry
+    RetireEvent event;
+    bool store = false;
+    bool can_run = !halted && freeze == 0 && !tap_now && !pause;
+    if (can_run) {
+      store = store_every || (store_period > 0 && arch.step % store_period == 0);
+      if (store && !dut->undo_ready) can_run = false;
+    }
+    if (can_run) {
+      event.valid = true;
+      event.step = arch.step;
+      event.rd = int(arch.step % 31) + 1;
+      event.data = mix(arch.step + 7);
+    }
+    dut->main_ret_valid = event.valid;
+    dut->main_ret_step = event.step;
+    dut->main_ret_input_read = 0;
+    dut->main_ret_trap_kind = 0;
+    dut->main_ret_trap_cause = 0;
+    dut->main_stat_idle = halted && halted_for > 2;
+    dut->main_ckpt_hold = freeze > 0 || tap_now;
+    dut->main_ckpt_tap_valid = tap_now;
+    if (tap_now) {
+      fill_tap();
+      for (int k = 0; k < kTapWords; k++) put64(dut->main_ckpt_tap_data.data(), k, arch.tap[k]);
+    }
+    const RetireEvent& late = delay.front();
+    dut->cmp_ret_valid = late.valid;
+    dut->cmp_ret_insn = late.valid ? 0x00000013 : 0;
+    dut->cmp_ret_step = late.step;
+    dut->cmp_ret_rd = late.rd;
+    dut->cmp_ret_rd_we = late.valid;
+    dut->cmp_ret_rd_data = late.data;
+    dut->cmp_ret_input_read = 0;
+    dut->cmp_ret_trap_kind = 0;
+    dut->cmp_ret_trap_cause = 0;
+    dut->restore_uncorr_main = 0;
+    dut->restore_uncorr_check = 0;
+    dut->gate_ckpt_req = gate_req;
+    dut->gate_ckpt_wait = 0;
+    dut->gate_dev_parked = 0;
+    dut->gate_replay_armed = armed;
+    dut->gate_replay_wait = 0;
+    dut->gate_replay_mismatch = 0;
+    dut->gate_rec_valid = rec_valid;
+    dut->gate_rec_tag = rec_tag;
+    dut->gate_rec_single = 0;
+    dut->gate_rec_double = 0;
+    dut->unwind_ready = !unwind_stalls || rng() % 4 != 0;
+    pending_event = event;
+    pending_store = store && event.valid;
+  }
+
+  RetireEvent pending_event;
+  bool pending_store = false;
+
+  void after_eval() {
+    if (dut->rb_ckpt_req) ckpt_reqs++;
+    if (dut->unwind_valid && dut->unwind_ready) {
+      unwound.push_back({true, uint32_t(dut->unwind_addr), uint64_t(dut->unwind_data)});
+    }
+    if (dut->rb_restore_valid) {
+      uint64_t data = uint64_t(dut->rb_restore_code[0]) | (uint64_t(dut->rb_restore_code[1]) << 32);
+      uint8_t check = uint8_t(dut->rb_restore_code[2] & 0xFF);
+      tcm::Secded::Decoded d = secded.decode(data, check, dut->rb_restore_index);
+      if (d.single || d.dbl) restore_bad++;
+      restore_index.push_back(dut->rb_restore_index);
+      restore_data.push_back(d.data);
+    }
+    if (dut->rb_flush) {
+      flushes++;
+      undo_at_flush = undo.size();
+    }
+    if (dut->stat_ckpt_valid) validations++;
+    if (dut->gate_replay_arm) {
+      arms++;
+      arm_tag = dut->gate_replay_tag;
+      armed = rec_valid && rec_tag == dut->gate_replay_tag;
+    }
+    if (dut->gate_ckpt_done) {
+      ckpt_done++;
+      ckpt_tag = dut->gate_ckpt_tag;
+      // the access is committed with that tag
+      rec_valid = true;
+      rec_tag = dut->gate_ckpt_tag;
+    } else if (dut->gate_rec_retire) {
+      rec_valid = false;
+    }
+    if (dut->flt_recovered) recovered++;
+    if (dut->stat_recovery_valid) recovery_time = dut->stat_recovery_cycles;
+    if (dut->flt_escalated) escalated++;
+    if (dut->rb_replay_active) replay_cycles++;
+    if (dut->rb_halt) halt_cycles++;
+    if (!split && dut->cmp_alarm) {
+      log->check(!dut->rb_ckpt_req || !dut->stat_rollback, "cycle %lu request during rollback", cycle);
+    }
+  }
+
+  void advance() {
+    // core side effects of this cycle
+    bool halt = dut->rb_halt;
+    if (pending_event.valid) {
+      retired_at[pending_event.step] = cycle;
+      arch.gpr[pending_event.rd] = pending_event.data;
+      arch.step++;
+      if (resumed && first_retire == 0) first_retire = cycle;
+    }
+    if (tap_now) {
+      ArchState snap = arch;
+      snap.undo_count = uint32_t(undo.size());
+      taps[arch.step] = snap;
+      last_tap_step = arch.step;
+      tap_now = false;
+    } else if (freeze > 0) {
+      freeze--;
+      if (freeze == 0) tap_now = true;
+    }
+    if (dut->rb_ckpt_req && !halt) freeze = 2;
+    if (dut->stat_ckpt_valid) {
+      validated = taps[last_tap_step];
+    }
+    if (dut->rb_restore_valid) {
+      int index = restore_index.back();
+      uint64_t data = restore_data.back();
+      if (index >= 1 && index < kGprs) arch.gpr[index] = data;
+      if (index == 33) arch.step = data;
+    }
+    if (dut->rb_flush) {
+      freeze = 0;
+      tap_now = false;
+    }
+    if (halt && !halted) halted_for = 0;
+    if (!halt && halted) resumed = true;
+    halted = halt;
+    halted_for++;
+    delay.push_back(pending_event);
+    delay.pop_front();
+    if (appends.front().valid) undo.push_back(appends.front());
+    UndoEntry next;
+    if (pending_store) {
+      next.valid = true;
+      next.addr = uint32_t(mix(pending_event.step) & 0x1FFF);
+      next.data = mix(pending_event.step + 99);
+    }
+    appends.push_back(next);
+    appends.pop_front();
+  }
+
+  void tick() {
+    apply();
+    dut->clk = 0;
+    dut->eval();
+    after_eval();
+    advance();
+    dut->clk = 1;
+    dut->eval();
+    sva_check(context.get(), log, cycle);
+    context->timeInc(1);
+    cycle++;
+  }
+
+  void reset() {
+    dut->rst_n = 0;
+    dut->por_rst_n = 0;
+    for (int i = 0; i < 3; i++) {
+      dut->clk = 0;
+      dut->eval();
+      dut->clk = 1;
+      dut->eval();
+      context->timeInc(1);
+    }
+    dut->rst_n = 1;
+    dut->por_rst_n = 1;
+    // the logs initialize their entries after reset
+    for (int i = 0; i < 300 && !dut->undo_ready; i++) {
+      pause = true;
+      tick();
+    }
+    pause = false;
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  }
+
+  void raise_alarm();
+};
+
+// the step after the newest event whose compare passed before the alarm
+uint64_t expected_horizon(const Bench& b) {
+  uint64_t horizon = 0;
+  for (const auto& entry : b.retired_at) {
+    if (entry.second + 4 < b.alarm_cycle) horizon = entry.first + 1;
+  }
+  return horizon;
+}
+
+void Bench::raise_alarm() {
+  {
+    alarm = true;
+    alarm_cycle = cycle;
+    horizon_at_alarm = expected_horizon(*this);
+    tick();
+    alarm = false;
+  }
+}
+
+void clear_observations(Bench& b) {
+  b.unwound.clear();
+  b.restore_index.clear();
+  b.restore_data.clear();
+  b.restore_bad = 0;
+  b.flushes = 0;
+  b.arms = 0;
+  b.recovered = 0;
+  b.recovery_time = 0;
+  b.escalated = 0;
+  b.replay_cycles = 0;
+  b.first_retire = 0;
+  b.resumed = false;
+}
+
+void check_rollback(TestLog& log, Bench& b, const ArchState& target, uint64_t horizon) {
+  size_t undo_before = b.undo_at_flush;
+  log.check(b.flushes == 1, "flushes %d", b.flushes);
+  log.check(b.restore_index.size() == size_t(rb::kArchWords), "restored %zu words",
+            b.restore_index.size());
+  log.check(b.restore_bad == 0, "%d restore codewords flagged", b.restore_bad);
+  for (size_t i = 0; i < b.restore_index.size() && i < size_t(rb::kArchWords); i++) {
+    int index = b.restore_index[i];
+    uint64_t want = index == 0 ? target.tap[0]
+                    : index < kGprs ? target.gpr[index]
+                                    : target.tap[index - kGprs + 1];
+    log.check(index == int(i) && b.restore_data[i] == want,
+              "restore word %zu index %d data %016lx expected %016lx", i, index, b.restore_data[i],
+              want);
+  }
+  // every store after the target's boundary, newest first
+  size_t expect = undo_before - target.undo_count;
+  log.check(b.unwound.size() == expect, "unwound %zu entries expected %zu", b.unwound.size(),
+            expect);
+  for (size_t i = 0; i < b.unwound.size() && i < expect; i++) {
+    const UndoEntry& want = b.undo[undo_before - 1 - i];
+    log.check(b.unwound[i].addr == want.addr && b.unwound[i].data == want.data,
+              "unwind write %zu addr %x data %016lx expected %x %016lx", i, b.unwound[i].addr,
+              b.unwound[i].data, want.addr, want.data);
+  }
+  log.check(b.recovered == 1 && b.escalated == 0, "recovered %d escalated %d", b.recovered,
+            b.escalated);
+  log.check(b.first_retire > b.alarm_cycle &&
+                b.recovery_time == uint32_t(b.first_retire - b.alarm_cycle),
+            "recovery time %u, F - T is %lu", b.recovery_time, b.first_retire - b.alarm_cycle);
+  log.check(b.recovery_time <= uint32_t(rb::kLimit), "recovery time %u over the limit",
+            b.recovery_time);
+  bool replay = target.step < horizon;
+  log.check((b.replay_cycles > 0) == replay, "replay active %d cycles, target %lu horizon %lu",
+            b.replay_cycles, target.step, horizon);
+  log.check(b.arch.step >= target.step, "core resumed at step %lu below %lu", b.arch.step,
+            target.step);
+}
+
+// waits for a validated checkpoint with nothing stored after it
+void settle_on_checkpoint(Bench& b) {
+  int before = b.validations;
+  for (int i = 0; i < 3000 && b.validations == before; i++) b.tick();
+}
+
+void test_entries(TestLog& log, uint32_t seed, int entries) {
+  log.begin("recovery_undo_" + std::to_string(entries));
+  Bench b(&log, seed);
+  // the full log measures the recovery time with the unwind port always ready
+  b.unwind_stalls = entries < 256;
+  b.reset();
+  settle_on_checkpoint(b);
+  // a long interval from here, so the undo log reaches its high-water mark first
+  b.interval = 4096;
+  int validations = b.validations;
+  b.store_every = true;
+  for (int i = 0; i < 2000; i++) {
+    size_t since = b.undo.size() - b.validated.undo_count;
+    if (since >= size_t(entries)) break;
+    b.tick();
+  }
+  b.store_every = false;
+  size_t undo_before = b.undo.size();
+  log.check(undo_before - b.validated.undo_count == size_t(entries), "%zu entries since the target",
+            undo_before - b.validated.undo_count);
+  ArchState target = b.validated;
+  int later = b.validations - validations;
+  clear_observations(b);
+  b.raise_alarm();
+  for (int i = 0; i < 1200 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(20);
+  uint64_t horizon = b.horizon_at_alarm;
+  // a high-water tap taken after the target is dropped by the alarm, so nothing else became the target
+  log.check(later == 0, "%d validations after the target", later);
+  check_rollback(log, b, target, horizon);
+  std::printf("  undo entries %d: recovery time %u cycles\n", entries, b.recovery_time);
+  b.run(600);
+  log.check(b.escalated == 0, "escalation after the rollback");
+  log.end();
+}
+
+void test_past_horizon(TestLog& log, uint32_t seed, bool at_horizon) {
+  log.begin(at_horizon ? "recovery_past_horizon" : "recovery_replay");
+  Bench b(&log, seed);
+  b.reset();
+  settle_on_checkpoint(b);
+  if (!at_horizon) b.run(30);
+  ArchState target = b.validated;
+  clear_observations(b);
+  b.raise_alarm();
+  for (int i = 0; i < 1200 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(20);
+  uint64_t horizon = b.horizon_at_alarm;
+  log.check(at_horizon == (horizon == target.step), "horizon %lu target %lu", horizon, target.step);
+  check_rollback(log, b, target, horizon);
+  b.run(600);
+  log.check(b.escalated == 0, "escalation after the rollback");
+  log.end();
+}
+
+void test_record_arm(TestLog& log, uint32_t seed) {
+  log.begin("recovery_record_arm");
+  Bench b(&log, seed);
+  b.reset();
+  settle_on_checkpoint(b);
+  b.run(20);
+  // device access: its own checkpoint, then the commit with that tag
+  int done = b.ckpt_done;
+  b.gate_req = true;
+  b.tick();
+  b.gate_req = false;
+  for (int i = 0; i < 40 && b.ckpt_done == done; i++) b.tick();
+  log.check(b.ckpt_done == done + 1, "gate checkpoint answered %d times", b.ckpt_done - done);
+  uint32_t tag = b.ckpt_tag;
+  b.run(3);
+  clear_observations(b);
+  b.raise_alarm();
+  for (int i = 0; i < 1200 && !b.resumed; i++) b.tick();
+  log.check(b.arms == 1 && b.arm_tag == tag && b.armed, "arms %d tag %x record %x armed %d", b.arms,
+            b.arm_tag, tag, b.armed);
+  log.check(b.dut->rb_irq_holdoff, "interrupts not held off while the record is armed");
+  b.armed = false;
+  for (int i = 0; i < 1200 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(600);
+  log.check(b.recovered == 1 && b.escalated == 0, "recovered %d escalated %d", b.recovered,
+            b.escalated);
+
+  // a later validation retires the record, so the next rollback does not arm it
+  settle_on_checkpoint(b);
+  b.run(10);
+  clear_observations(b);
+  b.raise_alarm();
+  for (int i = 0; i < 1200 && !b.resumed; i++) b.tick();
+  log.check(b.arms == 1 && !b.armed, "stale record armed");
+  b.run(600);
+  log.end();
+}
+
+void test_split(TestLog& log, uint32_t seed) {
+  log.begin("recovery_split_idle");
+  Bench b(&log, seed);
+  b.split = true;
+  b.reset();
+  b.run(600);
+  int done = b.ckpt_done;
+  b.gate_req = true;
+  b.apply();
+  b.dut->clk = 0;
+  b.dut->eval();
+  log.check(b.dut->gate_ckpt_done, "split gate request not answered at once");
+  b.tick();
+  b.gate_req = false;
+  b.run(5);
+  log.check(b.ckpt_done == done + 1, "split gate answers %d", b.ckpt_done - done);
+  b.raise_alarm();
+  b.run(100);
+  log.check(b.ckpt_reqs == 0 && b.validations == 0 && b.halt_cycles == 0 && b.flushes == 0 &&
+                b.restore_index.empty() && b.unwound.empty(),
+            "split activity: requests %d validations %d halt %d", b.ckpt_reqs, b.validations,
+            b.halt_cycles);
+  log.end();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = seed_from_args(argc, argv, 1);
+  TestLog log;
+  test_entries(log, seed, 0);
+  test_entries(log, seed, 1);
+  test_entries(log, seed, 256);
+  test_past_horizon(log, seed, true);
+  test_past_horizon(log, seed, false);
+  test_record_arm(log, seed);
+  test_split(log, seed);
+  return log.finish("tb_recovery");
+}

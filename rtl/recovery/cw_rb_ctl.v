@@ -1,0 +1,474 @@
+module cw_rb_ctl (
+    clk,
+    rst_n,
+    por_rst_n,
+    func_quiesce,
+    cfg_active,
+    safe_state,
+    alarm,
+    cmp_mask,
+    main_stat_idle,
+    main_ret_valid,
+    vfy_valid,
+    vfy_step,
+    stream_stop,
+    rb_start,
+    rb_halt,
+    rb_flush,
+    target_step,
+    target_serial,
+    target_undo,
+    target_replay,
+    valid_pulse,
+    valid_step,
+    unwind_start,
+    unwind_to,
+    unwind_done,
+    undo_err_corr,
+    undo_err_uncorr,
+    rst_index,
+    rst_code,
+    restore_valid,
+    restore_index,
+    restore_code,
+    restore_uncorr_main,
+    restore_uncorr_check,
+    restore_done,
+    replay_start,
+    replay_from,
+    replay_step,
+    replay_horizon,
+    replay_end,
+    replay_mismatch,
+    replay_err_corr,
+    replay_err_uncorr,
+    horizon_req,
+    gate_replay_arm,
+    gate_replay_tag,
+    gate_replay_armed,
+    gate_replay_wait,
+    gate_replay_mismatch,
+    gate_rec_single,
+    gate_rec_double,
+    gate_dev_parked,
+    stat_rollback,
+    stat_recovery_valid,
+    stat_recovery_cycles,
+    flt_log_corr,
+    flt_log_uncorr,
+    flt_recovered,
+    flt_escalated,
+    flt_rb_window,
+    flt_rb_limit,
+    flt_rb_mismatch,
+    flt_rb_interrupted
+);
+
+  // shared constant tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_arch.vh"
+  `include "cw_tcm_defs.vh"
+  `include "cw_recovery.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam REG_DATA_W = 32;
+
+  // sequence states
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_HALT = 3'd1;
+  localparam [STATE_W-1:0] ST_RESTORE = 3'd2;
+  localparam [STATE_W-1:0] ST_SETUP = 3'd3;
+  localparam [STATE_W-1:0] ST_RESUME = 3'd4;
+  localparam [STATE_W-1:0] ST_WINDOW = 3'd5;
+  localparam [STATE_W-1:0] ST_STOP = 3'd6;
+
+  // the tcm delivers the old-data tap of an accepted store a few cycles after the flush
+  localparam DRAIN_W = 3;
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3'd4;
+
+  // a parked device access keeps the core busy, so the flush goes ahead after this many halted cycles
+  localparam [DRAIN_W-1:0] PARK_CYCLES = 3'd4;
+
+  // restore words are decoded in the top, the checker copy two cycles later through the skew
+  localparam [DRAIN_W-1:0] DECODE_CYCLES = 3'd4;
+
+  // the replay log fetches its first entry before the core resumes
+  localparam [DRAIN_W-1:0] SETTLE_CYCLES = 3'd2;
+
+  localparam [CW_ARCH_IDX_W-1:0] LAST_WORD = CW_ARCH_WORDS - 1;
+  localparam [CW_RB_COUNT_W-1:0] LIMIT = CW_RB_LIMIT;
+  localparam [CW_STEP_W-1:0] STEP_ONE = {{(CW_STEP_W - 1) {1'b0}}, 1'b1};
+
+  input wire clk;
+  input wire rst_n;
+  input wire por_rst_n;
+  input wire func_quiesce;
+  input wire cfg_active;
+  input wire safe_state;
+
+  // comparator
+  input wire alarm;
+  output wire cmp_mask;
+
+  // main core
+  input wire main_stat_idle;
+  input wire main_ret_valid;
+
+  // verified stream
+  input wire vfy_valid;
+  input wire [CW_STEP_W-1:0] vfy_step;
+  output wire stream_stop;
+
+  // core control
+  output wire rb_start;
+  output wire rb_halt;
+  output reg rb_flush;
+
+  // checkpoint engine
+  input wire [CW_STEP_W-1:0] target_step;
+  input wire [CW_CKPT_TAG_W-1:0] target_serial;
+  input wire [CW_UNDO_POS_W-1:0] target_undo;
+  input wire [CW_REPLAY_POS_W-1:0] target_replay;
+  input wire valid_pulse;
+  input wire [CW_STEP_W-1:0] valid_step;
+
+  // undo log
+  output reg unwind_start;
+  output wire [CW_UNDO_POS_W-1:0] unwind_to;
+  input wire unwind_done;
+  input wire undo_err_corr;
+  input wire undo_err_uncorr;
+
+  // restore
+  output wire [CW_ARCH_IDX_W-1:0] rst_index;
+  input wire [CW_RESTORE_CODE_W-1:0] rst_code;
+  output reg restore_valid;
+  output reg [CW_ARCH_IDX_W-1:0] restore_index;
+  output wire [CW_RESTORE_CODE_W-1:0] restore_code;
+  input wire restore_uncorr_main;
+  input wire restore_uncorr_check;
+  output reg restore_done;
+
+  // replay log
+  output reg replay_start;
+  output wire [CW_REPLAY_POS_W-1:0] replay_from;
+  output wire [CW_STEP_W-1:0] replay_step;
+  output wire [CW_STEP_W-1:0] replay_horizon;
+  input wire replay_end;
+  input wire replay_mismatch;
+  input wire replay_err_corr;
+  input wire replay_err_uncorr;
+  output reg horizon_req;
+
+  // commit gate
+  output reg gate_replay_arm;
+  output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
+  input wire gate_replay_armed;
+  input wire gate_replay_wait;
+  input wire gate_replay_mismatch;
+  input wire gate_rec_single;
+  input wire gate_rec_double;
+  input wire gate_dev_parked;
+
+  // status and fault reports
+  output wire stat_rollback;
+  output reg stat_recovery_valid;
+  output reg [REG_DATA_W-1:0] stat_recovery_cycles;
+  output reg flt_log_corr;
+  output reg flt_log_uncorr;
+  output reg flt_recovered;
+  output reg flt_escalated;
+  output reg flt_rb_window;
+  output reg flt_rb_limit;
+  output reg flt_rb_mismatch;
+  output wire flt_rb_interrupted;
+
+  reg [STATE_W-1:0] rb_state_q;
+  reg [CW_STEP_W-1:0] horizon_live_q;
+  reg [CW_STEP_W-1:0] horizon_q;
+  reg past_horizon_q;
+  reg mask_q;
+  reg stop_q;
+  reg flushed_q;
+  reg [DRAIN_W-1:0] delay_q;
+  reg [CW_RB_COUNT_W-1:0] count_q;
+  reg unwind_busy_q;
+  reg restore_busy_q;
+  reg [CW_ARCH_IDX_W-1:0] word_q;
+  reg setup_first_q;
+  reg rec_armed_q;
+  reg open_q;
+
+  wire busy;
+  wire start;
+  wire second_alarm;
+  wire counted;
+  wire first_retire;
+  wire over_limit;
+  wire restore_single;
+  wire restore_last;
+  wire restore_finished;
+  wire window_close;
+  wire esc_window;
+  wire esc_limit;
+  wire esc_uncorr;
+  wire esc_mismatch;
+  wire escalate;
+  wire complete;
+  wire gate_rec_uncorr;
+
+  // start and status
+  assign busy = (rb_state_q != ST_IDLE);
+  assign start = cfg_active && !safe_state && alarm && !busy;
+  assign rb_start = start;
+  assign rb_halt = start || (rb_state_q == ST_HALT) || (rb_state_q == ST_RESTORE) ||
+      (rb_state_q == ST_SETUP) || (rb_state_q == ST_STOP);
+  assign stat_rollback = (rb_state_q == ST_HALT) || (rb_state_q == ST_RESTORE) ||
+      (rb_state_q == ST_SETUP) || (rb_state_q == ST_RESUME);
+
+  // masked from the alarm until the resume, and for good after an escalation
+  assign cmp_mask = start || mask_q;
+  assign stream_stop = stop_q;
+
+  // an alarm right after a masked cycle cannot come from a new compare
+  assign second_alarm = busy && (rb_state_q != ST_STOP) && alarm && !mask_q;
+
+  // recovery time, without the cycles the replayed access waits for its response
+  assign counted = !gate_replay_wait;
+  assign first_retire = (rb_state_q == ST_RESUME) && main_ret_valid;
+  assign over_limit = stat_rollback && counted && (count_q == LIMIT);
+
+  // restore sequence
+  assign rst_index = word_q;
+  assign restore_code = rst_code;
+  assign restore_last = restore_busy_q && (word_q == LAST_WORD);
+  assign restore_finished = !unwind_busy_q && !restore_busy_q && !restore_valid &&
+      (delay_q == {DRAIN_W{1'b0}});
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cw_secded_dec #(
+      .ADDR_W(CW_ARCH_IDX_W)
+  ) u_restore_dec (
+      .dec_code    (rst_code),
+      .dec_addr    (restore_index),
+      .dec_data    (),
+      .dec_single  (restore_single),
+      .dec_double  (),
+      .dec_syndrome()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // targets and replay setup
+  assign unwind_to = target_undo;
+  assign replay_from = target_replay;
+  assign replay_step = target_step;
+  assign replay_horizon = horizon_q;
+  assign gate_replay_tag = target_serial;
+  assign window_close = valid_pulse && (valid_step >= horizon_q);
+
+  // escalation rules
+  assign gate_rec_uncorr = gate_rec_double && (rec_armed_q || gate_replay_armed);
+  assign esc_window = second_alarm;
+  assign esc_limit = over_limit;
+  assign esc_uncorr = busy && (rb_state_q != ST_STOP) && (undo_err_uncorr || replay_err_uncorr ||
+      restore_uncorr_main || restore_uncorr_check || gate_rec_uncorr);
+  assign esc_mismatch = busy && (rb_state_q != ST_STOP) && (replay_mismatch ||
+      (gate_replay_mismatch && !gate_rec_uncorr) || (main_ret_valid && gate_replay_armed));
+  assign escalate = esc_window || esc_limit || esc_uncorr || esc_mismatch;
+  assign complete = first_retire && !escalate;
+
+  // sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_state_q <= ST_IDLE;
+      horizon_live_q <= {CW_STEP_W{1'b0}};
+      horizon_q <= {CW_STEP_W{1'b0}};
+      past_horizon_q <= 1'b0;
+      mask_q <= 1'b0;
+      stop_q <= 1'b0;
+      flushed_q <= 1'b0;
+      delay_q <= {DRAIN_W{1'b0}};
+      count_q <= {CW_RB_COUNT_W{1'b0}};
+      unwind_busy_q <= 1'b0;
+      restore_busy_q <= 1'b0;
+      word_q <= CW_ARCH_PC;
+      setup_first_q <= 1'b0;
+      rec_armed_q <= 1'b0;
+      rb_flush <= 1'b0;
+      unwind_start <= 1'b0;
+      restore_valid <= 1'b0;
+      restore_index <= CW_ARCH_PC;
+      restore_done <= 1'b0;
+      replay_start <= 1'b0;
+      horizon_req <= 1'b0;
+      gate_replay_arm <= 1'b0;
+    end else begin
+      rb_flush <= 1'b0;
+      unwind_start <= 1'b0;
+      restore_valid <= restore_busy_q;
+      restore_index <= word_q;
+      restore_done <= 1'b0;
+      replay_start <= 1'b0;
+      horizon_req <= 1'b0;
+      gate_replay_arm <= 1'b0;
+
+      // horizon, one step after the newest verified event
+      if (vfy_valid) begin
+        horizon_live_q <= vfy_step + STEP_ONE;
+      end
+
+      if (stat_rollback && counted) begin
+        count_q <= count_q + 1'b1;
+      end
+
+      if (restore_busy_q) begin
+        word_q <= word_q + 1'b1;
+        if (restore_last) begin
+          restore_busy_q <= 1'b0;
+          delay_q <= DECODE_CYCLES;
+        end
+      end
+      if (unwind_done) begin
+        unwind_busy_q <= 1'b0;
+      end
+
+      // the cycle after the arm, when the gate shows its decision
+      rec_armed_q <= gate_replay_arm;
+
+      case (rb_state_q)
+        ST_IDLE: begin
+          if (start) begin
+            rb_state_q <= ST_HALT;
+            horizon_q <= horizon_live_q;
+            mask_q <= 1'b1;
+            stop_q <= 1'b1;
+            flushed_q <= 1'b0;
+            delay_q <= {DRAIN_W{1'b0}};
+            count_q <= {CW_RB_COUNT_W{1'b0}};
+          end
+        end
+        ST_HALT: begin
+          if (!flushed_q) begin
+            if (delay_q != PARK_CYCLES) begin
+              delay_q <= delay_q + 1'b1;
+            end
+            if (main_stat_idle || (gate_dev_parked && (delay_q == PARK_CYCLES))) begin
+              rb_flush  <= 1'b1;
+              flushed_q <= 1'b1;
+              delay_q   <= DRAIN_CYCLES;
+            end
+          end else if (delay_q != {DRAIN_W{1'b0}}) begin
+            delay_q <= delay_q - 1'b1;
+          end else begin
+            rb_state_q <= ST_RESTORE;
+            unwind_start <= 1'b1;
+            unwind_busy_q <= 1'b1;
+            restore_busy_q <= 1'b1;
+            word_q <= CW_ARCH_PC;
+            past_horizon_q <= (target_step >= horizon_q);
+          end
+        end
+        ST_RESTORE: begin
+          if (!restore_busy_q && (delay_q != {DRAIN_W{1'b0}})) begin
+            delay_q <= delay_q - 1'b1;
+          end
+          if (restore_finished) begin
+            rb_state_q <= ST_SETUP;
+            setup_first_q <= 1'b1;
+            delay_q <= SETTLE_CYCLES;
+            restore_done <= 1'b1;
+            stop_q <= 1'b0;
+          end
+        end
+        ST_SETUP: begin
+          // rewind the replay log and arm the record, then give both a few cycles to settle
+          setup_first_q <= 1'b0;
+          if (setup_first_q) begin
+            replay_start <= 1'b1;
+            gate_replay_arm <= 1'b1;
+          end else if (delay_q != {DRAIN_W{1'b0}}) begin
+            delay_q <= delay_q - 1'b1;
+          end else begin
+            rb_state_q <= ST_RESUME;
+            mask_q <= 1'b0;
+            horizon_req <= past_horizon_q;
+          end
+        end
+        ST_RESUME: begin
+          if (complete) begin
+            rb_state_q <= ST_WINDOW;
+          end
+        end
+        ST_WINDOW: begin
+          if (window_close) begin
+            rb_state_q <= ST_IDLE;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (replay_end && ((rb_state_q == ST_RESUME) || (rb_state_q == ST_WINDOW))) begin
+        horizon_req <= 1'b1;
+      end
+
+      // an escalation or the safe state ends the sequence and keeps the comparators quiet
+      if (alarm && busy) begin
+        stop_q <= 1'b1;
+      end
+      if ((escalate || safe_state) && busy) begin
+        rb_state_q <= ST_STOP;
+        mask_q <= 1'b1;
+        stop_q <= 1'b1;
+        restore_busy_q <= 1'b0;
+        unwind_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // reports
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_recovery_valid <= 1'b0;
+      stat_recovery_cycles <= {REG_DATA_W{1'b0}};
+      flt_log_corr <= 1'b0;
+      flt_log_uncorr <= 1'b0;
+      flt_recovered <= 1'b0;
+      flt_escalated <= 1'b0;
+      flt_rb_window <= 1'b0;
+      flt_rb_limit <= 1'b0;
+      flt_rb_mismatch <= 1'b0;
+    end else begin
+      stat_recovery_valid <= complete;
+      flt_recovered <= complete;
+      if (complete) begin
+        stat_recovery_cycles <= {{(REG_DATA_W - CW_RB_COUNT_W) {1'b0}}, count_q + 1'b1};
+      end
+      flt_log_corr <= undo_err_corr || replay_err_corr || (restore_valid && restore_single) ||
+          (rec_armed_q && gate_replay_armed && gate_rec_single);
+      flt_escalated <= escalate;
+      flt_rb_window <= esc_window;
+      flt_rb_limit <= esc_limit;
+      flt_rb_mismatch <= esc_mismatch;
+      flt_log_uncorr <= esc_uncorr;
+    end
+  end
+
+  // interrupted rollback, held across a functional reset
+  always @(posedge clk or negedge por_rst_n) begin
+    if (!por_rst_n) begin
+      open_q <= 1'b0;
+    end else if (func_quiesce) begin
+      open_q <= 1'b0;
+    end else if (start) begin
+      open_q <= 1'b1;
+    end else if (complete) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  assign flt_rb_interrupted = func_quiesce && open_q;
+
+endmodule
