@@ -3,16 +3,13 @@ module cw_top_chk (
     por_rst_n,
     func_quiesce,
     func_rst_n,
-    check_rst_n,
-    main_in_bus,
-    check_in_bus,
-    main_out_bus,
-    main_out_d2,
     main_dev_req_valid,
     main_dev_rsp_valid,
     main_dmem_req_valid,
     main_dmem_req_region,
     main_ctl_halt,
+    rb_halt,
+    flt_rb_interrupted,
     itcm_data_req_valid,
     dtcm_data_req_valid,
     itcm_data_rsp_valid,
@@ -36,9 +33,6 @@ module cw_top_chk (
   `include "cw_fault.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  parameter CORE_IN_W = 1;
-  parameter MAIN_OUT_W = 1;
-
   localparam AGE_W = 3;
   localparam [AGE_W-1:0] AGE_COMPARE = CW_SKEW_CYCLES;
   localparam [AGE_W-1:0] AGE_ALARM = CW_ALARM_LATENCY;
@@ -50,16 +44,13 @@ module cw_top_chk (
   /* verilator lint_off SYNCASYNCNET */
   input wire func_rst_n;
   /* verilator lint_on SYNCASYNCNET */
-  input wire check_rst_n;
-  input wire [CORE_IN_W-1:0] main_in_bus;
-  input wire [CORE_IN_W-1:0] check_in_bus;
-  input wire [MAIN_OUT_W-1:0] main_out_bus;
-  input wire [MAIN_OUT_W-1:0] main_out_d2;
   input wire main_dev_req_valid;
   input wire main_dev_rsp_valid;
   input wire main_dmem_req_valid;
   input wire [CW_ADDR_W-CW_TCM_OFFSET_W-1:0] main_dmem_req_region;
   input wire main_ctl_halt;
+  input wire rb_halt;
+  input wire flt_rb_interrupted;
   input wire itcm_data_req_valid;
   input wire dtcm_data_req_valid;
   input wire itcm_data_rsp_valid;
@@ -84,7 +75,6 @@ module cw_top_chk (
   reg chk_passed_q;
   reg chk_awvalid_q;
   reg chk_arvalid_q;
-  reg [CW_SKEW_CYCLES-1:0] chk_fill_q;
   wire chk_passed;
 
   always @(posedge clk or negedge func_rst_n) begin
@@ -95,11 +85,9 @@ module cw_top_chk (
       chk_passed_q <= 1'b0;
       chk_awvalid_q <= 1'b0;
       chk_arvalid_q <= 1'b0;
-      chk_fill_q <= '0;
     end else begin
       chk_awvalid_q <= axi_awvalid;
       chk_arvalid_q <= axi_arvalid;
-      chk_fill_q <= {chk_fill_q[CW_SKEW_CYCLES-2:0], 1'b1};
       if (!main_dev_req_valid || main_dev_rsp_valid) begin
         chk_presented_q <= 1'b0;
         chk_passed_q <= 1'b0;
@@ -157,22 +145,6 @@ module cw_top_chk (
   a_tcm_responses_apart :
   assert property (@(posedge clk) disable iff (!func_rst_n) !(itcm_data_rsp_valid && dtcm_data_rsp_valid));
 
-  // the checker sees every main input and the comparator every main output two cycles late
-  a_checker_inputs :
-  assert property (@(posedge clk) disable iff (!func_rst_n)
-      chk_fill_q[CW_SKEW_CYCLES-1] |-> check_in_bus == $past(
-      main_in_bus, CW_SKEW_CYCLES
-  ));
-
-  a_main_outputs :
-  assert property (@(posedge clk) disable iff (!func_rst_n)
-      chk_fill_q[CW_SKEW_CYCLES-1] |-> main_out_d2 == $past(
-      main_out_bus, CW_SKEW_CYCLES
-  ));
-
-  a_checker_reset :
-  assert property (@(posedge clk) disable iff (!func_rst_n) check_rst_n == chk_fill_q[CW_SKEW_CYCLES-1]);
-
   // reset wrapper: the functional reset asserts only after a quiesce cycle
   a_quiesce_before_reset :
   assert property (@(posedge clk) disable iff (!por_rst_n) $past(
@@ -184,11 +156,33 @@ module cw_top_chk (
   a_quiesce_in_reset :
   assert property (@(posedge clk) !func_rst_n |-> func_quiesce);
 
-  // an alarm is fatal at once: status, safe state and halted cores in the next cycle
+  // every alarm is reported in the next cycle; without the rollback path it is fatal at once,
+  // with status, safe state and halted cores, and with it ALARM_FATAL is never set
   a_alarm_reported :
   assert property (@(posedge clk) disable iff (!por_rst_n) $past(
       cmp_alarm_event && !func_quiesce && func_rst_n
-  ) |-> flt_status[CW_FAULT_ALARM] && flt_status[CW_FAULT_ALARM_FATAL] && safe_state);
+  ) |-> flt_status[CW_FAULT_ALARM]);
+
+  generate
+    if (CW_HAS_ROLLBACK == 0) begin : g_alarm_fatal
+      a_alarm_fatal :
+      assert property (@(posedge clk) disable iff (!por_rst_n) $past(
+          cmp_alarm_event && !func_quiesce && func_rst_n
+      ) |-> flt_status[CW_FAULT_ALARM_FATAL] && safe_state);
+    end else begin : g_alarm_recovers
+      a_alarm_not_fatal :
+      assert property (@(posedge clk) disable iff (!por_rst_n) !flt_status[CW_FAULT_ALARM_FATAL]);
+    end
+  endgenerate
+
+  // the rollback controller's halt reaches the main core
+  a_rollback_halts :
+  assert property (@(posedge clk) disable iff (!func_rst_n) rb_halt |-> main_ctl_halt);
+
+  // an interrupted rollback is recorded even while the functional domain is in reset
+  a_interrupted_recorded :
+  assert property (@(posedge clk) disable iff (!por_rst_n)
+      flt_rb_interrupted |=> flt_status[CW_FAULT_RB_INTERRUPTED]);
 
   a_safe_state_halts :
   assert property (@(posedge clk) disable iff (!func_rst_n) safe_state |-> main_ctl_halt);
@@ -207,38 +201,141 @@ module cw_top_chk (
 
 endmodule
 
-bind cw_dcls_top cw_top_chk #(
-    .CORE_IN_W (CORE_IN_W),
-    .MAIN_OUT_W(MAIN_OUT_W)
-) u_top_chk (
+bind cw_dcls_top cw_top_chk u_top_chk (
     .clk                 (clk),
     .por_rst_n           (por_rst_n),
     .func_quiesce        (func_quiesce),
     .func_rst_n          (func_rst_n),
-    .check_rst_n         (check_rst_n),
-    .main_in_bus         (main_in_bus),
-    .check_in_bus        (check_in_bus),
-    .main_out_bus        (main_out_bus),
-    .main_out_d2         (main_out_d2),
     .main_dev_req_valid  (main_dev_req_valid),
     .main_dev_rsp_valid  (main_dev_rsp_valid),
     .main_dmem_req_valid (main_dmem_req_valid),
     .main_dmem_req_region(main_dmem_req_addr[CW_ADDR_W-1:CW_TCM_OFFSET_W]),
     .main_ctl_halt       (main_ctl_halt),
-    .itcm_data_req_valid (itcm_data_req_valid),
-    .dtcm_data_req_valid (dtcm_data_req_valid),
-    .itcm_data_rsp_valid (itcm_data_rsp_valid),
-    .dtcm_data_rsp_valid (dtcm_data_rsp_valid),
-    .cmp_armed           (cmp_armed),
+    .rb_halt             (rb_halt),
+    .flt_rb_interrupted  (flt_rb_interrupted),
+    .itcm_data_req_valid (u_mem.itcm_data_req_valid),
+    .dtcm_data_req_valid (u_mem.dtcm_data_req_valid),
+    .itcm_data_rsp_valid (u_mem.itcm_data_rsp_valid),
+    .dtcm_data_rsp_valid (u_mem.dtcm_data_rsp_valid),
+    .cmp_armed           (u_pair.cmp_armed),
     .cmp_alarm           (cmp_alarm),
     .cmp_alarm_event     (cmp_alarm_event),
-    .gate_reg_req_valid  (gate_reg_req_valid),
-    .gate_mst_req_valid  (gate_mst_req_valid),
-    .flt_status          (flt_status),
+    .gate_reg_req_valid  (u_bus.gate_reg_req_valid),
+    .gate_mst_req_valid  (u_bus.gate_mst_req_valid),
+    .flt_status          (u_bus.flt_status),
     .safe_state          (safe_state),
     .axi_awvalid         (axi_awvalid),
     .axi_wvalid          (axi_wvalid),
     .axi_bready          (axi_bready),
     .axi_arvalid         (axi_arvalid),
     .axi_rready          (axi_rready)
+);
+
+module cw_pair_chk (
+    clk,
+    rst_n,
+    check_rst_n,
+    main_in_bus,
+    check_in_bus,
+    main_out_bus,
+    main_out_d2,
+    main_irq_ext,
+    main_irq_timer,
+    main_irq_soft,
+    main_debug_req,
+    main_restore_valid,
+    check_restore_valid,
+    rb_irq_holdoff,
+    restore_uncorr_main,
+    restore_uncorr_check
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter CORE_IN_W = 1;
+  parameter MAIN_OUT_W = 1;
+
+  input wire clk;
+  // disable iff reads the reset as a level
+  /* verilator lint_off SYNCASYNCNET */
+  input wire rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  input wire check_rst_n;
+  input wire [CORE_IN_W-1:0] main_in_bus;
+  input wire [CORE_IN_W-1:0] check_in_bus;
+  input wire [MAIN_OUT_W-1:0] main_out_bus;
+  input wire [MAIN_OUT_W-1:0] main_out_d2;
+  input wire main_irq_ext;
+  input wire main_irq_timer;
+  input wire main_irq_soft;
+  input wire main_debug_req;
+  input wire main_restore_valid;
+  input wire check_restore_valid;
+  input wire rb_irq_holdoff;
+  input wire restore_uncorr_main;
+  input wire restore_uncorr_check;
+
+  // own count of the skew filling after reset
+  reg [CW_SKEW_CYCLES-1:0] chk_fill_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_fill_q <= '0;
+    end else begin
+      chk_fill_q <= {chk_fill_q[CW_SKEW_CYCLES-2:0], 1'b1};
+    end
+  end
+
+  // the checker sees every main input and the comparator every main output two cycles late
+  a_checker_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_fill_q[CW_SKEW_CYCLES-1] |-> check_in_bus == $past(
+      main_in_bus, CW_SKEW_CYCLES
+  ));
+
+  a_main_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_fill_q[CW_SKEW_CYCLES-1] |-> main_out_d2 == $past(
+      main_out_bus, CW_SKEW_CYCLES
+  ));
+
+  a_checker_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) check_rst_n == chk_fill_q[CW_SKEW_CYCLES-1]);
+
+  // live interrupts and debug request are held off from the main core, and so from the checker
+  a_holdoff_masks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_irq_holdoff |-> !(main_irq_ext || main_irq_timer || main_irq_soft || main_debug_req));
+
+  // restore decode errors are flagged only for a restore word of the same core
+  a_restore_uncorr_main :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_uncorr_main |-> main_restore_valid);
+
+  a_restore_uncorr_check :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_uncorr_check |-> check_restore_valid);
+
+endmodule
+
+bind cw_lockstep_pair cw_pair_chk #(
+    .CORE_IN_W (CORE_IN_W),
+    .MAIN_OUT_W(MAIN_OUT_W)
+) u_pair_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .check_rst_n         (check_rst_n),
+    .main_in_bus         (main_in_bus),
+    .check_in_bus        (check_in_bus),
+    .main_out_bus        (main_out_bus),
+    .main_out_d2         (main_out_d2),
+    .main_irq_ext        (main_irq_ext),
+    .main_irq_timer      (main_irq_timer),
+    .main_irq_soft       (main_irq_soft),
+    .main_debug_req      (main_debug_req),
+    .main_restore_valid  (main_restore_valid),
+    .check_restore_valid (check_restore_valid),
+    .rb_irq_holdoff      (rb_irq_holdoff),
+    .restore_uncorr_main (restore_uncorr_main),
+    .restore_uncorr_check(restore_uncorr_check)
 );

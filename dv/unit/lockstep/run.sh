@@ -16,7 +16,7 @@ verilate() {
   local name=$1
   shift
   rm -f "$out/$name.built"
-  verilator --cc --exe --build -j 4 -Wall -Wno-fatal --assert -CFLAGS -O1 -Mdir "$out/$name" "$@" \
+  verilator --cc --exe --build -j 2 -Wall -Wno-fatal --assert -CFLAGS -O1 -Mdir "$out/$name" "$@" \
     >"$out/$name.log" 2>&1 || { echo "build of $name failed, see $out/$name.log"; return 1; }
   touch "$out/$name.built"
 }
@@ -27,27 +27,18 @@ harness=(-Irtl/include --public-flat-rw --top-module cw_lockstep_harness $here/c
 
 declare -A build_value=([default]=7 [no_split]=6 [no_rollback]=5 [no_periodic_selftest]=3)
 
-# the top-level builds take longest, so they run side by side
-pids=()
-verilate skew -Irtl/include -GWIDTH=100 rtl/lockstep/cw_skew.v $here/tb_skew.cpp -o tb_skew &
-pids+=($!)
-verilate rst rtl/common/cw_rst_sync.v $here/tb_rst.cpp -o tb_rst &
-pids+=($!)
-verilate cmp "${harness[@]}" &
-pids+=($!)
-verilate cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST "${harness[@]}" &
-pids+=($!)
+# one build at a time, each on two compile jobs
+status=0
+verilate skew -Irtl/include -GWIDTH=100 rtl/lockstep/cw_skew.v $here/tb_skew.cpp -o tb_skew || status=1
+verilate rst rtl/common/cw_rst_sync.v rtl/common/cw_sync.v $here/tb_rst.cpp -o tb_rst || status=1
+verilate cmp "${harness[@]}" || status=1
+verilate cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST "${harness[@]}" || status=1
 # CW_UNIT_ONLY leaves out the top-level smoke builds, for quick reruns of the unit benches
 smoke_builds=("${!build_value[@]}")
 [ -n "${CW_UNIT_ONLY:-}" ] && smoke_builds=()
 for build in "${smoke_builds[@]}"; do
   verilate "smoke_$build" -f rtl/cw_$build.f -f dv/sva/cw_sva.f $here/smoke.vlt --top-module cw_dcls_top \
-    $here/tb_smoke.cpp -o tb_smoke &
-  pids+=($!)
-done
-status=0
-for pid in "${pids[@]}"; do
-  wait "$pid" || status=1
+    $here/tb_smoke.cpp -o tb_smoke || status=1
 done
 
 # a test whose build failed is reported as failing, never run from an older binary

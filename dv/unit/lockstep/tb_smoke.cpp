@@ -27,7 +27,9 @@ constexpr uint32_t kRegFaultStatus = 0x04C;
 constexpr uint32_t kRegSelftestStatus = 0x07C;
 constexpr uint32_t kRegFaultFirst = 0x054;
 constexpr int kFaultAlarm = 2;
+constexpr int kFaultRecovered = 3;
 constexpr int kFaultAlarmFatal = 14;
+constexpr uint32_t kBuildRollback = 1u << 1;
 constexpr uint32_t kIdValue = 0x43570100;
 constexpr uint32_t kStatusInitDone = 1u << 0;
 constexpr uint32_t kStatusSplit = 1u << 2;
@@ -50,6 +52,9 @@ constexpr int kDevWdataBit = kDevWdataBitIndex % 32;
 
 int failures = 0;
 uint64_t cycle = 0;
+
+// set from the BUILD register: an alarm rolls back instead of entering the safe state
+bool rollback_build = false;
 
 void fail(const std::string &what) {
   if (failures < 30) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
@@ -249,6 +254,31 @@ class Bench {
   }
 };
 
+// the device writes of one run of the program, in order
+std::vector<AxiWrite> program_writes() {
+  std::vector<AxiWrite> expected;
+  for (int i = 0; i < kLoopCount; i++) expected.push_back({kOutBase + 8u * i, 3, (uint64_t)(i + 1), 0xff});
+  expected.push_back({kCopyAddr, 3, kInValue, 0xff});
+  return expected;
+}
+
+// every write seen so far must be the next one the program makes, so a flipped or repeated
+// store shows as a mismatch
+void check_write_prefix(Bench &bench, const std::string &label) {
+  std::vector<AxiWrite> expected = program_writes();
+  if (bench.writes().size() > expected.size()) fail("more axi writes than the program makes, " + label);
+  for (size_t i = 0; i < expected.size() && i < bench.writes().size(); i++) {
+    const AxiWrite &got = bench.writes()[i];
+    const AxiWrite &want = expected[i];
+    if (got.addr != want.addr || got.size != want.size || got.data != want.data || got.strb != want.strb) {
+      char text[200];
+      std::snprintf(text, sizeof text, "write %zu: addr %08x size %d data %016llx strb %02x, %s", i, got.addr,
+                    got.size, (unsigned long long)got.data, got.strb, label.c_str());
+      fail(text);
+    }
+  }
+}
+
 void run_program(Bench &bench, const char *label) {
   bench.clear_log();
   bench.apb(true, kApbRegs + kRegCtrl, kCtrlRun);
@@ -260,20 +290,9 @@ void run_program(Bench &bench, const char *label) {
               (unsigned long long)(cycle - run_cycle));
 
   // expected traffic from the program itself
-  std::vector<AxiWrite> expected;
-  for (int i = 0; i < kLoopCount; i++) expected.push_back({kOutBase + 8u * i, 3, (uint64_t)(i + 1), 0xff});
-  expected.push_back({kCopyAddr, 3, kInValue, 0xff});
-  if (bench.writes().size() != expected.size()) fail("axi write count " + std::to_string(bench.writes().size()));
-  for (size_t i = 0; i < expected.size() && i < bench.writes().size(); i++) {
-    const AxiWrite &got = bench.writes()[i];
-    const AxiWrite &want = expected[i];
-    if (got.addr != want.addr || got.size != want.size || got.data != want.data || got.strb != want.strb) {
-      char text[160];
-      std::snprintf(text, sizeof text, "write %zu: addr %08x size %d data %016llx strb %02x", i, got.addr, got.size,
-                    (unsigned long long)got.data, got.strb);
-      fail(text);
-    }
-  }
+  if (bench.writes().size() != program_writes().size())
+    fail("axi write count " + std::to_string(bench.writes().size()));
+  check_write_prefix(bench, label);
   if (bench.reads() != 1) fail("axi read count " + std::to_string(bench.reads()));
 }
 
@@ -301,12 +320,15 @@ void functional_reset(Bench &bench, int cycles, const char *label) {
 
 // the first device store of a new run is presented in cycle t; one write-data bit
 // of the main output copy is flipped as it enters the second skew stage in t+1,
-// so the comparator sees it in t+2. The alarm must follow in t+4, the safe state
-// in t+5, and the gate must drop the store, so nothing reaches axi.
+// so the comparator sees it in t+2. The alarm must follow in t+4 and the gate must drop
+// the store. Without the rollback path the safe state follows in t+5 and nothing reaches
+// axi. With it the island rolls back, the store is made again from the checkpoint before it,
+// and the program completes with exactly its own writes.
 void inject_alarm(Bench &bench, const std::string &label = "alarm run", std::function<void(bool)> force = nullptr,
                   bool expect_safe = true) {
   auto &top = bench.top();
   auto *root = top.rootp;
+  expect_safe = expect_safe && !rollback_build;
   functional_reset(bench, 4, "before the alarm run");
   if (force) force(true);
   bench.clear_log();
@@ -326,36 +348,51 @@ void inject_alarm(Bench &bench, const std::string &label = "alarm run", std::fun
   uint64_t drive = cycle;
   bench.tick();
 
-  // the flip breaks the skew's own delay rule on purpose
+  // the flip breaks the skew's own delay rule on purpose. A stuck compare net is a fault of its
+  // own, so with the rollback path it may end in an escalation instead of a rollback.
   bench.context().assertOn(false);
-  bench.safe_expected = true;
-  root->cw_dcls_top__DOT__u_main_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q[kDevWdataWord] ^=
+  bench.safe_expected = !rollback_build || force != nullptr;
+  root->cw_dcls_top__DOT__u_pair__DOT__u_main_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q[kDevWdataWord] ^=
       1u << kDevWdataBit;
   uint64_t alarm_cycle = 0, safe_cycle = 0;
-  for (int i = 0; i < 400; i++) {
+  int run_cycles = rollback_build ? 3000 : 400;
+  for (int i = 0; i < run_cycles; i++) {
     top.clk = 0;
     top.eval();
     if (root->cw_dcls_top__DOT__cmp_alarm && !alarm_cycle) alarm_cycle = cycle;
     if (top.safe_state && !safe_cycle) safe_cycle = cycle;
     bench.tick();
+    if (i == 4) bench.context().assertOn(true);
   }
   if (force) force(false);
-  if (!bench.writes().empty() || bench.reads() != 0) fail("an uncompared device access reached axi, " + label);
+  if (rollback_build)
+    check_write_prefix(bench, label);
+  else if (!bench.writes().empty() || bench.reads() != 0)
+    fail("an uncompared device access reached axi, " + label);
   if (expect_safe && safe_cycle != drive + 5) fail("safe state not in the cycle after the alarm, " + label);
   if (force) {
     std::string safe = safe_cycle ? std::to_string(safe_cycle - drive) + " cycles after the drive" : "not entered";
     std::printf("%s: safe state %s, %zu axi writes\n", label.c_str(), safe.c_str(), bench.writes().size());
     return;
   }
-  if (alarm_cycle != drive + 4) fail("alarm not exactly 4 cycles after the drive");
+  if (alarm_cycle != drive + 4) fail("alarm not exactly 4 cycles after the drive, " + label);
   uint32_t faults = bench.apb(false, kApbRegs + kRegFaultStatus, 0);
-  uint32_t expected = (1u << kFaultAlarm) | (1u << kFaultAlarmFatal);
-  if (faults != expected) fail("FAULT_STATUS after the alarm reads " + std::to_string(faults));
   uint32_t first = bench.apb(false, kApbRegs + kRegFaultFirst, 0);
-  if (first != (1u << kFaultAlarmFatal)) fail("FAULT_FIRST after the alarm reads " + std::to_string(first));
-  std::printf("alarm %llu cycles after the drive, safe state after %llu, %zu axi writes\n",
-              (unsigned long long)(alarm_cycle - drive), (unsigned long long)(safe_cycle - drive),
-              bench.writes().size());
+  if (rollback_build) {
+    uint32_t expected = (1u << kFaultAlarm) | (1u << kFaultRecovered);
+    if (faults != expected) fail("FAULT_STATUS after the rollback reads " + std::to_string(faults) + ", " + label);
+    if (first != 0) fail("FAULT_FIRST after the rollback reads " + std::to_string(first) + ", " + label);
+    if (bench.writes().size() != program_writes().size())
+      fail("axi write count " + std::to_string(bench.writes().size()) + " after the rollback, " + label);
+    if (bench.reads() != 1) fail("axi read count " + std::to_string(bench.reads()) + " after the rollback, " + label);
+  } else {
+    uint32_t expected = (1u << kFaultAlarm) | (1u << kFaultAlarmFatal);
+    if (faults != expected) fail("FAULT_STATUS after the alarm reads " + std::to_string(faults) + ", " + label);
+    if (first != (1u << kFaultAlarmFatal)) fail("FAULT_FIRST after the alarm reads " + std::to_string(first));
+  }
+  std::printf("%s: alarm %llu cycles after the drive, safe state %s, %zu axi writes, FAULT_STATUS 0x%05x\n",
+              label.c_str(), (unsigned long long)(alarm_cycle - drive),
+              safe_cycle ? std::to_string(safe_cycle - drive).c_str() : "none", bench.writes().size(), faults);
 }
 
 // power-on reset, tcm initialization and the program loaded through the window
@@ -397,14 +434,14 @@ void stuck_compare_nets(Bench &bench) {
        false},
       {"cmp_pass_commit stuck high",
        [root](bool on) {
-         root->cw_dcls_top__DOT__cmp_pass_commit__VforceEn = on;
-         root->cw_dcls_top__DOT__cmp_pass_commit__VforceVal = 1;
+         root->cw_dcls_top__DOT__u_pair__DOT__cmp_pass_commit__VforceEn = on;
+         root->cw_dcls_top__DOT__u_pair__DOT__cmp_pass_commit__VforceVal = 1;
        },
        true},
       {"cmp_pass_drop stuck high",
        [root](bool on) {
-         root->cw_dcls_top__DOT__cmp_pass_drop__VforceEn = on;
-         root->cw_dcls_top__DOT__cmp_pass_drop__VforceVal = 1;
+         root->cw_dcls_top__DOT__u_pair__DOT__cmp_pass_drop__VforceEn = on;
+         root->cw_dcls_top__DOT__u_pair__DOT__cmp_pass_drop__VforceVal = 1;
        },
        true},
   };
@@ -442,8 +479,9 @@ void watchdog_safe_state(Bench &bench) {
     for (int i = 0; i < 400; i++) {
       top.clk = 0;
       top.eval();
-      bool now[4] = {(bool)root->cw_dcls_top__DOT__gate_mst_req_valid, (bool)root->cw_dcls_top__DOT__gate_reg_req_valid,
-                     (bool)top.axi_awvalid, (bool)top.axi_arvalid};
+      bool now[4] = {(bool)root->cw_dcls_top__DOT__u_bus__DOT__gate_mst_req_valid,
+                     (bool)root->cw_dcls_top__DOT__u_bus__DOT__gate_reg_req_valid, (bool)top.axi_awvalid,
+                     (bool)top.axi_arvalid};
       if (top.safe_state && !safe_cycle) safe_cycle = cycle;
       if (safe_cycle && !root->cw_dcls_top__DOT__main_ctl_halt && !running) {
         fail("core not halted in the safe state, watchdog max " + std::to_string(max));
@@ -512,6 +550,7 @@ int main(int argc, char **argv) {
   uint32_t build = bench.apb(false, kApbRegs + kRegBuild, 0);
   if (id != kIdValue) fail("ID reads " + std::to_string(id));
   if (build != expected_build) fail("BUILD reads " + std::to_string(build));
+  rollback_build = (expected_build & kBuildRollback) != 0;
 
   uint32_t selftest = bench.apb(false, kApbRegs + kRegSelftestStatus, 0);
   if (!(selftest & kSelftestBootDone) || (selftest & kSelftestFail)) fail("boot self-test not passed");

@@ -1,0 +1,859 @@
+module cw_lockstep_pair (
+    clk,
+    rst_n,
+    irq_ext,
+    irq_timer,
+    irq_soft,
+    debug_req,
+    mtime,
+    cfg_boot_addr,
+    cfg_debug_addr,
+    cfg_selftest_period,
+    ctl_halt,
+    rb_flush,
+    rb_input_hold,
+    rb_irq_holdoff,
+    rb_ckpt_req,
+    rb_replay_active,
+    rb_replay_event_valid,
+    rb_replay_event_step,
+    rb_replay_event_kind,
+    rb_replay_event_cause,
+    rb_replay_read_valid,
+    rb_replay_read_value,
+    rb_restore_valid,
+    rb_restore_index,
+    rb_restore_code,
+    restore_uncorr_main,
+    restore_uncorr_check,
+    main_imem_req_valid,
+    main_imem_req_addr,
+    main_imem_req_ready,
+    main_imem_rsp_valid,
+    main_imem_rsp_data,
+    main_imem_rsp_err,
+    main_dmem_req_valid,
+    main_dmem_req_addr,
+    main_dmem_req_size,
+    main_dmem_req_write,
+    main_dmem_req_amo,
+    main_dmem_req_wdata,
+    main_dmem_req_ready,
+    main_dmem_rsp_valid,
+    main_dmem_rsp_rdata,
+    main_dmem_rsp_err,
+    main_dev_req_valid,
+    main_dev_req_addr,
+    main_dev_req_size,
+    main_dev_req_write,
+    main_dev_req_wdata,
+    main_dev_req_priv,
+    main_dev_rsp_valid,
+    main_dev_rsp_rdata,
+    main_dev_rsp_err,
+    main_ret_valid,
+    main_ret_step,
+    main_ret_input_read,
+    main_ret_trap_kind,
+    main_ret_trap_cause,
+    main_stat_idle,
+    main_ckpt_hold,
+    main_ckpt_tap_valid,
+    main_ckpt_tap_data,
+    cmp_ret_valid,
+    cmp_ret_insn,
+    cmp_ret_step,
+    cmp_ret_rd,
+    cmp_ret_rd_we,
+    cmp_ret_rd_data,
+    cmp_ret_input_read,
+    cmp_ret_trap_kind,
+    cmp_ret_trap_cause,
+    cmp_mask,
+    cmp_alarm,
+    gate_cmp_armed,
+    gate_cmp_alarm,
+    cmp_pair_fault,
+    cmp_selftest_fault,
+    cmp_selftest_busy,
+    cmp_selftest_status
+);
+
+  // shared constant tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_arch.vh"
+  `include "cw_recovery.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam REG_DATA_W = 32;
+
+  input wire clk;
+  input wire rst_n;
+
+  // island inputs of the lockstep hart
+  input wire irq_ext;
+  input wire irq_timer;
+  input wire irq_soft;
+  input wire debug_req;
+  input wire [CW_XLEN-1:0] mtime;
+
+  // configuration and control
+  input wire [CW_ADDR_W-1:0] cfg_boot_addr;
+  input wire [CW_ADDR_W-1:0] cfg_debug_addr;
+  input wire [REG_DATA_W-1:0] cfg_selftest_period;
+  input wire ctl_halt;
+
+  // rollback controller, checkpoint engine and replay log
+  input wire rb_flush;
+  input wire rb_input_hold;
+  input wire rb_irq_holdoff;
+  input wire rb_ckpt_req;
+  input wire rb_replay_active;
+  input wire rb_replay_event_valid;
+  input wire [CW_STEP_W-1:0] rb_replay_event_step;
+  input wire [CW_REPLAY_KIND_W-1:0] rb_replay_event_kind;
+  input wire [CW_CAUSE_W-1:0] rb_replay_event_cause;
+  input wire rb_replay_read_valid;
+  input wire [CW_XLEN-1:0] rb_replay_read_value;
+  input wire rb_restore_valid;
+  input wire [CW_ARCH_IDX_W-1:0] rb_restore_index;
+  input wire [CW_RESTORE_CODE_W-1:0] rb_restore_code;
+  output wire restore_uncorr_main;
+  output wire restore_uncorr_check;
+
+  // main core instruction fetch
+  output wire main_imem_req_valid;
+  output wire [CW_ADDR_W-1:0] main_imem_req_addr;
+  input wire main_imem_req_ready;
+  input wire main_imem_rsp_valid;
+  input wire [CW_XLEN-1:0] main_imem_rsp_data;
+  input wire main_imem_rsp_err;
+
+  // main core tcm data
+  output wire main_dmem_req_valid;
+  output wire [CW_ADDR_W-1:0] main_dmem_req_addr;
+  output wire [CW_SIZE_W-1:0] main_dmem_req_size;
+  output wire main_dmem_req_write;
+  output wire [CW_AMO_OP_W-1:0] main_dmem_req_amo;
+  output wire [CW_XLEN-1:0] main_dmem_req_wdata;
+  input wire main_dmem_req_ready;
+  input wire main_dmem_rsp_valid;
+  input wire [CW_XLEN-1:0] main_dmem_rsp_rdata;
+  input wire main_dmem_rsp_err;
+
+  // main core device port
+  output wire main_dev_req_valid;
+  output wire [CW_ADDR_W-1:0] main_dev_req_addr;
+  output wire [CW_SIZE_W-1:0] main_dev_req_size;
+  output wire main_dev_req_write;
+  output wire [CW_XLEN-1:0] main_dev_req_wdata;
+  output wire main_dev_req_priv;
+  input wire main_dev_rsp_valid;
+  input wire [CW_XLEN-1:0] main_dev_rsp_rdata;
+  input wire main_dev_rsp_err;
+
+  // main core retire port, status and state tap, undelayed
+  output wire main_ret_valid;
+  output wire [CW_STEP_W-1:0] main_ret_step;
+  output wire main_ret_input_read;
+  output wire [CW_TRAP_KIND_W-1:0] main_ret_trap_kind;
+  output wire [CW_CAUSE_W-1:0] main_ret_trap_cause;
+  output wire main_stat_idle;
+  output wire main_ckpt_hold;
+  output wire main_ckpt_tap_valid;
+  output wire [CW_TAP_W-1:0] main_ckpt_tap_data;
+
+  // main core retire port as compared, two cycles after the core
+  output wire cmp_ret_valid;
+  output wire [CW_INSN_W-1:0] cmp_ret_insn;
+  output wire [CW_STEP_W-1:0] cmp_ret_step;
+  output wire [CW_REG_IDX_W-1:0] cmp_ret_rd;
+  output wire cmp_ret_rd_we;
+  output wire [CW_XLEN-1:0] cmp_ret_rd_data;
+  output wire cmp_ret_input_read;
+  output wire [CW_TRAP_KIND_W-1:0] cmp_ret_trap_kind;
+  output wire [CW_CAUSE_W-1:0] cmp_ret_trap_cause;
+
+  // comparator
+  input wire cmp_mask;
+  output wire cmp_alarm;
+  output wire gate_cmp_armed;
+  output wire gate_cmp_alarm;
+  output wire cmp_pair_fault;
+  output wire cmp_selftest_fault;
+  output wire cmp_selftest_busy;
+  output wire [REG_DATA_W-1:0] cmp_selftest_status;
+
+  // lane widths of the compared outputs
+  localparam FETCH_W = 1 + CW_ADDR_W;
+  localparam DATA_W = 1 + CW_ADDR_W + CW_SIZE_W + 1 + CW_AMO_OP_W + CW_XLEN;
+  localparam DEV_W = 1 + CW_ADDR_W + CW_SIZE_W + 1 + CW_XLEN + 1;
+  localparam RETIRE_W = 1 + CW_XLEN + CW_INSN_W + CW_STEP_W + CW_REG_IDX_W + 1 + CW_XLEN + 1 +
+      CW_TRAP_KIND_W + CW_CAUSE_W + CW_XLEN;
+  localparam SIG_W = CW_XLEN;
+  localparam CKPT_W = 2 + CW_XLEN;
+  localparam STATUS_W = 2 + 3;
+  localparam MAIN_OUT_W = FETCH_W + DATA_W + DEV_W + RETIRE_W + SIG_W + CKPT_W + STATUS_W;
+
+  // every input of the core, in the order of the checker copy
+  localparam CORE_IN_W = 2 * CW_ADDR_W + CW_XLEN + 3 + (3 + CW_XLEN) + (3 + CW_XLEN) +
+      (2 + CW_XLEN) + (4 + CW_XLEN) + (3 + CW_STEP_W + CW_REPLAY_KIND_W + CW_CAUSE_W + CW_XLEN) +
+      1 + (1 + CW_ARCH_IDX_W + CW_RESTORE_CODE_W);
+
+  wire check_rst_n;
+
+  // registered island inputs
+  reg in_irq_ext_q;
+  reg in_irq_timer_q;
+  reg in_irq_soft_q;
+  reg in_debug_req_q;
+  reg [CW_XLEN-1:0] in_mtime_q;
+
+  // main core inputs
+  wire [CW_ADDR_W-1:0] main_cfg_boot_addr;
+  wire [CW_ADDR_W-1:0] main_cfg_debug_addr;
+  wire [CW_XLEN-1:0] main_cfg_hart_id;
+  wire main_ctl_halt;
+  wire main_ctl_flush;
+  wire main_ctl_input_hold;
+  wire main_irq_ext;
+  wire main_irq_timer;
+  wire main_irq_soft;
+  wire main_debug_req;
+  wire main_replay_active;
+  wire main_replay_event_valid;
+  wire [CW_STEP_W-1:0] main_replay_event_step;
+  wire [CW_REPLAY_KIND_W-1:0] main_replay_event_kind;
+  wire [CW_CAUSE_W-1:0] main_replay_event_cause;
+  wire main_replay_read_valid;
+  wire [CW_XLEN-1:0] main_replay_read_value;
+  wire main_ckpt_req;
+  wire main_restore_valid;
+  wire [CW_ARCH_IDX_W-1:0] main_restore_index;
+  wire [CW_RESTORE_CODE_W-1:0] main_restore_code;
+  wire [CW_XLEN-1:0] main_restore_data;
+  wire main_restore_single;
+  wire main_restore_double;
+  wire [CW_TCM_CHECK_W-1:0] main_restore_syndrome;
+
+  // main core outputs
+  wire [CW_XLEN-1:0] main_ret_pc;
+  wire [CW_INSN_W-1:0] main_ret_insn;
+  wire [CW_REG_IDX_W-1:0] main_ret_rd;
+  wire main_ret_rd_we;
+  wire [CW_XLEN-1:0] main_ret_rd_data;
+  wire [CW_XLEN-1:0] main_ret_trap_tval;
+  wire [CW_XLEN-1:0] main_sig_value;
+  wire [1:0] main_stat_priv;
+  wire main_stat_debug_mode;
+  wire main_stat_wfi;
+  wire [CW_XLEN-1:0] main_tap_fold;
+
+  // checker core inputs, the main inputs two cycles late
+  wire [CORE_IN_W-1:0] main_in_bus;
+  wire [CORE_IN_W-1:0] check_in_bus;
+  wire [CW_ADDR_W-1:0] check_cfg_boot_addr;
+  wire [CW_ADDR_W-1:0] check_cfg_debug_addr;
+  wire [CW_XLEN-1:0] check_cfg_hart_id;
+  wire check_ctl_halt;
+  wire check_ctl_flush;
+  wire check_ctl_input_hold;
+  wire check_imem_req_ready;
+  wire check_imem_rsp_valid;
+  wire [CW_XLEN-1:0] check_imem_rsp_data;
+  wire check_imem_rsp_err;
+  wire check_dmem_req_ready;
+  wire check_dmem_rsp_valid;
+  wire [CW_XLEN-1:0] check_dmem_rsp_rdata;
+  wire check_dmem_rsp_err;
+  wire check_dev_rsp_valid;
+  wire [CW_XLEN-1:0] check_dev_rsp_rdata;
+  wire check_dev_rsp_err;
+  wire check_irq_ext;
+  wire check_irq_timer;
+  wire check_irq_soft;
+  wire check_debug_req;
+  wire [CW_XLEN-1:0] check_mtime;
+  wire check_replay_active;
+  wire check_replay_event_valid;
+  wire [CW_STEP_W-1:0] check_replay_event_step;
+  wire [CW_REPLAY_KIND_W-1:0] check_replay_event_kind;
+  wire [CW_CAUSE_W-1:0] check_replay_event_cause;
+  wire check_replay_read_valid;
+  wire [CW_XLEN-1:0] check_replay_read_value;
+  wire check_ckpt_req;
+  wire check_restore_valid;
+  wire [CW_ARCH_IDX_W-1:0] check_restore_index;
+  wire [CW_RESTORE_CODE_W-1:0] check_restore_code;
+  wire [CW_XLEN-1:0] check_restore_data;
+  wire check_restore_single;
+  wire check_restore_double;
+  wire [CW_TCM_CHECK_W-1:0] check_restore_syndrome;
+
+  // checker core outputs
+  wire check_imem_req_valid;
+  wire [CW_ADDR_W-1:0] check_imem_req_addr;
+  wire check_dmem_req_valid;
+  wire [CW_ADDR_W-1:0] check_dmem_req_addr;
+  wire [CW_SIZE_W-1:0] check_dmem_req_size;
+  wire check_dmem_req_write;
+  wire [CW_AMO_OP_W-1:0] check_dmem_req_amo;
+  wire [CW_XLEN-1:0] check_dmem_req_wdata;
+  wire check_dev_req_valid;
+  wire [CW_ADDR_W-1:0] check_dev_req_addr;
+  wire [CW_SIZE_W-1:0] check_dev_req_size;
+  wire check_dev_req_write;
+  wire [CW_XLEN-1:0] check_dev_req_wdata;
+  wire check_dev_req_priv;
+  wire check_ckpt_hold;
+  wire check_ckpt_tap_valid;
+  wire [CW_TAP_W-1:0] check_ckpt_tap_data;
+  wire check_ret_valid;
+  wire [CW_XLEN-1:0] check_ret_pc;
+  wire [CW_INSN_W-1:0] check_ret_insn;
+  wire [CW_STEP_W-1:0] check_ret_step;
+  wire [CW_REG_IDX_W-1:0] check_ret_rd;
+  wire check_ret_rd_we;
+  wire [CW_XLEN-1:0] check_ret_rd_data;
+  wire check_ret_input_read;
+  wire [CW_TRAP_KIND_W-1:0] check_ret_trap_kind;
+  wire [CW_CAUSE_W-1:0] check_ret_trap_cause;
+  wire [CW_XLEN-1:0] check_ret_trap_tval;
+  wire [CW_XLEN-1:0] check_sig_value;
+  wire [1:0] check_stat_priv;
+  wire check_stat_debug_mode;
+  wire check_stat_wfi;
+  wire check_stat_idle;
+  wire [CW_XLEN-1:0] check_tap_fold;
+
+  // compared lanes
+  wire [MAIN_OUT_W-1:0] main_out_bus;
+  wire [MAIN_OUT_W-1:0] main_out_d2;
+  wire [FETCH_W-1:0] cmp_main_fetch;
+  wire [DATA_W-1:0] cmp_main_data;
+  wire [DEV_W-1:0] cmp_main_dev;
+  wire [RETIRE_W-1:0] cmp_main_retire;
+  wire [SIG_W-1:0] cmp_main_sig;
+  wire [CKPT_W-1:0] cmp_main_ckpt;
+  wire [STATUS_W-1:0] cmp_main_status;
+  wire [FETCH_W-1:0] cmp_check_fetch;
+  wire [DATA_W-1:0] cmp_check_data;
+  wire [DEV_W-1:0] cmp_check_dev;
+  wire [RETIRE_W-1:0] cmp_check_retire;
+  wire [SIG_W-1:0] cmp_check_sig;
+  wire [CKPT_W-1:0] cmp_check_ckpt;
+  wire [STATUS_W-1:0] cmp_check_status;
+  wire [CW_XLEN-1:0] cmp_ret_pc;
+  wire [CW_XLEN-1:0] cmp_ret_trap_tval;
+
+  // comparator
+  wire cmp_armed;
+  wire cmp_rail_a;
+  wire cmp_rail_b_n;
+  wire cmp_alarm_unit;
+  wire cmp_window_a;
+  wire cmp_window_b;
+  wire cmp_pass_commit;
+  wire cmp_pass_drop;
+
+  // the checker leaves reset two cycles after the main core, as every other input
+  cw_skew #(
+      .WIDTH(1)
+  ) u_check_rst (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .skew_in (1'b1),
+      .skew_out(check_rst_n)
+  );
+
+  // interrupts, debug request and time sampled once, so both cores see one value
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_irq_ext_q <= 1'b0;
+      in_irq_timer_q <= 1'b0;
+      in_irq_soft_q <= 1'b0;
+      in_debug_req_q <= 1'b0;
+      in_mtime_q <= {CW_XLEN{1'b0}};
+    end else begin
+      in_irq_ext_q <= irq_ext;
+      in_irq_timer_q <= irq_timer;
+      in_irq_soft_q <= irq_soft;
+      in_debug_req_q <= debug_req;
+      in_mtime_q <= mtime;
+    end
+  end
+
+  // main core inputs
+  assign main_cfg_boot_addr = cfg_boot_addr;
+  assign main_cfg_debug_addr = cfg_debug_addr;
+  assign main_cfg_hart_id = {CW_XLEN{1'b0}};
+  assign main_ctl_halt = ctl_halt;
+  assign main_ctl_flush = rb_flush;
+  assign main_ctl_input_hold = rb_input_hold;
+
+  // live interrupts and debug request held off while the gate record is armed
+  assign main_irq_ext = in_irq_ext_q & ~rb_irq_holdoff;
+  assign main_irq_timer = in_irq_timer_q & ~rb_irq_holdoff;
+  assign main_irq_soft = in_irq_soft_q & ~rb_irq_holdoff;
+  assign main_debug_req = in_debug_req_q & ~rb_irq_holdoff;
+
+  assign main_replay_active = rb_replay_active;
+  assign main_replay_event_valid = rb_replay_event_valid;
+  assign main_replay_event_step = rb_replay_event_step;
+  assign main_replay_event_kind = rb_replay_event_kind;
+  assign main_replay_event_cause = rb_replay_event_cause;
+  assign main_replay_read_valid = rb_replay_read_valid;
+  assign main_replay_read_value = rb_replay_read_value;
+  assign main_ckpt_req = rb_ckpt_req;
+  assign main_restore_valid = rb_restore_valid;
+  assign main_restore_index = rb_restore_index;
+  assign main_restore_code = rb_restore_code;
+
+  // restore words are decoded once for each core, so a flip after the decoder reaches one core only
+  cw_secded_dec #(
+      .ADDR_W(CW_ARCH_IDX_W)
+  ) u_main_restore_dec (
+      .dec_code    (main_restore_code),
+      .dec_addr    (main_restore_index),
+      .dec_data    (main_restore_data),
+      .dec_single  (main_restore_single),
+      .dec_double  (main_restore_double),
+      .dec_syndrome(main_restore_syndrome)
+  );
+
+  assign restore_uncorr_main = main_restore_valid & main_restore_double;
+
+  cw_core u_main (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_boot_addr     (main_cfg_boot_addr),
+      .cfg_debug_addr    (main_cfg_debug_addr),
+      .cfg_hart_id       (main_cfg_hart_id),
+      .ctl_halt          (main_ctl_halt),
+      .ctl_flush         (main_ctl_flush),
+      .ctl_input_hold    (main_ctl_input_hold),
+      .imem_req_valid    (main_imem_req_valid),
+      .imem_req_addr     (main_imem_req_addr),
+      .imem_req_ready    (main_imem_req_ready),
+      .imem_rsp_valid    (main_imem_rsp_valid),
+      .imem_rsp_data     (main_imem_rsp_data),
+      .imem_rsp_err      (main_imem_rsp_err),
+      .dmem_req_valid    (main_dmem_req_valid),
+      .dmem_req_addr     (main_dmem_req_addr),
+      .dmem_req_size     (main_dmem_req_size),
+      .dmem_req_write    (main_dmem_req_write),
+      .dmem_req_amo      (main_dmem_req_amo),
+      .dmem_req_wdata    (main_dmem_req_wdata),
+      .dmem_req_ready    (main_dmem_req_ready),
+      .dmem_rsp_valid    (main_dmem_rsp_valid),
+      .dmem_rsp_rdata    (main_dmem_rsp_rdata),
+      .dmem_rsp_err      (main_dmem_rsp_err),
+      .dev_req_valid     (main_dev_req_valid),
+      .dev_req_addr      (main_dev_req_addr),
+      .dev_req_size      (main_dev_req_size),
+      .dev_req_write     (main_dev_req_write),
+      .dev_req_wdata     (main_dev_req_wdata),
+      .dev_req_priv      (main_dev_req_priv),
+      .dev_rsp_valid     (main_dev_rsp_valid),
+      .dev_rsp_rdata     (main_dev_rsp_rdata),
+      .dev_rsp_err       (main_dev_rsp_err),
+      .irq_ext           (main_irq_ext),
+      .irq_timer         (main_irq_timer),
+      .irq_soft          (main_irq_soft),
+      .debug_req         (main_debug_req),
+      .mtime             (in_mtime_q),
+      .replay_active     (main_replay_active),
+      .replay_event_valid(main_replay_event_valid),
+      .replay_event_step (main_replay_event_step),
+      .replay_event_kind (main_replay_event_kind),
+      .replay_event_cause(main_replay_event_cause),
+      .replay_read_valid (main_replay_read_valid),
+      .replay_read_value (main_replay_read_value),
+      .ckpt_req          (main_ckpt_req),
+      .ckpt_hold         (main_ckpt_hold),
+      .ckpt_tap_valid    (main_ckpt_tap_valid),
+      .ckpt_tap_data     (main_ckpt_tap_data),
+      .restore_valid     (main_restore_valid),
+      .restore_index     (main_restore_index),
+      .restore_data      (main_restore_data),
+      .ret_valid         (main_ret_valid),
+      .ret_pc            (main_ret_pc),
+      .ret_insn          (main_ret_insn),
+      .ret_step          (main_ret_step),
+      .ret_rd            (main_ret_rd),
+      .ret_rd_we         (main_ret_rd_we),
+      .ret_rd_data       (main_ret_rd_data),
+      .ret_input_read    (main_ret_input_read),
+      .ret_trap_kind     (main_ret_trap_kind),
+      .ret_trap_cause    (main_ret_trap_cause),
+      .ret_trap_tval     (main_ret_trap_tval),
+      .sig_value         (main_sig_value),
+      .stat_priv         (main_stat_priv),
+      .stat_debug_mode   (main_stat_debug_mode),
+      .stat_wfi          (main_stat_wfi),
+      .stat_idle         (main_stat_idle)
+  );
+
+  // checker input copy
+  assign main_in_bus = {
+    main_cfg_boot_addr,
+    main_cfg_debug_addr,
+    main_cfg_hart_id,
+    main_ctl_halt,
+    main_ctl_flush,
+    main_ctl_input_hold,
+    main_imem_req_ready,
+    main_imem_rsp_valid,
+    main_imem_rsp_data,
+    main_imem_rsp_err,
+    main_dmem_req_ready,
+    main_dmem_rsp_valid,
+    main_dmem_rsp_rdata,
+    main_dmem_rsp_err,
+    main_dev_rsp_valid,
+    main_dev_rsp_rdata,
+    main_dev_rsp_err,
+    main_irq_ext,
+    main_irq_timer,
+    main_irq_soft,
+    main_debug_req,
+    in_mtime_q,
+    main_replay_active,
+    main_replay_event_valid,
+    main_replay_event_step,
+    main_replay_event_kind,
+    main_replay_event_cause,
+    main_replay_read_valid,
+    main_replay_read_value,
+    main_ckpt_req,
+    main_restore_valid,
+    main_restore_index,
+    main_restore_code
+  };
+
+  cw_skew #(
+      .WIDTH(CORE_IN_W)
+  ) u_check_skew (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .skew_in (main_in_bus),
+      .skew_out(check_in_bus)
+  );
+
+  assign {
+    check_cfg_boot_addr,
+    check_cfg_debug_addr,
+    check_cfg_hart_id,
+    check_ctl_halt,
+    check_ctl_flush,
+    check_ctl_input_hold,
+    check_imem_req_ready,
+    check_imem_rsp_valid,
+    check_imem_rsp_data,
+    check_imem_rsp_err,
+    check_dmem_req_ready,
+    check_dmem_rsp_valid,
+    check_dmem_rsp_rdata,
+    check_dmem_rsp_err,
+    check_dev_rsp_valid,
+    check_dev_rsp_rdata,
+    check_dev_rsp_err,
+    check_irq_ext,
+    check_irq_timer,
+    check_irq_soft,
+    check_debug_req,
+    check_mtime,
+    check_replay_active,
+    check_replay_event_valid,
+    check_replay_event_step,
+    check_replay_event_kind,
+    check_replay_event_cause,
+    check_replay_read_valid,
+    check_replay_read_value,
+    check_ckpt_req,
+    check_restore_valid,
+    check_restore_index,
+    check_restore_code
+  } = check_in_bus;
+
+  cw_secded_dec #(
+      .ADDR_W(CW_ARCH_IDX_W)
+  ) u_check_restore_dec (
+      .dec_code    (check_restore_code),
+      .dec_addr    (check_restore_index),
+      .dec_data    (check_restore_data),
+      .dec_single  (check_restore_single),
+      .dec_double  (check_restore_double),
+      .dec_syndrome(check_restore_syndrome)
+  );
+
+  assign restore_uncorr_check = check_restore_valid & check_restore_double;
+
+  // the checker's requests are never served; its outputs reach the comparator only
+  cw_core u_check (
+      .clk               (clk),
+      .rst_n             (check_rst_n),
+      .cfg_boot_addr     (check_cfg_boot_addr),
+      .cfg_debug_addr    (check_cfg_debug_addr),
+      .cfg_hart_id       (check_cfg_hart_id),
+      .ctl_halt          (check_ctl_halt),
+      .ctl_flush         (check_ctl_flush),
+      .ctl_input_hold    (check_ctl_input_hold),
+      .imem_req_valid    (check_imem_req_valid),
+      .imem_req_addr     (check_imem_req_addr),
+      .imem_req_ready    (check_imem_req_ready),
+      .imem_rsp_valid    (check_imem_rsp_valid),
+      .imem_rsp_data     (check_imem_rsp_data),
+      .imem_rsp_err      (check_imem_rsp_err),
+      .dmem_req_valid    (check_dmem_req_valid),
+      .dmem_req_addr     (check_dmem_req_addr),
+      .dmem_req_size     (check_dmem_req_size),
+      .dmem_req_write    (check_dmem_req_write),
+      .dmem_req_amo      (check_dmem_req_amo),
+      .dmem_req_wdata    (check_dmem_req_wdata),
+      .dmem_req_ready    (check_dmem_req_ready),
+      .dmem_rsp_valid    (check_dmem_rsp_valid),
+      .dmem_rsp_rdata    (check_dmem_rsp_rdata),
+      .dmem_rsp_err      (check_dmem_rsp_err),
+      .dev_req_valid     (check_dev_req_valid),
+      .dev_req_addr      (check_dev_req_addr),
+      .dev_req_size      (check_dev_req_size),
+      .dev_req_write     (check_dev_req_write),
+      .dev_req_wdata     (check_dev_req_wdata),
+      .dev_req_priv      (check_dev_req_priv),
+      .dev_rsp_valid     (check_dev_rsp_valid),
+      .dev_rsp_rdata     (check_dev_rsp_rdata),
+      .dev_rsp_err       (check_dev_rsp_err),
+      .irq_ext           (check_irq_ext),
+      .irq_timer         (check_irq_timer),
+      .irq_soft          (check_irq_soft),
+      .debug_req         (check_debug_req),
+      .mtime             (check_mtime),
+      .replay_active     (check_replay_active),
+      .replay_event_valid(check_replay_event_valid),
+      .replay_event_step (check_replay_event_step),
+      .replay_event_kind (check_replay_event_kind),
+      .replay_event_cause(check_replay_event_cause),
+      .replay_read_valid (check_replay_read_valid),
+      .replay_read_value (check_replay_read_value),
+      .ckpt_req          (check_ckpt_req),
+      .ckpt_hold         (check_ckpt_hold),
+      .ckpt_tap_valid    (check_ckpt_tap_valid),
+      .ckpt_tap_data     (check_ckpt_tap_data),
+      .restore_valid     (check_restore_valid),
+      .restore_index     (check_restore_index),
+      .restore_data      (check_restore_data),
+      .ret_valid         (check_ret_valid),
+      .ret_pc            (check_ret_pc),
+      .ret_insn          (check_ret_insn),
+      .ret_step          (check_ret_step),
+      .ret_rd            (check_ret_rd),
+      .ret_rd_we         (check_ret_rd_we),
+      .ret_rd_data       (check_ret_rd_data),
+      .ret_input_read    (check_ret_input_read),
+      .ret_trap_kind     (check_ret_trap_kind),
+      .ret_trap_cause    (check_ret_trap_cause),
+      .ret_trap_tval     (check_ret_trap_tval),
+      .sig_value         (check_sig_value),
+      .stat_priv         (check_stat_priv),
+      .stat_debug_mode   (check_stat_debug_mode),
+      .stat_wfi          (check_stat_wfi),
+      .stat_idle         (check_stat_idle)
+  );
+
+  // state tap compared through a fold, the full tap goes to the checkpoint engine
+  cw_tap_fold u_main_fold (
+      .fold_tap  (main_ckpt_tap_data),
+      .fold_value(main_tap_fold)
+  );
+
+  cw_tap_fold u_check_fold (
+      .fold_tap  (check_ckpt_tap_data),
+      .fold_value(check_tap_fold)
+  );
+
+  // main outputs delayed to meet the checker's
+  assign main_out_bus = {
+    main_imem_req_valid,
+    main_imem_req_addr,
+    main_dmem_req_valid,
+    main_dmem_req_addr,
+    main_dmem_req_size,
+    main_dmem_req_write,
+    main_dmem_req_amo,
+    main_dmem_req_wdata,
+    main_dev_req_valid,
+    main_dev_req_addr,
+    main_dev_req_size,
+    main_dev_req_write,
+    main_dev_req_wdata,
+    main_dev_req_priv,
+    main_ret_valid,
+    main_ret_pc,
+    main_ret_insn,
+    main_ret_step,
+    main_ret_rd,
+    main_ret_rd_we,
+    main_ret_rd_data,
+    main_ret_input_read,
+    main_ret_trap_kind,
+    main_ret_trap_cause,
+    main_ret_trap_tval,
+    main_sig_value,
+    main_ckpt_hold,
+    main_ckpt_tap_valid,
+    main_tap_fold,
+    main_stat_priv,
+    main_stat_debug_mode,
+    main_stat_wfi,
+    main_stat_idle
+  };
+
+  cw_skew #(
+      .WIDTH(MAIN_OUT_W)
+  ) u_main_skew (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .skew_in (main_out_bus),
+      .skew_out(main_out_d2)
+  );
+
+  assign {
+    cmp_main_fetch,
+    cmp_main_data,
+    cmp_main_dev,
+    cmp_main_retire,
+    cmp_main_sig,
+    cmp_main_ckpt,
+    cmp_main_status
+  } = main_out_d2;
+
+  assign {
+    cmp_ret_valid,
+    cmp_ret_pc,
+    cmp_ret_insn,
+    cmp_ret_step,
+    cmp_ret_rd,
+    cmp_ret_rd_we,
+    cmp_ret_rd_data,
+    cmp_ret_input_read,
+    cmp_ret_trap_kind,
+    cmp_ret_trap_cause,
+    cmp_ret_trap_tval
+  } = cmp_main_retire;
+
+  assign cmp_check_fetch = {check_imem_req_valid, check_imem_req_addr};
+  assign cmp_check_data = {
+    check_dmem_req_valid,
+    check_dmem_req_addr,
+    check_dmem_req_size,
+    check_dmem_req_write,
+    check_dmem_req_amo,
+    check_dmem_req_wdata
+  };
+  assign cmp_check_dev = {
+    check_dev_req_valid,
+    check_dev_req_addr,
+    check_dev_req_size,
+    check_dev_req_write,
+    check_dev_req_wdata,
+    check_dev_req_priv
+  };
+  assign cmp_check_retire = {
+    check_ret_valid,
+    check_ret_pc,
+    check_ret_insn,
+    check_ret_step,
+    check_ret_rd,
+    check_ret_rd_we,
+    check_ret_rd_data,
+    check_ret_input_read,
+    check_ret_trap_kind,
+    check_ret_trap_cause,
+    check_ret_trap_tval
+  };
+  assign cmp_check_sig = check_sig_value;
+  assign cmp_check_ckpt = {check_ckpt_hold, check_ckpt_tap_valid, check_tap_fold};
+  assign cmp_check_status = {
+    check_stat_priv, check_stat_debug_mode, check_stat_wfi, check_stat_idle
+  };
+
+  // comparator, armed after the skew has filled
+  cw_cmp #(
+      .FETCH_W (FETCH_W),
+      .DATA_W  (DATA_W),
+      .DEV_W   (DEV_W),
+      .RETIRE_W(RETIRE_W),
+      .SIG_W   (SIG_W),
+      .CKPT_W  (CKPT_W),
+      .STATUS_W(STATUS_W)
+  ) u_cmp (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmp_mask           (cmp_mask),
+      .cmp_main_fetch     (cmp_main_fetch),
+      .cmp_check_fetch    (cmp_check_fetch),
+      .cmp_main_data      (cmp_main_data),
+      .cmp_check_data     (cmp_check_data),
+      .cmp_main_dev       (cmp_main_dev),
+      .cmp_check_dev      (cmp_check_dev),
+      .cmp_main_retire    (cmp_main_retire),
+      .cmp_check_retire   (cmp_check_retire),
+      .cmp_main_sig       (cmp_main_sig),
+      .cmp_check_sig      (cmp_check_sig),
+      .cmp_main_ckpt      (cmp_main_ckpt),
+      .cmp_check_ckpt     (cmp_check_ckpt),
+      .cmp_main_status    (cmp_main_status),
+      .cmp_check_status   (cmp_check_status),
+      .cmp_selftest_period(cfg_selftest_period),
+      .cmp_armed          (cmp_armed),
+      .cmp_rail_a         (cmp_rail_a),
+      .cmp_rail_b_n       (cmp_rail_b_n),
+      .cmp_alarm          (cmp_alarm_unit),
+      .cmp_window_a       (cmp_window_a),
+      .cmp_window_b       (cmp_window_b),
+      .cmp_pair_fault     (cmp_pair_fault),
+      .cmp_selftest_fault (cmp_selftest_fault),
+      .cmp_selftest_busy  (cmp_selftest_busy),
+      .cmp_selftest_status(cmp_selftest_status)
+  );
+
+  // the gate sees two copies of the compare result, each built from both rails, so that one
+  // stuck net cannot let an uncompared access out
+  cw_cmp_pass u_pass_commit (
+      .pass_rail_a  (cmp_rail_a),
+      .pass_rail_b_n(cmp_rail_b_n),
+      .pass_window_a(cmp_window_a),
+      .pass_window_b(cmp_window_b),
+      .pass_ok      (cmp_pass_commit)
+  );
+
+  cw_cmp_pass u_pass_drop (
+      .pass_rail_a  (cmp_rail_a),
+      .pass_rail_b_n(cmp_rail_b_n),
+      .pass_window_a(cmp_window_a),
+      .pass_window_b(cmp_window_b),
+      .pass_ok      (cmp_pass_drop)
+  );
+
+  assign gate_cmp_armed = cmp_armed & cmp_pass_commit;
+  assign gate_cmp_alarm = ~cmp_pass_drop;
+
+  // either copy raises the alarm
+  assign cmp_alarm = ~cmp_pass_commit | ~cmp_pass_drop;
+
+  // the comparator's own combined alarm is replaced by the two pass checks, and the decoders'
+  // corrections and the compared pc and trap value have no consumer
+  wire unused_outputs = &{
+    1'b0,
+    cmp_alarm_unit,
+    main_restore_single,
+    main_restore_syndrome,
+    check_restore_single,
+    check_restore_syndrome,
+    cmp_ret_pc,
+    cmp_ret_trap_tval
+  };
+
+endmodule
