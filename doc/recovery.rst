@@ -15,7 +15,9 @@ Two things are latched for each checkpoint, at different times. The undo log
 position is latched at the boundary, while the core is frozen, so that every
 store performed after the boundary can be unwound. The replay log position is
 latched at validation, because the recorder trails retirement by four cycles
-and reaches the boundary only then.
+and reaches the boundary only then. The undo position latched in the boundary
+cycle includes an entry appended in that same cycle, because such an entry
+belongs to a store performed before the boundary.
 
 Checkpoint boundary
 ~~~~~~~~~~~~~~~~~~~
@@ -213,7 +215,8 @@ store waits only while a checkpoint is already under way.
 A rollback unwinds the log newest entry first, one entry per cycle, down to
 the target's undo position. Each old word is written back to the DTCM with
 fresh check bits. A single-bit error in an entry is corrected and reported as
-``LOG_CORR``. An uncorrectable entry escalates.
+``LOG_CORR``. An uncorrectable entry escalates and is not written back,
+because its address cannot be trusted.
 
 Replay log
 ----------
@@ -238,7 +241,7 @@ entries.
      - Step count.
    * - input read
      - A retirement with ``ret_input_read`` set.
-     - Step count, CSR (``time``, ``cycle``, ``mcycle`` or ``mip``), value.
+     - Step count, value.
 
 The step count of an entry is the ``ret_step`` of its event. Exceptions,
 ``ebreak`` and every other synchronous event follow from the program and are
@@ -257,16 +260,22 @@ data is flipped and both cores then load and retire the same wrong value.
 
 The log's occupancy is counted when an event retires, not when it is written.
 These reserved entries are released again if an alarm discards the event. The
-high-water cause is taken from this reserved count. When it reaches 64, an
+high-water cause is taken from this reserved count. When it reaches 63, an
 input read waits as the oldest instruction, and interrupts and debug requests
-are not taken, until the next validation frees entries.
+are not taken, until the next validation frees entries. The hold starts one
+entry short of the depth because an input read in writeback and an interrupt
+entry in the memory stage can retire together in the cycle after the count
+was read. The hold does not apply while replay is active, because the
+recorder is then off and a replayed event takes no new entry. An event that
+retires after the alarm reserves no entry.
 
 Replay
 ~~~~~~
 
-After a rollback the replayer presents the next entry to the main core, and
-two cycles later through the skew to the checker: its step count and kind, and
-the value of an input read. While replay is active:
+After a rollback the replayer presents the oldest unconsumed interrupt or
+debug entry (its step count, kind and cause) and, at the same time, the value
+of the oldest unconsumed input read to the main core, and two cycles later
+through the skew to the checker. While replay is active:
 
 * an interrupt or debug entry is taken exactly when the core's step count
   equals the recorded one,
@@ -295,7 +304,10 @@ Cycle counter after a rollback
 A rollback restores ``mcycle`` exactly to its checkpoint value, like every
 other register. During replay, each replayed read of ``cycle`` or ``mcycle``
 also loads ``mcycle`` with the recorded value, and the counter counts on from
-there unless ``mcountinhibit.CY`` is set. Every read before the horizon returns
+there unless ``mcountinhibit.CY`` is set. A replayed read with ``rd`` =
+``x0`` reports zero and does not load the counter, and a CSR write to
+``mcycle`` by the replayed instruction itself takes precedence over the load.
+Every read before the horizon returns
 its recorded value, and a later read sees a counter that has counted on from
 the last of them, so reads never go backwards. When ``mcountinhibit.CY`` is
 set, the counter does not move at all across a rollback. After a rollback
@@ -323,8 +335,11 @@ validated checkpoint.
        awaits validation becomes invalid, and reserved replay entries of
        unverified events are released. The main core is halted, and the
        controller pulses its flush (``ctl_flush``) once the core reports
-       idle (``stat_idle``, see `Pipeline timing`_). The horizon and the
-       target are latched.
+       idle (``stat_idle``, see `Pipeline timing`_), or after four halted
+       cycles while the core presents a device access that the gate will not
+       answer before the flush (one dropped by the alarm, or a committed one
+       whose response is still outstanding). The horizon and the target are
+       latched.
    * - 2
      - T+1
      - ``FAULT_STATUS.ALARM`` and ``STATUS.ROLLBACK`` are set.
@@ -380,48 +395,64 @@ Recovery window
 
 The recovery window opens with the alarm and closes when a checkpoint with a
 step count at or beyond the horizon is validated. The past-horizon cause
-requests that checkpoint as soon as replay ends. An alarm inside the window
+requests that checkpoint as soon as replay ends. When the target is already at
+the horizon, that request is served by reusing the target, nothing is
+validated, and the window stays open until the next validated checkpoint, so a
+fault that repeats at once after the resume escalates instead of rolling back
+to the same checkpoint again. An alarm inside the window
 escalates, whether it arrives during the rollback, during replay or after it.
 
 Escalation
 ----------
 
 Escalation sets ``FAULT_STATUS.ESCALATED``, which is fatal, so ``safe_state``
-is asserted. Rules 3 to 6 also set ``FAULT_STATUS.LOG_UNCORR``.
+is asserted. Each rule also sets the fault bit of its cause in the same cycle,
+as given in the table.
 
 .. list-table:: Escalation conditions
    :header-rows: 1
-   :widths: 8 92
+   :widths: 8 64 28
 
    * - Rule
      - Condition
+     - Fault bits
    * - 1
      - An alarm inside the recovery window, including during the rollback.
+     - ``RB_WINDOW``, ``ESCALATED``
    * - 2
      - The rollback has not reached its first retirement after 400 counted
        cycles (see `Recovery time`_).
+     - ``RB_LIMIT``, ``ESCALATED``
    * - 3
      - An uncorrectable undo entry read by the unwind.
+     - ``LOG_UNCORR``, ``ESCALATED``
    * - 4
      - An uncorrectable replay entry read by the replayer.
+     - ``LOG_UNCORR``, ``ESCALATED``
    * - 5
      - An uncorrectable word of the gate record read to answer an access.
+     - ``LOG_UNCORR``, ``ESCALATED``
    * - 6
      - An uncorrectable word of the target CSR buffer or of the shadow's
        checkpoint view read by the restore.
+     - ``LOG_UNCORR``, ``ESCALATED``
    * - 7
      - During replay, an input read whose next entry is not an input read of
        the same step count, or an input read with no entry left.
+     - ``RB_MISMATCH``, ``ESCALATED``
    * - 8
      - During replay, a recorded interrupt or debug entry that the core does
        not take at its step count, because it reaches a later step count first
        or cannot take the entry there.
+     - ``RB_MISMATCH``, ``ESCALATED``
    * - 9
      - Replay reaches the horizon with entries not consumed.
+     - ``RB_MISMATCH``, ``ESCALATED``
    * - 10
      - While the gate record is armed, the first event after the resume is
        not a device access, or is a device access that differs from the
        record.
+     - ``RB_MISMATCH``, ``ESCALATED``
 
 Recovery corner cases
 ---------------------
