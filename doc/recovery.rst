@@ -207,7 +207,8 @@ before comparison. The log holds 256 entries.
 
 A store that leaves the log at or above its high-water mark raises a checkpoint
 request (see `Checkpoint requests`_). A store that finds no free entry waits in
-the memory stage, and a checkpoint boundary is placed before it, so the wait
+writeback with its TCM request presented, and a checkpoint boundary is placed
+before it, so the wait
 ends at the next validation. With the boundary timing above, at most one more
 store is performed after the high-water cause before the core is held, so a
 store waits only while a checkpoint is already under way.
