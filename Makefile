@@ -1,12 +1,12 @@
 BUILD ?= build
 BUILDS := default no_split no_rollback no_periodic_selftest
-UNITS := leaf core tcm bus lockstep recovery/ckpt recovery/logs recovery/rb
+UNITS := leaf core tcm bus axi lockstep recovery/ckpt recovery/logs recovery/rb
 TOP := cw_dcls_top
 SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
 export SPIKE
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test unit top safety elab formal synth model mutants clean
+.PHONY: all ci lint test unit top safety split elab formal synth model mutants clean
 
 all: ci
 
@@ -31,7 +31,7 @@ elab:
 	    check -assert" ; \
 	done
 
-test: unit top safety
+test: unit top safety split
 
 # each unit is its own target, so make -j runs them side by side
 UNIT_TARGETS := $(addprefix unit-,$(UNITS))
@@ -49,6 +49,9 @@ top:
 
 safety:
 	bash dv/tb/safety/run.sh $(BUILD)/safety
+
+split:
+	bash dv/tb/split/run.sh $(BUILD)/split
 
 # one mutant per job, four at a time; xargs fails when any of them is not killed
 mutants:

@@ -62,6 +62,15 @@ module cw_bus_regs (
     dev_rsp_valid,
     dev_rsp_rdata,
     dev_rsp_err,
+    core1_dev_req_valid,
+    core1_dev_req_addr,
+    core1_dev_req_size,
+    core1_dev_req_write,
+    core1_dev_req_wdata,
+    core1_dev_req_priv,
+    core1_dev_rsp_valid,
+    core1_dev_rsp_rdata,
+    core1_dev_rsp_err,
     cmp_armed,
     cmp_alarm,
     gate_ckpt_req,
@@ -103,6 +112,7 @@ module cw_bus_regs (
     cfg_scrub_en,
     cfg_split,
     cfg_boot_addr,
+    cfg_boot_addr1,
     cfg_debug_addr,
     cfg_ckpt_interval,
     cfg_scrub_interval,
@@ -221,6 +231,17 @@ module cw_bus_regs (
   output wire [CW_XLEN-1:0] dev_rsp_rdata;
   output wire dev_rsp_err;
 
+  // core 1 device port, split mode
+  input wire core1_dev_req_valid;
+  input wire [CW_ADDR_W-1:0] core1_dev_req_addr;
+  input wire [CW_SIZE_W-1:0] core1_dev_req_size;
+  input wire core1_dev_req_write;
+  input wire [CW_XLEN-1:0] core1_dev_req_wdata;
+  input wire core1_dev_req_priv;
+  output wire core1_dev_rsp_valid;
+  output wire [CW_XLEN-1:0] core1_dev_rsp_rdata;
+  output wire core1_dev_rsp_err;
+
   // compare result, one copy for the commit and one for the drop
   input wire cmp_armed;
   input wire cmp_alarm;
@@ -271,6 +292,7 @@ module cw_bus_regs (
   output wire cfg_scrub_en;
   output wire cfg_split;
   output wire [CW_ADDR_W-1:0] cfg_boot_addr;
+  output wire [CW_ADDR_W-1:0] cfg_boot_addr1;
   output wire [CW_ADDR_W-1:0] cfg_debug_addr;
   output wire [REG_DATA_W-1:0] cfg_ckpt_interval;
   output wire [REG_DATA_W-1:0] cfg_scrub_interval;
@@ -322,11 +344,29 @@ module cw_bus_regs (
   wire gate_timeout;
   wire [CW_ADDR_W-1:0] gate_timeout_addr;
 
+  // second gate, core 1 in split mode
+  wire gate1_reg_req_valid;
+  wire gate1_reg_req_ready;
+  wire [CW_REG_OFFSET_W-1:0] gate1_reg_req_addr;
+  wire gate1_reg_req_write;
+  wire [REG_DATA_W-1:0] gate1_reg_req_wdata;
+  wire gate1_reg_rsp_valid;
+  wire [REG_DATA_W-1:0] gate1_reg_rsp_rdata;
+  wire gate1_reg_rsp_err;
+  wire gate1_mst_req_valid;
+  wire gate1_mst_req_ready;
+  wire [CW_ADDR_W-1:0] gate1_mst_req_addr;
+  wire [CW_SIZE_W-1:0] gate1_mst_req_size;
+  wire gate1_mst_req_write;
+  wire [CW_XLEN-1:0] gate1_mst_req_wdata;
+  wire gate1_mst_req_priv;
+  wire gate1_mst_rsp_valid;
+  wire [CW_XLEN-1:0] gate1_mst_rsp_rdata;
+  wire gate1_mst_rsp_err;
+  wire gate1_timeout;
+  wire [CW_ADDR_W-1:0] gate1_timeout_addr;
+
   // axi master
-  wire mst1_req_ready;
-  wire mst1_rsp_valid;
-  wire [CW_XLEN-1:0] mst1_rsp_rdata;
-  wire mst1_rsp_err;
   wire mst_fault_err;
   wire [CW_ADDR_W-1:0] mst_fault_addr;
 
@@ -341,12 +381,7 @@ module cw_bus_regs (
   wire win_inject_clear;
 
   // register block
-  wire reg1_req_ready;
-  wire reg1_rsp_valid;
-  wire [REG_DATA_W-1:0] reg1_rsp_rdata;
-  wire reg1_rsp_err;
   wire cfg_locked;
-  wire [CW_ADDR_W-1:0] cfg_boot_addr1;
   wire [REG_DATA_W-1:0] cfg_bus_timeout;
   wire cfg_wdg_en;
   wire [REG_DATA_W-1:0] cfg_wdg_min;
@@ -383,7 +418,7 @@ module cw_bus_regs (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_bus_timeout     (cfg_bus_timeout),
-      .cfg_split           (1'b0),
+      .cfg_split           (cfg_split),
       .cmp_armed           (cmp_armed),
       .cmp_alarm           (cmp_alarm),
       .gate_drop           (safe_state),
@@ -441,7 +476,136 @@ module cw_bus_regs (
       .gate_timeout_addr   (gate_timeout_addr)
   );
 
-  // port 1 serves a second gate, which lockstep does not have
+  // Core 1 has its own gate in split mode. It never waits for a compare and
+  // is never recorded, so its checkpoint hook answers at once.
+  generate
+    if (CW_HAS_SPLIT != 0) begin : g_gate1
+      wire gate1_ckpt_req;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // no recovery unit follows core 1
+      wire gate1_ckpt_wait;
+      wire gate1_dev_parked;
+      wire gate1_replay_armed;
+      wire gate1_replay_wait;
+      wire gate1_replay_mismatch;
+      wire gate1_rec_valid;
+      wire gate1_rec_done;
+      wire [CW_ADDR_W-1:0] gate1_rec_addr;
+      wire [CW_SIZE_W-1:0] gate1_rec_size;
+      wire gate1_rec_write;
+      wire [CW_XLEN-1:0] gate1_rec_wdata;
+      wire gate1_rec_priv;
+      wire [CW_XLEN-1:0] gate1_rec_rdata;
+      wire gate1_rec_err;
+      wire [CW_CKPT_TAG_W-1:0] gate1_rec_tag;
+      wire gate1_rec_single;
+      wire gate1_rec_double;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      cw_gate #(
+          .TAG_W(CW_CKPT_TAG_W)
+      ) u_gate1 (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .cfg_bus_timeout     (cfg_bus_timeout),
+          .cfg_split           (cfg_split),
+          .cmp_armed           (1'b0),
+          .cmp_alarm           (1'b0),
+          .gate_drop           (safe_state),
+          .dev_req_valid       (core1_dev_req_valid),
+          .dev_req_addr        (core1_dev_req_addr),
+          .dev_req_size        (core1_dev_req_size),
+          .dev_req_write       (core1_dev_req_write),
+          .dev_req_wdata       (core1_dev_req_wdata),
+          .dev_req_priv        (core1_dev_req_priv),
+          .dev_rsp_valid       (core1_dev_rsp_valid),
+          .dev_rsp_rdata       (core1_dev_rsp_rdata),
+          .dev_rsp_err         (core1_dev_rsp_err),
+          .gate_ckpt_req       (gate1_ckpt_req),
+          .gate_ckpt_done      (gate1_ckpt_req),
+          .gate_ckpt_tag       ({CW_CKPT_TAG_W{1'b0}}),
+          .gate_replay_arm     (1'b0),
+          .gate_replay_tag     ({CW_CKPT_TAG_W{1'b0}}),
+          .gate_replay_armed   (gate1_replay_armed),
+          .gate_replay_wait    (gate1_replay_wait),
+          .gate_replay_mismatch(gate1_replay_mismatch),
+          .gate_ckpt_wait      (gate1_ckpt_wait),
+          .gate_dev_parked     (gate1_dev_parked),
+          .gate_rec_retire     (1'b0),
+          .rec_valid           (gate1_rec_valid),
+          .rec_done            (gate1_rec_done),
+          .rec_addr            (gate1_rec_addr),
+          .rec_size            (gate1_rec_size),
+          .rec_write           (gate1_rec_write),
+          .rec_wdata           (gate1_rec_wdata),
+          .rec_priv            (gate1_rec_priv),
+          .rec_rdata           (gate1_rec_rdata),
+          .rec_err             (gate1_rec_err),
+          .rec_tag             (gate1_rec_tag),
+          .rec_single          (gate1_rec_single),
+          .rec_double          (gate1_rec_double),
+          .reg_req_valid       (gate1_reg_req_valid),
+          .reg_req_ready       (gate1_reg_req_ready),
+          .reg_req_addr        (gate1_reg_req_addr),
+          .reg_req_write       (gate1_reg_req_write),
+          .reg_req_wdata       (gate1_reg_req_wdata),
+          .reg_rsp_valid       (gate1_reg_rsp_valid),
+          .reg_rsp_rdata       (gate1_reg_rsp_rdata),
+          .reg_rsp_err         (gate1_reg_rsp_err),
+          .mst_req_valid       (gate1_mst_req_valid),
+          .mst_req_ready       (gate1_mst_req_ready),
+          .mst_req_addr        (gate1_mst_req_addr),
+          .mst_req_size        (gate1_mst_req_size),
+          .mst_req_write       (gate1_mst_req_write),
+          .mst_req_wdata       (gate1_mst_req_wdata),
+          .mst_req_priv        (gate1_mst_req_priv),
+          .mst_rsp_valid       (gate1_mst_rsp_valid),
+          .mst_rsp_rdata       (gate1_mst_rsp_rdata),
+          .mst_rsp_err         (gate1_mst_rsp_err),
+          .gate_timeout        (gate1_timeout),
+          .gate_timeout_addr   (gate1_timeout_addr)
+      );
+    end else begin : g_no_gate1
+      /* verilator lint_off UNUSEDSIGNAL */
+      // without split mode core 1 has no device port, and port 1 of the master and the register
+      // block is never requested
+      wire core1_unused = &{
+        1'b0,
+        core1_dev_req_valid,
+        core1_dev_req_addr,
+        core1_dev_req_size,
+        core1_dev_req_write,
+        core1_dev_req_wdata,
+        core1_dev_req_priv,
+        gate1_reg_req_ready,
+        gate1_reg_rsp_valid,
+        gate1_reg_rsp_rdata,
+        gate1_reg_rsp_err,
+        gate1_mst_req_ready,
+        gate1_mst_rsp_valid,
+        gate1_mst_rsp_rdata,
+        gate1_mst_rsp_err
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign core1_dev_rsp_valid = 1'b0;
+      assign core1_dev_rsp_rdata = {CW_XLEN{1'b0}};
+      assign core1_dev_rsp_err = 1'b0;
+      assign gate1_reg_req_valid = 1'b0;
+      assign gate1_reg_req_addr = {CW_REG_OFFSET_W{1'b0}};
+      assign gate1_reg_req_write = 1'b0;
+      assign gate1_reg_req_wdata = {REG_DATA_W{1'b0}};
+      assign gate1_mst_req_valid = 1'b0;
+      assign gate1_mst_req_addr = {CW_ADDR_W{1'b0}};
+      assign gate1_mst_req_size = CW_SIZE_B;
+      assign gate1_mst_req_write = 1'b0;
+      assign gate1_mst_req_wdata = {CW_XLEN{1'b0}};
+      assign gate1_mst_req_priv = 1'b0;
+      assign gate1_timeout = 1'b0;
+      assign gate1_timeout_addr = {CW_ADDR_W{1'b0}};
+    end
+  endgenerate
+
   cw_axi_master u_axi (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -456,16 +620,16 @@ module cw_bus_regs (
       .mst0_rsp_valid(gate_mst_rsp_valid),
       .mst0_rsp_rdata(gate_mst_rsp_rdata),
       .mst0_rsp_err  (gate_mst_rsp_err),
-      .mst1_req_valid(1'b0),
-      .mst1_req_ready(mst1_req_ready),
-      .mst1_req_addr ({CW_ADDR_W{1'b0}}),
-      .mst1_req_size (CW_SIZE_B),
-      .mst1_req_write(1'b0),
-      .mst1_req_wdata({CW_XLEN{1'b0}}),
-      .mst1_req_priv (1'b0),
-      .mst1_rsp_valid(mst1_rsp_valid),
-      .mst1_rsp_rdata(mst1_rsp_rdata),
-      .mst1_rsp_err  (mst1_rsp_err),
+      .mst1_req_valid(gate1_mst_req_valid),
+      .mst1_req_ready(gate1_mst_req_ready),
+      .mst1_req_addr (gate1_mst_req_addr),
+      .mst1_req_size (gate1_mst_req_size),
+      .mst1_req_write(gate1_mst_req_write),
+      .mst1_req_wdata(gate1_mst_req_wdata),
+      .mst1_req_priv (gate1_mst_req_priv),
+      .mst1_rsp_valid(gate1_mst_rsp_valid),
+      .mst1_rsp_rdata(gate1_mst_rsp_rdata),
+      .mst1_rsp_err  (gate1_mst_rsp_err),
       .mst_fault_err (mst_fault_err),
       .mst_fault_addr(mst_fault_addr),
       .axi_awid      (axi_awid),
@@ -545,7 +709,6 @@ module cw_bus_regs (
       .win_rsp_err     (win_rsp_err)
   );
 
-  // port 1 serves a second gate, which lockstep does not have
   cw_regs u_regs (
       .clk                 (clk),
       .por_n               (por_rst_n),
@@ -565,14 +728,14 @@ module cw_bus_regs (
       .reg0_rsp_valid      (gate_reg_rsp_valid),
       .reg0_rsp_rdata      (gate_reg_rsp_rdata),
       .reg0_rsp_err        (gate_reg_rsp_err),
-      .reg1_req_valid      (1'b0),
-      .reg1_req_ready      (reg1_req_ready),
-      .reg1_req_addr       ({CW_REG_OFFSET_W{1'b0}}),
-      .reg1_req_write      (1'b0),
-      .reg1_req_wdata      ({REG_DATA_W{1'b0}}),
-      .reg1_rsp_valid      (reg1_rsp_valid),
-      .reg1_rsp_rdata      (reg1_rsp_rdata),
-      .reg1_rsp_err        (reg1_rsp_err),
+      .reg1_req_valid      (gate1_reg_req_valid),
+      .reg1_req_ready      (gate1_reg_req_ready),
+      .reg1_req_addr       (gate1_reg_req_addr),
+      .reg1_req_write      (gate1_reg_req_write),
+      .reg1_req_wdata      (gate1_reg_req_wdata),
+      .reg1_rsp_valid      (gate1_reg_rsp_valid),
+      .reg1_rsp_rdata      (gate1_reg_rsp_rdata),
+      .reg1_rsp_err        (gate1_reg_rsp_err),
       .stat_init_done      (stat_init_done),
       .stat_rollback       (stat_rollback),
       .stat_replay         (stat_replay),
@@ -629,7 +792,7 @@ module cw_bus_regs (
   assign flt_src_func[CW_FAULT_LOG_UNCORR] = src_log_uncorr;
   assign flt_src_func[CW_FAULT_WATCHDOG] = 1'b0;
   assign flt_src_func[CW_FAULT_REACTION] = 1'b0;
-  assign flt_src_func[CW_FAULT_BUS_TIMEOUT] = gate_timeout;
+  assign flt_src_func[CW_FAULT_BUS_TIMEOUT] = gate_timeout | gate1_timeout;
   assign flt_src_func[CW_FAULT_BUS_ERROR] = mst_fault_err;
   assign flt_src_func[CW_FAULT_RB_INTERRUPTED] = 1'b0;
   assign flt_src_func[CW_FAULT_ALARM_FATAL] = src_alarm & (CW_HAS_ROLLBACK == 0);
@@ -644,7 +807,8 @@ module cw_bus_regs (
       ({{(CW_FAULT_SRC_W - 1) {1'b0}}, wdg_fault} << CW_FAULT_WATCHDOG) |
       ({{(CW_FAULT_SRC_W - 1) {1'b0}}, src_rb_interrupted} << CW_FAULT_RB_INTERRUPTED);
 
-  assign flt_src_bus_addr = gate_timeout ? gate_timeout_addr : mst_fault_addr;
+  // a time-out of core 0 is recorded before one of core 1 in the same cycle
+  assign flt_src_bus_addr = gate_timeout ? gate_timeout_addr : (gate1_timeout ? gate1_timeout_addr : mst_fault_addr);
 
   cw_fault u_fault (
       .clk               (clk),
@@ -685,9 +849,8 @@ module cw_bus_regs (
       .wdg_safe   (wdg_safe)
   );
 
-  // port 1 of the master and the register block serves a second gate, which lockstep does not
-  // have; the record fields are matched inside the gate, and the aggregator's halt and quiesce
-  // are replaced by the safe-state output
+  // the record fields are matched inside the gate, and the aggregator's halt and quiesce are
+  // replaced by the safe-state output
   wire unused_outputs = &{
     1'b0,
     gate_rec_done,
@@ -698,16 +861,7 @@ module cw_bus_regs (
     gate_rec_priv,
     gate_rec_rdata,
     gate_rec_err,
-    mst1_req_ready,
-    mst1_rsp_valid,
-    mst1_rsp_rdata,
-    mst1_rsp_err,
-    reg1_req_ready,
-    reg1_rsp_valid,
-    reg1_rsp_rdata,
-    reg1_rsp_err,
     cfg_locked,
-    cfg_boot_addr1,
     flt_halt,
     flt_quiesce
   };

@@ -188,6 +188,34 @@ module cw_dcls_top (
   wire [CW_XLEN-1:0] main_dev_rsp_rdata;
   wire main_dev_rsp_err;
 
+  // core 1 in split mode
+  wire core1_ctl_halt;
+  wire core1_imem_req_valid;
+  wire [CW_ADDR_W-1:0] core1_imem_req_addr;
+  wire core1_imem_req_ready;
+  wire core1_imem_rsp_valid;
+  wire [CW_XLEN-1:0] core1_imem_rsp_data;
+  wire core1_imem_rsp_err;
+  wire core1_dmem_req_valid;
+  wire [CW_ADDR_W-1:0] core1_dmem_req_addr;
+  wire [CW_SIZE_W-1:0] core1_dmem_req_size;
+  wire core1_dmem_req_write;
+  wire [CW_AMO_OP_W-1:0] core1_dmem_req_amo;
+  wire [CW_XLEN-1:0] core1_dmem_req_wdata;
+  wire core1_dmem_req_ready;
+  wire core1_dmem_rsp_valid;
+  wire [CW_XLEN-1:0] core1_dmem_rsp_rdata;
+  wire core1_dmem_rsp_err;
+  wire core1_dev_req_valid;
+  wire [CW_ADDR_W-1:0] core1_dev_req_addr;
+  wire [CW_SIZE_W-1:0] core1_dev_req_size;
+  wire core1_dev_req_write;
+  wire [CW_XLEN-1:0] core1_dev_req_wdata;
+  wire core1_dev_req_priv;
+  wire core1_dev_rsp_valid;
+  wire [CW_XLEN-1:0] core1_dev_rsp_rdata;
+  wire core1_dev_rsp_err;
+
   // main core retire port, status and state tap
   wire main_ret_valid;
   wire [CW_STEP_W-1:0] main_ret_step;
@@ -251,6 +279,9 @@ module cw_dcls_top (
   wire [CW_CKPT_TAG_W-1:0] gate_ckpt_tag;
   wire gate_ckpt_wait;
   wire gate_dev_parked;
+  // a halted core that presents an access the rollback cannot wait for: a device access the
+  // gate will not answer, or a dtcm store that finds no free undo entry
+  wire core_parked;
   wire gate_rec_retire;
   wire gate_replay_arm;
   wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
@@ -266,6 +297,7 @@ module cw_dcls_top (
   wire cfg_run;
   wire cfg_scrub_en;
   wire cfg_split;
+  wire [CW_ADDR_W-1:0] cfg_boot_addr1;
   wire [CW_ADDR_W-1:0] cfg_boot_addr;
   wire [CW_ADDR_W-1:0] cfg_debug_addr;
   wire [REG_DATA_W-1:0] cfg_ckpt_interval;
@@ -316,7 +348,8 @@ module cw_dcls_top (
   );
 
   // the cores stay in boot hold until RUN, and halt in the safe state and for a rollback
-  assign main_ctl_halt = ~cfg_run | safe_state | rb_halt;
+  assign main_ctl_halt  = ~cfg_run | safe_state | rb_halt;
+  assign core1_ctl_halt = ~cfg_run | safe_state;
 
   // both cores, their skews, the comparators and the pass checks
   cw_lockstep_pair u_pair (
@@ -397,7 +430,39 @@ module cw_dcls_top (
       .cmp_pair_fault       (cmp_pair_fault),
       .cmp_selftest_fault   (cmp_selftest_fault),
       .cmp_selftest_busy    (cmp_selftest_busy),
-      .cmp_selftest_status  (cmp_selftest_status)
+      .cmp_selftest_status  (cmp_selftest_status),
+      .cfg_split            (cfg_split),
+      .cfg_boot_addr1       (cfg_boot_addr1),
+      .core1_ctl_halt       (core1_ctl_halt),
+      .core1_irq_ext        (irq_ext[1]),
+      .core1_irq_timer      (irq_timer[1]),
+      .core1_irq_soft       (irq_soft[1]),
+      .core1_debug_req      (debug_req[1]),
+      .core1_imem_req_valid (core1_imem_req_valid),
+      .core1_imem_req_addr  (core1_imem_req_addr),
+      .core1_imem_req_ready (core1_imem_req_ready),
+      .core1_imem_rsp_valid (core1_imem_rsp_valid),
+      .core1_imem_rsp_data  (core1_imem_rsp_data),
+      .core1_imem_rsp_err   (core1_imem_rsp_err),
+      .core1_dmem_req_valid (core1_dmem_req_valid),
+      .core1_dmem_req_addr  (core1_dmem_req_addr),
+      .core1_dmem_req_size  (core1_dmem_req_size),
+      .core1_dmem_req_write (core1_dmem_req_write),
+      .core1_dmem_req_amo   (core1_dmem_req_amo),
+      .core1_dmem_req_wdata (core1_dmem_req_wdata),
+      .core1_dmem_req_ready (core1_dmem_req_ready),
+      .core1_dmem_rsp_valid (core1_dmem_rsp_valid),
+      .core1_dmem_rsp_rdata (core1_dmem_rsp_rdata),
+      .core1_dmem_rsp_err   (core1_dmem_rsp_err),
+      .core1_dev_req_valid  (core1_dev_req_valid),
+      .core1_dev_req_addr   (core1_dev_req_addr),
+      .core1_dev_req_size   (core1_dev_req_size),
+      .core1_dev_req_write  (core1_dev_req_write),
+      .core1_dev_req_wdata  (core1_dev_req_wdata),
+      .core1_dev_req_priv   (core1_dev_req_priv),
+      .core1_dev_rsp_valid  (core1_dev_rsp_valid),
+      .core1_dev_rsp_rdata  (core1_dev_rsp_rdata),
+      .core1_dev_rsp_err    (core1_dev_rsp_err)
   );
 
   // an alarm that persists over several cycles is one event
@@ -411,53 +476,72 @@ module cw_dcls_top (
 
   assign cmp_alarm_event = cmp_alarm & ~cmp_alarm_q;
 
+  assign core_parked = gate_dev_parked | (main_dmem_req_valid & ~main_dmem_req_ready);
+
   // both tcms and their routing
   cw_tcm_pair u_mem (
-      .clk            (clk),
-      .rst_n          (func_rst_n),
-      .por_rst_n      (por_rst_n),
-      .quiesce        (func_quiesce),
-      .init_done      (stat_init_done),
-      .fetch_req_valid(main_imem_req_valid),
-      .fetch_req_addr (main_imem_req_addr),
-      .fetch_req_ready(main_imem_req_ready),
-      .fetch_rsp_valid(main_imem_rsp_valid),
-      .fetch_rsp_data (main_imem_rsp_data),
-      .fetch_rsp_err  (main_imem_rsp_err),
-      .data_req_valid (main_dmem_req_valid),
-      .data_req_addr  (main_dmem_req_addr),
-      .data_req_size  (main_dmem_req_size),
-      .data_req_write (main_dmem_req_write),
-      .data_req_amo   (main_dmem_req_amo),
-      .data_req_wdata (main_dmem_req_wdata),
-      .data_req_ready (main_dmem_req_ready),
-      .data_rsp_valid (main_dmem_rsp_valid),
-      .data_rsp_rdata (main_dmem_rsp_rdata),
-      .data_rsp_err   (main_dmem_rsp_err),
-      .undo_valid     (dtcm_undo_valid),
-      .undo_addr      (dtcm_undo_addr),
-      .undo_data      (dtcm_undo_data),
-      .undo_ready     (dtcm_undo_ready),
-      .unwind_valid   (dtcm_unwind_valid),
-      .unwind_addr    (dtcm_unwind_addr),
-      .unwind_data    (dtcm_unwind_data),
-      .unwind_ready   (dtcm_unwind_ready),
-      .win_req_valid  (win_req_valid),
-      .win_req_ready  (win_req_ready),
-      .win_req_write  (win_req_write),
-      .win_req_tcm    (win_req_tcm),
-      .win_req_addr   (win_req_addr),
-      .win_req_wdata  (win_req_wdata),
-      .win_req_strb   (win_req_strb),
-      .win_req_inject (win_req_inject),
-      .win_rsp_valid  (win_rsp_valid),
-      .win_rsp_rdata  (win_rsp_rdata),
-      .win_rsp_err    (win_rsp_err),
-      .scrub_en       (cfg_scrub_en),
-      .scrub_interval (cfg_scrub_interval),
-      .err_corr       (tcm_err_corr),
-      .err_uncorr     (tcm_err_uncorr),
-      .err_addr       (tcm_err_addr)
+      .clk                  (clk),
+      .rst_n                (func_rst_n),
+      .por_rst_n            (por_rst_n),
+      .cfg_split            (cfg_split),
+      .quiesce              (func_quiesce),
+      .init_done            (stat_init_done),
+      .fetch_req_valid      (main_imem_req_valid),
+      .fetch_req_addr       (main_imem_req_addr),
+      .fetch_req_ready      (main_imem_req_ready),
+      .fetch_rsp_valid      (main_imem_rsp_valid),
+      .fetch_rsp_data       (main_imem_rsp_data),
+      .fetch_rsp_err        (main_imem_rsp_err),
+      .data_req_valid       (main_dmem_req_valid),
+      .data_req_addr        (main_dmem_req_addr),
+      .data_req_size        (main_dmem_req_size),
+      .data_req_write       (main_dmem_req_write),
+      .data_req_amo         (main_dmem_req_amo),
+      .data_req_wdata       (main_dmem_req_wdata),
+      .data_req_ready       (main_dmem_req_ready),
+      .data_rsp_valid       (main_dmem_rsp_valid),
+      .data_rsp_rdata       (main_dmem_rsp_rdata),
+      .data_rsp_err         (main_dmem_rsp_err),
+      .core1_fetch_req_valid(core1_imem_req_valid),
+      .core1_fetch_req_addr (core1_imem_req_addr),
+      .core1_fetch_req_ready(core1_imem_req_ready),
+      .core1_fetch_rsp_valid(core1_imem_rsp_valid),
+      .core1_fetch_rsp_data (core1_imem_rsp_data),
+      .core1_fetch_rsp_err  (core1_imem_rsp_err),
+      .core1_data_req_valid (core1_dmem_req_valid),
+      .core1_data_req_addr  (core1_dmem_req_addr),
+      .core1_data_req_size  (core1_dmem_req_size),
+      .core1_data_req_write (core1_dmem_req_write),
+      .core1_data_req_amo   (core1_dmem_req_amo),
+      .core1_data_req_wdata (core1_dmem_req_wdata),
+      .core1_data_req_ready (core1_dmem_req_ready),
+      .core1_data_rsp_valid (core1_dmem_rsp_valid),
+      .core1_data_rsp_rdata (core1_dmem_rsp_rdata),
+      .core1_data_rsp_err   (core1_dmem_rsp_err),
+      .undo_valid           (dtcm_undo_valid),
+      .undo_addr            (dtcm_undo_addr),
+      .undo_data            (dtcm_undo_data),
+      .undo_ready           (dtcm_undo_ready),
+      .unwind_valid         (dtcm_unwind_valid),
+      .unwind_addr          (dtcm_unwind_addr),
+      .unwind_data          (dtcm_unwind_data),
+      .unwind_ready         (dtcm_unwind_ready),
+      .win_req_valid        (win_req_valid),
+      .win_req_ready        (win_req_ready),
+      .win_req_write        (win_req_write),
+      .win_req_tcm          (win_req_tcm),
+      .win_req_addr         (win_req_addr),
+      .win_req_wdata        (win_req_wdata),
+      .win_req_strb         (win_req_strb),
+      .win_req_inject       (win_req_inject),
+      .win_rsp_valid        (win_rsp_valid),
+      .win_rsp_rdata        (win_rsp_rdata),
+      .win_rsp_err          (win_rsp_err),
+      .scrub_en             (cfg_scrub_en),
+      .scrub_interval       (cfg_scrub_interval),
+      .err_corr             (tcm_err_corr),
+      .err_uncorr           (tcm_err_uncorr),
+      .err_addr             (tcm_err_addr)
   );
 
   // recovery subsystem; without it an alarm is fatal and the gate's checkpoint hook is answered
@@ -469,8 +553,7 @@ module cw_dcls_top (
           .rst_n                (func_rst_n),
           .por_rst_n            (por_rst_n),
           .func_quiesce         (func_quiesce),
-          // split mode is not built yet, so the pair runs in lockstep whatever MODE.SPLIT reads
-          .cfg_split            (1'b0),
+          .cfg_split            (cfg_split),
           .cfg_ckpt_interval    (cfg_ckpt_interval),
           .cfg_boot_addr        (cfg_boot_addr),
           .safe_state           (safe_state),
@@ -515,7 +598,7 @@ module cw_dcls_top (
           .gate_ckpt_done       (gate_ckpt_done),
           .gate_ckpt_tag        (gate_ckpt_tag),
           .gate_ckpt_wait       (gate_ckpt_wait),
-          .gate_dev_parked      (gate_dev_parked),
+          .core_parked          (core_parked),
           .gate_rec_retire      (gate_rec_retire),
           .gate_replay_arm      (gate_replay_arm),
           .gate_replay_tag      (gate_replay_tag),
@@ -666,6 +749,15 @@ module cw_dcls_top (
       .dev_rsp_valid       (main_dev_rsp_valid),
       .dev_rsp_rdata       (main_dev_rsp_rdata),
       .dev_rsp_err         (main_dev_rsp_err),
+      .core1_dev_req_valid (core1_dev_req_valid),
+      .core1_dev_req_addr  (core1_dev_req_addr),
+      .core1_dev_req_size  (core1_dev_req_size),
+      .core1_dev_req_write (core1_dev_req_write),
+      .core1_dev_req_wdata (core1_dev_req_wdata),
+      .core1_dev_req_priv  (core1_dev_req_priv),
+      .core1_dev_rsp_valid (core1_dev_rsp_valid),
+      .core1_dev_rsp_rdata (core1_dev_rsp_rdata),
+      .core1_dev_rsp_err   (core1_dev_rsp_err),
       .cmp_armed           (gate_cmp_armed),
       .cmp_alarm           (gate_cmp_alarm),
       .gate_ckpt_req       (gate_ckpt_req),
@@ -707,6 +799,7 @@ module cw_dcls_top (
       .cfg_scrub_en        (cfg_scrub_en),
       .cfg_split           (cfg_split),
       .cfg_boot_addr       (cfg_boot_addr),
+      .cfg_boot_addr1      (cfg_boot_addr1),
       .cfg_debug_addr      (cfg_debug_addr),
       .cfg_ckpt_interval   (cfg_ckpt_interval),
       .cfg_scrub_interval  (cfg_scrub_interval),
@@ -726,9 +819,6 @@ module cw_dcls_top (
       .src_rb_mismatch     (flt_rb_mismatch),
       .src_rb_interrupted  (flt_rb_interrupted)
   );
-
-  // hart 1 inputs are used only in split mode
-  wire unused_inputs = &{1'b0, irq_ext[1], irq_timer[1], irq_soft[1], debug_req[1]};
 
   // in a build without the rollback path the recovery taps have no consumer
   wire unused_recovery = &{
@@ -756,7 +846,7 @@ module cw_dcls_top (
     restore_uncorr_main,
     restore_uncorr_check,
     gate_ckpt_wait,
-    gate_dev_parked,
+    core_parked,
     gate_replay_armed,
     gate_replay_wait,
     gate_replay_mismatch,

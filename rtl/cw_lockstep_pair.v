@@ -76,7 +76,39 @@ module cw_lockstep_pair (
     cmp_pair_fault,
     cmp_selftest_fault,
     cmp_selftest_busy,
-    cmp_selftest_status
+    cmp_selftest_status,
+    cfg_split,
+    cfg_boot_addr1,
+    core1_ctl_halt,
+    core1_irq_ext,
+    core1_irq_timer,
+    core1_irq_soft,
+    core1_debug_req,
+    core1_imem_req_valid,
+    core1_imem_req_addr,
+    core1_imem_req_ready,
+    core1_imem_rsp_valid,
+    core1_imem_rsp_data,
+    core1_imem_rsp_err,
+    core1_dmem_req_valid,
+    core1_dmem_req_addr,
+    core1_dmem_req_size,
+    core1_dmem_req_write,
+    core1_dmem_req_amo,
+    core1_dmem_req_wdata,
+    core1_dmem_req_ready,
+    core1_dmem_rsp_valid,
+    core1_dmem_rsp_rdata,
+    core1_dmem_rsp_err,
+    core1_dev_req_valid,
+    core1_dev_req_addr,
+    core1_dev_req_size,
+    core1_dev_req_write,
+    core1_dev_req_wdata,
+    core1_dev_req_priv,
+    core1_dev_rsp_valid,
+    core1_dev_rsp_rdata,
+    core1_dev_rsp_err
 );
 
   // shared constant tables, most entries unused here
@@ -185,6 +217,42 @@ module cw_lockstep_pair (
   output wire cmp_selftest_busy;
   output wire [REG_DATA_W-1:0] cmp_selftest_status;
 
+  // split mode, the checker core runs as core 1 on its own inputs
+  input wire cfg_split;
+  input wire [CW_ADDR_W-1:0] cfg_boot_addr1;
+  input wire core1_ctl_halt;
+  input wire core1_irq_ext;
+  input wire core1_irq_timer;
+  input wire core1_irq_soft;
+  input wire core1_debug_req;
+
+  // core 1 instruction fetch, tcm data and device port
+  output wire core1_imem_req_valid;
+  output wire [CW_ADDR_W-1:0] core1_imem_req_addr;
+  input wire core1_imem_req_ready;
+  input wire core1_imem_rsp_valid;
+  input wire [CW_XLEN-1:0] core1_imem_rsp_data;
+  input wire core1_imem_rsp_err;
+  output wire core1_dmem_req_valid;
+  output wire [CW_ADDR_W-1:0] core1_dmem_req_addr;
+  output wire [CW_SIZE_W-1:0] core1_dmem_req_size;
+  output wire core1_dmem_req_write;
+  output wire [CW_AMO_OP_W-1:0] core1_dmem_req_amo;
+  output wire [CW_XLEN-1:0] core1_dmem_req_wdata;
+  input wire core1_dmem_req_ready;
+  input wire core1_dmem_rsp_valid;
+  input wire [CW_XLEN-1:0] core1_dmem_rsp_rdata;
+  input wire core1_dmem_rsp_err;
+  output wire core1_dev_req_valid;
+  output wire [CW_ADDR_W-1:0] core1_dev_req_addr;
+  output wire [CW_SIZE_W-1:0] core1_dev_req_size;
+  output wire core1_dev_req_write;
+  output wire [CW_XLEN-1:0] core1_dev_req_wdata;
+  output wire core1_dev_req_priv;
+  input wire core1_dev_rsp_valid;
+  input wire [CW_XLEN-1:0] core1_dev_rsp_rdata;
+  input wire core1_dev_rsp_err;
+
   // lane widths of the compared outputs
   localparam FETCH_W = 1 + CW_ADDR_W;
   localparam DATA_W = 1 + CW_ADDR_W + CW_SIZE_W + 1 + CW_AMO_OP_W + CW_XLEN;
@@ -197,11 +265,24 @@ module cw_lockstep_pair (
   localparam MAIN_OUT_W = FETCH_W + DATA_W + DEV_W + RETIRE_W + SIG_W + CKPT_W + STATUS_W;
 
   // every input of the core, in the order of the checker copy
-  localparam CORE_IN_W = 2 * CW_ADDR_W + CW_XLEN + 3 + (3 + CW_XLEN) + (3 + CW_XLEN) +
+  localparam CORE_IN_W = 2 * CW_ADDR_W + CW_XLEN + 4 + (3 + CW_XLEN) + (3 + CW_XLEN) +
       (2 + CW_XLEN) + (4 + CW_XLEN) + (3 + CW_STEP_W + CW_REPLAY_KIND_W + CW_CAUSE_W + CW_XLEN) +
       1 + (1 + CW_ARCH_IDX_W + CW_RESTORE_CODE_W);
 
   wire check_rst_n;
+
+  // After a change of MODE.SPLIT in boot hold the checker keeps core 1's
+  // state for a few cycles, so the comparators see the main outputs on both
+  // sides until it has followed the skewed inputs again.
+  localparam CMP_SPLIT_HOLD = 4;
+
+  // core 1 in split mode: hart id 1 and the debug entry in its own half of the itcm
+  localparam [CW_XLEN-1:0] CORE1_HART_ID = 1;
+  localparam [CW_ADDR_W-1:0] CORE1_HALF = 32'h0000_8000;
+
+  wire [CORE_IN_W-1:0] check_in_used;
+  wire cmp_split;
+  wire [REG_DATA_W-1:0] cmp_selftest_period;
 
   // registered island inputs
   reg in_irq_ext_q;
@@ -214,6 +295,7 @@ module cw_lockstep_pair (
   wire [CW_ADDR_W-1:0] main_cfg_boot_addr;
   wire [CW_ADDR_W-1:0] main_cfg_debug_addr;
   wire [CW_XLEN-1:0] main_cfg_hart_id;
+  wire main_cfg_split;
   wire main_ctl_halt;
   wire main_ctl_flush;
   wire main_ctl_input_hold;
@@ -256,6 +338,7 @@ module cw_lockstep_pair (
   wire [CW_ADDR_W-1:0] check_cfg_boot_addr;
   wire [CW_ADDR_W-1:0] check_cfg_debug_addr;
   wire [CW_XLEN-1:0] check_cfg_hart_id;
+  wire check_cfg_split;
   wire check_ctl_halt;
   wire check_ctl_flush;
   wire check_ctl_input_hold;
@@ -388,6 +471,7 @@ module cw_lockstep_pair (
   assign main_cfg_boot_addr = cfg_boot_addr;
   assign main_cfg_debug_addr = cfg_debug_addr;
   assign main_cfg_hart_id = {CW_XLEN{1'b0}};
+  assign main_cfg_split = cfg_split;
   assign main_ctl_halt = ctl_halt;
   assign main_ctl_flush = rb_flush;
   assign main_ctl_input_hold = rb_input_hold;
@@ -430,6 +514,7 @@ module cw_lockstep_pair (
       .cfg_boot_addr     (main_cfg_boot_addr),
       .cfg_debug_addr    (main_cfg_debug_addr),
       .cfg_hart_id       (main_cfg_hart_id),
+      .cfg_split         (main_cfg_split),
       .ctl_halt          (main_ctl_halt),
       .ctl_flush         (main_ctl_flush),
       .ctl_input_hold    (main_ctl_input_hold),
@@ -500,6 +585,7 @@ module cw_lockstep_pair (
     main_cfg_boot_addr,
     main_cfg_debug_addr,
     main_cfg_hart_id,
+    main_cfg_split,
     main_ctl_halt,
     main_ctl_flush,
     main_ctl_input_hold,
@@ -545,6 +631,7 @@ module cw_lockstep_pair (
     check_cfg_boot_addr,
     check_cfg_debug_addr,
     check_cfg_hart_id,
+    check_cfg_split,
     check_ctl_halt,
     check_ctl_flush,
     check_ctl_input_hold,
@@ -575,7 +662,7 @@ module cw_lockstep_pair (
     check_restore_valid,
     check_restore_index,
     check_restore_code
-  } = check_in_bus;
+  } = check_in_used;
 
   cw_secded_dec #(
       .ADDR_W(CW_ARCH_IDX_W)
@@ -597,6 +684,7 @@ module cw_lockstep_pair (
       .cfg_boot_addr     (check_cfg_boot_addr),
       .cfg_debug_addr    (check_cfg_debug_addr),
       .cfg_hart_id       (check_cfg_hart_id),
+      .cfg_split         (check_cfg_split),
       .ctl_halt          (check_ctl_halt),
       .ctl_flush         (check_ctl_flush),
       .ctl_input_hold    (check_ctl_input_hold),
@@ -743,8 +831,10 @@ module cw_lockstep_pair (
     cmp_ret_trap_tval
   } = cmp_main_retire;
 
-  assign cmp_check_fetch = {check_imem_req_valid, check_imem_req_addr};
-  assign cmp_check_data = {
+  // in split mode both sides of every lane carry the main outputs, so the comparators raise no
+  // alarm and the boot self-test still finds each lane able to fire
+  assign cmp_check_fetch = cmp_split ? cmp_main_fetch : {check_imem_req_valid, check_imem_req_addr};
+  assign cmp_check_data = cmp_split ? cmp_main_data : {
     check_dmem_req_valid,
     check_dmem_req_addr,
     check_dmem_req_size,
@@ -752,7 +842,7 @@ module cw_lockstep_pair (
     check_dmem_req_amo,
     check_dmem_req_wdata
   };
-  assign cmp_check_dev = {
+  assign cmp_check_dev = cmp_split ? cmp_main_dev : {
     check_dev_req_valid,
     check_dev_req_addr,
     check_dev_req_size,
@@ -760,7 +850,7 @@ module cw_lockstep_pair (
     check_dev_req_wdata,
     check_dev_req_priv
   };
-  assign cmp_check_retire = {
+  assign cmp_check_retire = cmp_split ? cmp_main_retire : {
     check_ret_valid,
     check_ret_pc,
     check_ret_insn,
@@ -773,11 +863,14 @@ module cw_lockstep_pair (
     check_ret_trap_cause,
     check_ret_trap_tval
   };
-  assign cmp_check_sig = check_sig_value;
-  assign cmp_check_ckpt = {check_ckpt_hold, check_ckpt_tap_valid, check_tap_fold};
-  assign cmp_check_status = {
+  assign cmp_check_sig = cmp_split ? cmp_main_sig : check_sig_value;
+  assign cmp_check_ckpt = cmp_split ? cmp_main_ckpt : {check_ckpt_hold, check_ckpt_tap_valid, check_tap_fold};
+  assign cmp_check_status = cmp_split ? cmp_main_status : {
     check_stat_priv, check_stat_debug_mode, check_stat_wfi, check_stat_idle
   };
+
+  // no periodic self-test in split mode
+  assign cmp_selftest_period = cfg_split ? {REG_DATA_W{1'b0}} : cfg_selftest_period;
 
   // comparator, armed after the skew has filled
   cw_cmp #(
@@ -806,7 +899,7 @@ module cw_lockstep_pair (
       .cmp_check_ckpt     (cmp_check_ckpt),
       .cmp_main_status    (cmp_main_status),
       .cmp_check_status   (cmp_check_status),
-      .cmp_selftest_period(cfg_selftest_period),
+      .cmp_selftest_period(cmp_selftest_period),
       .cmp_armed          (cmp_armed),
       .cmp_rail_a         (cmp_rail_a),
       .cmp_rail_b_n       (cmp_rail_b_n),
@@ -842,6 +935,134 @@ module cw_lockstep_pair (
 
   // either copy raises the alarm
   assign cmp_alarm = ~cmp_pass_commit | ~cmp_pass_drop;
+
+  // core 1 in split mode
+  generate
+    if (CW_HAS_SPLIT != 0) begin : g_core1
+      reg core1_irq_ext_q;
+      reg core1_irq_timer_q;
+      reg core1_irq_soft_q;
+      reg core1_debug_req_q;
+      reg [CMP_SPLIT_HOLD-1:0] cmp_split_q;
+      wire [CORE_IN_W-1:0] core1_in_bus;
+
+      // hart 1 inputs sampled as those of hart 0
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          core1_irq_ext_q <= 1'b0;
+          core1_irq_timer_q <= 1'b0;
+          core1_irq_soft_q <= 1'b0;
+          core1_debug_req_q <= 1'b0;
+          cmp_split_q <= {CMP_SPLIT_HOLD{1'b0}};
+        end else begin
+          core1_irq_ext_q <= core1_irq_ext;
+          core1_irq_timer_q <= core1_irq_timer;
+          core1_irq_soft_q <= core1_irq_soft;
+          core1_debug_req_q <= core1_debug_req;
+          cmp_split_q <= {cmp_split_q[CMP_SPLIT_HOLD-2:0], cfg_split};
+        end
+      end
+
+      // own inputs, in the order of the checker copy; core 1 has no recovery
+      assign core1_in_bus = {
+        cfg_boot_addr1,
+        cfg_debug_addr | CORE1_HALF,
+        CORE1_HART_ID,
+        1'b1,
+        core1_ctl_halt,
+        1'b0,
+        1'b0,
+        core1_imem_req_ready,
+        core1_imem_rsp_valid,
+        core1_imem_rsp_data,
+        core1_imem_rsp_err,
+        core1_dmem_req_ready,
+        core1_dmem_rsp_valid,
+        core1_dmem_rsp_rdata,
+        core1_dmem_rsp_err,
+        core1_dev_rsp_valid,
+        core1_dev_rsp_rdata,
+        core1_dev_rsp_err,
+        core1_irq_ext_q,
+        core1_irq_timer_q,
+        core1_irq_soft_q,
+        core1_debug_req_q,
+        in_mtime_q,
+        1'b0,
+        1'b0,
+        {CW_STEP_W{1'b0}},
+        {CW_REPLAY_KIND_W{1'b0}},
+        {CW_CAUSE_W{1'b0}},
+        1'b0,
+        {CW_XLEN{1'b0}},
+        1'b0,
+        1'b0,
+        {CW_ARCH_IDX_W{1'b0}},
+        {CW_RESTORE_CODE_W{1'b0}}
+      };
+
+      assign check_in_used = cfg_split ? core1_in_bus : check_in_bus;
+      assign cmp_split = cfg_split | (|cmp_split_q);
+
+      // the checker's requests are served only in split mode
+      assign core1_imem_req_valid = cfg_split & check_imem_req_valid;
+      assign core1_imem_req_addr = check_imem_req_addr;
+      assign core1_dmem_req_valid = cfg_split & check_dmem_req_valid;
+      assign core1_dmem_req_addr = check_dmem_req_addr;
+      assign core1_dmem_req_size = check_dmem_req_size;
+      assign core1_dmem_req_write = check_dmem_req_write;
+      assign core1_dmem_req_amo = check_dmem_req_amo;
+      assign core1_dmem_req_wdata = check_dmem_req_wdata;
+      assign core1_dev_req_valid = cfg_split & check_dev_req_valid;
+      assign core1_dev_req_addr = check_dev_req_addr;
+      assign core1_dev_req_size = check_dev_req_size;
+      assign core1_dev_req_write = check_dev_req_write;
+      assign core1_dev_req_wdata = check_dev_req_wdata;
+      assign core1_dev_req_priv = check_dev_req_priv;
+    end else begin : g_no_core1
+      /* verilator lint_off UNUSEDSIGNAL */
+      // without split mode the checker has no inputs of its own
+      wire core1_unused = &{
+        1'b0,
+        cfg_split,
+        cfg_boot_addr1,
+        core1_ctl_halt,
+        core1_irq_ext,
+        core1_irq_timer,
+        core1_irq_soft,
+        core1_debug_req,
+        core1_imem_req_ready,
+        core1_imem_rsp_valid,
+        core1_imem_rsp_data,
+        core1_imem_rsp_err,
+        core1_dmem_req_ready,
+        core1_dmem_rsp_valid,
+        core1_dmem_rsp_rdata,
+        core1_dmem_rsp_err,
+        core1_dev_rsp_valid,
+        core1_dev_rsp_rdata,
+        core1_dev_rsp_err
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign check_in_used = check_in_bus;
+      assign cmp_split = 1'b0;
+      assign core1_imem_req_valid = 1'b0;
+      assign core1_imem_req_addr = {CW_ADDR_W{1'b0}};
+      assign core1_dmem_req_valid = 1'b0;
+      assign core1_dmem_req_addr = {CW_ADDR_W{1'b0}};
+      assign core1_dmem_req_size = CW_SIZE_B;
+      assign core1_dmem_req_write = 1'b0;
+      assign core1_dmem_req_amo = CW_AMO_NONE;
+      assign core1_dmem_req_wdata = {CW_XLEN{1'b0}};
+      assign core1_dev_req_valid = 1'b0;
+      assign core1_dev_req_addr = {CW_ADDR_W{1'b0}};
+      assign core1_dev_req_size = CW_SIZE_B;
+      assign core1_dev_req_write = 1'b0;
+      assign core1_dev_req_wdata = {CW_XLEN{1'b0}};
+      assign core1_dev_req_priv = 1'b0;
+    end
+  endgenerate
 
   // the comparator's own combined alarm is replaced by the two pass checks, and the decoders'
   // corrections and the compared pc and trap value have no consumer

@@ -2,6 +2,7 @@ module cw_tcm_pair (
     clk,
     rst_n,
     por_rst_n,
+    cfg_split,
     quiesce,
     init_done,
     fetch_req_valid,
@@ -20,6 +21,22 @@ module cw_tcm_pair (
     data_rsp_valid,
     data_rsp_rdata,
     data_rsp_err,
+    core1_fetch_req_valid,
+    core1_fetch_req_addr,
+    core1_fetch_req_ready,
+    core1_fetch_rsp_valid,
+    core1_fetch_rsp_data,
+    core1_fetch_rsp_err,
+    core1_data_req_valid,
+    core1_data_req_addr,
+    core1_data_req_size,
+    core1_data_req_write,
+    core1_data_req_amo,
+    core1_data_req_wdata,
+    core1_data_req_ready,
+    core1_data_rsp_valid,
+    core1_data_rsp_rdata,
+    core1_data_rsp_err,
     undo_valid,
     undo_addr,
     undo_data,
@@ -60,6 +77,7 @@ module cw_tcm_pair (
   input wire clk;
   input wire rst_n;
   input wire por_rst_n;
+  input wire cfg_split;
   input wire quiesce;
   output wire init_done;
 
@@ -82,6 +100,24 @@ module cw_tcm_pair (
   output wire data_rsp_valid;
   output wire [CW_TCM_DATA_W-1:0] data_rsp_rdata;
   output wire data_rsp_err;
+
+  // core 1 in split mode, fetch and data on port group 1 of the tcms
+  input wire core1_fetch_req_valid;
+  input wire [CW_ADDR_W-1:0] core1_fetch_req_addr;
+  output wire core1_fetch_req_ready;
+  output wire core1_fetch_rsp_valid;
+  output wire [CW_TCM_DATA_W-1:0] core1_fetch_rsp_data;
+  output wire core1_fetch_rsp_err;
+  input wire core1_data_req_valid;
+  input wire [CW_ADDR_W-1:0] core1_data_req_addr;
+  input wire [CW_SIZE_W-1:0] core1_data_req_size;
+  input wire core1_data_req_write;
+  input wire [CW_AMO_OP_W-1:0] core1_data_req_amo;
+  input wire [CW_XLEN-1:0] core1_data_req_wdata;
+  output wire core1_data_req_ready;
+  output wire core1_data_rsp_valid;
+  output wire [CW_TCM_DATA_W-1:0] core1_data_rsp_rdata;
+  output wire core1_data_rsp_err;
 
   // dtcm old-data tap and unwind writes
   output wire undo_valid;
@@ -116,6 +152,25 @@ module cw_tcm_pair (
   output wire [CW_ADDR_W-1:0] err_addr;
 
   wire dmem_to_dtcm;
+  wire core1_to_dtcm;
+  wire itcm_fetch1_req_ready;
+  wire itcm_fetch1_rsp_valid;
+  wire [CW_TCM_DATA_W-1:0] itcm_fetch1_rsp_data;
+  wire itcm_fetch1_rsp_err;
+  wire itcm_data1_req_valid;
+  wire itcm_data1_req_ready;
+  wire itcm_data1_rsp_valid;
+  wire [CW_TCM_DATA_W-1:0] itcm_data1_rsp_rdata;
+  wire itcm_data1_rsp_err;
+  wire dtcm_fetch1_req_ready;
+  wire dtcm_fetch1_rsp_valid;
+  wire [CW_TCM_DATA_W-1:0] dtcm_fetch1_rsp_data;
+  wire dtcm_fetch1_rsp_err;
+  wire dtcm_data1_req_valid;
+  wire dtcm_data1_req_ready;
+  wire dtcm_data1_rsp_valid;
+  wire [CW_TCM_DATA_W-1:0] dtcm_data1_rsp_rdata;
+  wire dtcm_data1_rsp_err;
   wire itcm_init_done;
   wire itcm_fetch_req_ready;
   wire itcm_fetch_rsp_valid;
@@ -173,6 +228,20 @@ module cw_tcm_pair (
   assign data_rsp_rdata = dtcm_data_rsp_valid ? dtcm_data_rsp_rdata : itcm_data_rsp_rdata;
   assign data_rsp_err = dtcm_data_rsp_valid ? dtcm_data_rsp_err : itcm_data_rsp_err;
 
+  assign core1_to_dtcm = (core1_data_req_addr[CW_ADDR_W-1:CW_TCM_OFFSET_W] ==
+      CW_DTCM_BASE[CW_ADDR_W-1:CW_TCM_OFFSET_W]);
+  assign itcm_data1_req_valid = core1_data_req_valid & ~core1_to_dtcm;
+  assign dtcm_data1_req_valid = core1_data_req_valid & core1_to_dtcm;
+  assign core1_data_req_ready = core1_to_dtcm ? dtcm_data1_req_ready : itcm_data1_req_ready;
+  assign core1_data_rsp_valid = itcm_data1_rsp_valid | dtcm_data1_rsp_valid;
+  assign core1_data_rsp_rdata = dtcm_data1_rsp_valid ? dtcm_data1_rsp_rdata : itcm_data1_rsp_rdata;
+  assign core1_data_rsp_err = dtcm_data1_rsp_valid ? dtcm_data1_rsp_err : itcm_data1_rsp_err;
+
+  assign core1_fetch_req_ready = itcm_fetch1_req_ready;
+  assign core1_fetch_rsp_valid = itcm_fetch1_rsp_valid;
+  assign core1_fetch_rsp_data = itcm_fetch1_rsp_data;
+  assign core1_fetch_rsp_err = itcm_fetch1_rsp_err;
+
   assign fetch_req_ready = itcm_fetch_req_ready;
   assign fetch_rsp_valid = itcm_fetch_rsp_valid;
   assign fetch_rsp_data = itcm_fetch_rsp_data;
@@ -191,100 +260,134 @@ module cw_tcm_pair (
   cw_tcm #(
       .TCM_ID(0)
   ) u_itcm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .por_rst_n      (por_rst_n),
-      .quiesce        (quiesce),
-      .init_done      (itcm_init_done),
-      .fetch_req_valid(fetch_req_valid),
-      .fetch_req_addr (fetch_req_addr[CW_TCM_OFFSET_W-1:WORD_LSB]),
-      .fetch_req_ready(itcm_fetch_req_ready),
-      .fetch_rsp_valid(itcm_fetch_rsp_valid),
-      .fetch_rsp_data (itcm_fetch_rsp_data),
-      .fetch_rsp_err  (itcm_fetch_rsp_err),
-      .data_req_valid (itcm_data_req_valid),
-      .data_req_addr  (data_req_addr[CW_TCM_OFFSET_W-1:0]),
-      .data_req_size  (data_req_size),
-      .data_req_write (data_req_write),
-      .data_req_amo   (data_req_amo),
-      .data_req_wdata (data_req_wdata),
-      .data_req_ready (itcm_data_req_ready),
-      .data_rsp_valid (itcm_data_rsp_valid),
-      .data_rsp_rdata (itcm_data_rsp_rdata),
-      .data_rsp_err   (itcm_data_rsp_err),
-      .undo_valid     (itcm_undo_valid),
-      .undo_addr      (itcm_undo_addr),
-      .undo_data      (itcm_undo_data),
-      .undo_ready     (1'b1),
-      .unwind_valid   (1'b0),
-      .unwind_addr    ({CW_TCM_WORD_ADDR_W{1'b0}}),
-      .unwind_data    ({CW_TCM_DATA_W{1'b0}}),
-      .unwind_ready   (itcm_unwind_ready),
-      .win_req_valid  (itcm_win_req_valid),
-      .win_req_write  (win_req_write),
-      .win_req_addr   (win_req_addr),
-      .win_req_wdata  (win_req_wdata),
-      .win_req_strb   (win_req_strb),
-      .win_req_inject (win_req_inject),
-      .win_req_ready  (itcm_win_req_ready),
-      .win_rsp_valid  (itcm_win_rsp_valid),
-      .win_rsp_rdata  (itcm_win_rsp_rdata),
-      .win_rsp_err    (itcm_win_rsp_err),
-      .scrub_en       (scrub_en),
-      .scrub_interval (scrub_interval),
-      .err_corr       (itcm_err_corr),
-      .err_uncorr     (itcm_err_uncorr),
-      .err_addr       (itcm_err_addr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .por_rst_n       (por_rst_n),
+      .cfg_split       (cfg_split),
+      .quiesce         (quiesce),
+      .init_done       (itcm_init_done),
+      .fetch_req_valid (fetch_req_valid),
+      .fetch_req_addr  (fetch_req_addr[CW_TCM_OFFSET_W-1:WORD_LSB]),
+      .fetch_req_ready (itcm_fetch_req_ready),
+      .fetch_rsp_valid (itcm_fetch_rsp_valid),
+      .fetch_rsp_data  (itcm_fetch_rsp_data),
+      .fetch_rsp_err   (itcm_fetch_rsp_err),
+      .fetch1_req_valid(core1_fetch_req_valid),
+      .fetch1_req_addr (core1_fetch_req_addr[CW_TCM_OFFSET_W-1:WORD_LSB]),
+      .fetch1_req_ready(itcm_fetch1_req_ready),
+      .fetch1_rsp_valid(itcm_fetch1_rsp_valid),
+      .fetch1_rsp_data (itcm_fetch1_rsp_data),
+      .fetch1_rsp_err  (itcm_fetch1_rsp_err),
+      .data_req_valid  (itcm_data_req_valid),
+      .data_req_addr   (data_req_addr[CW_TCM_OFFSET_W-1:0]),
+      .data_req_size   (data_req_size),
+      .data_req_write  (data_req_write),
+      .data_req_amo    (data_req_amo),
+      .data_req_wdata  (data_req_wdata),
+      .data_req_ready  (itcm_data_req_ready),
+      .data_rsp_valid  (itcm_data_rsp_valid),
+      .data_rsp_rdata  (itcm_data_rsp_rdata),
+      .data_rsp_err    (itcm_data_rsp_err),
+      .data1_req_valid (itcm_data1_req_valid),
+      .data1_req_addr  (core1_data_req_addr[CW_TCM_OFFSET_W-1:0]),
+      .data1_req_size  (core1_data_req_size),
+      .data1_req_write (core1_data_req_write),
+      .data1_req_amo   (core1_data_req_amo),
+      .data1_req_wdata (core1_data_req_wdata),
+      .data1_req_ready (itcm_data1_req_ready),
+      .data1_rsp_valid (itcm_data1_rsp_valid),
+      .data1_rsp_rdata (itcm_data1_rsp_rdata),
+      .data1_rsp_err   (itcm_data1_rsp_err),
+      .undo_valid      (itcm_undo_valid),
+      .undo_addr       (itcm_undo_addr),
+      .undo_data       (itcm_undo_data),
+      .undo_ready      (1'b1),
+      .unwind_valid    (1'b0),
+      .unwind_addr     ({CW_TCM_WORD_ADDR_W{1'b0}}),
+      .unwind_data     ({CW_TCM_DATA_W{1'b0}}),
+      .unwind_ready    (itcm_unwind_ready),
+      .win_req_valid   (itcm_win_req_valid),
+      .win_req_write   (win_req_write),
+      .win_req_addr    (win_req_addr),
+      .win_req_wdata   (win_req_wdata),
+      .win_req_strb    (win_req_strb),
+      .win_req_inject  (win_req_inject),
+      .win_req_ready   (itcm_win_req_ready),
+      .win_rsp_valid   (itcm_win_rsp_valid),
+      .win_rsp_rdata   (itcm_win_rsp_rdata),
+      .win_rsp_err     (itcm_win_rsp_err),
+      .scrub_en        (scrub_en),
+      .scrub_interval  (scrub_interval),
+      .err_corr        (itcm_err_corr),
+      .err_uncorr      (itcm_err_uncorr),
+      .err_addr        (itcm_err_addr)
   );
 
   // the dtcm is never fetched from
   cw_tcm #(
       .TCM_ID(1)
   ) u_dtcm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .por_rst_n      (por_rst_n),
-      .quiesce        (quiesce),
-      .init_done      (dtcm_init_done),
-      .fetch_req_valid(1'b0),
-      .fetch_req_addr ({CW_TCM_WORD_ADDR_W{1'b0}}),
-      .fetch_req_ready(dtcm_fetch_req_ready),
-      .fetch_rsp_valid(dtcm_fetch_rsp_valid),
-      .fetch_rsp_data (dtcm_fetch_rsp_data),
-      .fetch_rsp_err  (dtcm_fetch_rsp_err),
-      .data_req_valid (dtcm_data_req_valid),
-      .data_req_addr  (data_req_addr[CW_TCM_OFFSET_W-1:0]),
-      .data_req_size  (data_req_size),
-      .data_req_write (data_req_write),
-      .data_req_amo   (data_req_amo),
-      .data_req_wdata (data_req_wdata),
-      .data_req_ready (dtcm_data_req_ready),
-      .data_rsp_valid (dtcm_data_rsp_valid),
-      .data_rsp_rdata (dtcm_data_rsp_rdata),
-      .data_rsp_err   (dtcm_data_rsp_err),
-      .undo_valid     (dtcm_undo_valid),
-      .undo_addr      (dtcm_undo_addr),
-      .undo_data      (dtcm_undo_data),
-      .undo_ready     (undo_ready),
-      .unwind_valid   (unwind_valid),
-      .unwind_addr    (unwind_addr),
-      .unwind_data    (unwind_data),
-      .unwind_ready   (dtcm_unwind_ready),
-      .win_req_valid  (dtcm_win_req_valid),
-      .win_req_write  (win_req_write),
-      .win_req_addr   (win_req_addr),
-      .win_req_wdata  (win_req_wdata),
-      .win_req_strb   (win_req_strb),
-      .win_req_inject (win_req_inject),
-      .win_req_ready  (dtcm_win_req_ready),
-      .win_rsp_valid  (dtcm_win_rsp_valid),
-      .win_rsp_rdata  (dtcm_win_rsp_rdata),
-      .win_rsp_err    (dtcm_win_rsp_err),
-      .scrub_en       (scrub_en),
-      .scrub_interval (scrub_interval),
-      .err_corr       (dtcm_err_corr),
-      .err_uncorr     (dtcm_err_uncorr),
-      .err_addr       (dtcm_err_addr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .por_rst_n       (por_rst_n),
+      .cfg_split       (cfg_split),
+      .quiesce         (quiesce),
+      .init_done       (dtcm_init_done),
+      .fetch_req_valid (1'b0),
+      .fetch_req_addr  ({CW_TCM_WORD_ADDR_W{1'b0}}),
+      .fetch_req_ready (dtcm_fetch_req_ready),
+      .fetch_rsp_valid (dtcm_fetch_rsp_valid),
+      .fetch_rsp_data  (dtcm_fetch_rsp_data),
+      .fetch_rsp_err   (dtcm_fetch_rsp_err),
+      .fetch1_req_valid(1'b0),
+      .fetch1_req_addr ({CW_TCM_WORD_ADDR_W{1'b0}}),
+      .fetch1_req_ready(dtcm_fetch1_req_ready),
+      .fetch1_rsp_valid(dtcm_fetch1_rsp_valid),
+      .fetch1_rsp_data (dtcm_fetch1_rsp_data),
+      .fetch1_rsp_err  (dtcm_fetch1_rsp_err),
+      .data_req_valid  (dtcm_data_req_valid),
+      .data_req_addr   (data_req_addr[CW_TCM_OFFSET_W-1:0]),
+      .data_req_size   (data_req_size),
+      .data_req_write  (data_req_write),
+      .data_req_amo    (data_req_amo),
+      .data_req_wdata  (data_req_wdata),
+      .data_req_ready  (dtcm_data_req_ready),
+      .data_rsp_valid  (dtcm_data_rsp_valid),
+      .data_rsp_rdata  (dtcm_data_rsp_rdata),
+      .data_rsp_err    (dtcm_data_rsp_err),
+      .data1_req_valid (dtcm_data1_req_valid),
+      .data1_req_addr  (core1_data_req_addr[CW_TCM_OFFSET_W-1:0]),
+      .data1_req_size  (core1_data_req_size),
+      .data1_req_write (core1_data_req_write),
+      .data1_req_amo   (core1_data_req_amo),
+      .data1_req_wdata (core1_data_req_wdata),
+      .data1_req_ready (dtcm_data1_req_ready),
+      .data1_rsp_valid (dtcm_data1_rsp_valid),
+      .data1_rsp_rdata (dtcm_data1_rsp_rdata),
+      .data1_rsp_err   (dtcm_data1_rsp_err),
+      .undo_valid      (dtcm_undo_valid),
+      .undo_addr       (dtcm_undo_addr),
+      .undo_data       (dtcm_undo_data),
+      .undo_ready      (undo_ready),
+      .unwind_valid    (unwind_valid),
+      .unwind_addr     (unwind_addr),
+      .unwind_data     (unwind_data),
+      .unwind_ready    (dtcm_unwind_ready),
+      .win_req_valid   (dtcm_win_req_valid),
+      .win_req_write   (win_req_write),
+      .win_req_addr    (win_req_addr),
+      .win_req_wdata   (win_req_wdata),
+      .win_req_strb    (win_req_strb),
+      .win_req_inject  (win_req_inject),
+      .win_req_ready   (dtcm_win_req_ready),
+      .win_rsp_valid   (dtcm_win_rsp_valid),
+      .win_rsp_rdata   (dtcm_win_rsp_rdata),
+      .win_rsp_err     (dtcm_win_rsp_err),
+      .scrub_en        (scrub_en),
+      .scrub_interval  (scrub_interval),
+      .err_corr        (dtcm_err_corr),
+      .err_uncorr      (dtcm_err_uncorr),
+      .err_addr        (dtcm_err_addr)
   );
 
   // dtcm recovery ports; the itcm takes no stores, so it has nothing to undo
@@ -305,6 +408,12 @@ module cw_tcm_pair (
     1'b0,
     fetch_req_addr[CW_ADDR_W-1:CW_TCM_OFFSET_W],
     fetch_req_addr[WORD_LSB-1:0],
+    core1_fetch_req_addr[CW_ADDR_W-1:CW_TCM_OFFSET_W],
+    core1_fetch_req_addr[WORD_LSB-1:0],
+    dtcm_fetch1_req_ready,
+    dtcm_fetch1_rsp_valid,
+    dtcm_fetch1_rsp_data,
+    dtcm_fetch1_rsp_err,
     itcm_undo_valid,
     itcm_undo_addr,
     itcm_undo_data,

@@ -102,3 +102,173 @@ module cw_axi_chk (
   // verilog_format: on
 
 endmodule
+
+module cw_axi_arb_chk (
+    clk,
+    rst_n,
+    mst_quiesce,
+    mst0_req_valid,
+    mst0_req_ready,
+    mst0_req_write,
+    mst0_rsp_valid,
+    mst1_req_valid,
+    mst1_req_ready,
+    mst1_req_write,
+    mst1_rsp_valid,
+    axi_awid,
+    axi_awvalid,
+    axi_wvalid,
+    axi_bid,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_arvalid,
+    axi_rid,
+    axi_rvalid,
+    axi_rready,
+    slot_busy_q,
+    slot_write_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire mst_quiesce;
+  input wire mst0_req_valid;
+  input wire mst0_req_ready;
+  input wire mst0_req_write;
+  input wire mst0_rsp_valid;
+  input wire mst1_req_valid;
+  input wire mst1_req_ready;
+  input wire mst1_req_write;
+  input wire mst1_rsp_valid;
+  input wire [CW_AXI_ID_W-1:0] axi_awid;
+  input wire axi_awvalid;
+  input wire axi_wvalid;
+  input wire [CW_AXI_ID_W-1:0] axi_bid;
+  input wire axi_bvalid;
+  input wire axi_bready;
+  input wire [CW_AXI_ID_W-1:0] axi_arid;
+  input wire axi_arvalid;
+  input wire [CW_AXI_ID_W-1:0] axi_rid;
+  input wire axi_rvalid;
+  input wire axi_rready;
+  input wire [1:0] slot_busy_q;
+  input wire [1:0] slot_write_q;
+
+  // who wants a free address channel, seen from the ports
+  wire chk_want0 = mst0_req_valid && !slot_busy_q[0] && !mst_quiesce &&
+      (mst0_req_write ? (!axi_awvalid && !axi_wvalid) : !axi_arvalid);
+  wire chk_want1 = mst1_req_valid && !slot_busy_q[1] && !mst_quiesce &&
+      (mst1_req_write ? (!axi_awvalid && !axi_wvalid) : !axi_arvalid);
+  wire chk_read_conflict = chk_want0 && chk_want1 && !mst0_req_write && !mst1_req_write;
+  wire chk_write_conflict = chk_want0 && chk_want1 && mst0_req_write && mst1_req_write;
+  wire chk_both_open = slot_busy_q[0] && slot_busy_q[1];
+
+  // winner of the last conflict on each channel, port 1 before the first so that port 0 wins it
+  reg chk_read_last_q;
+  reg chk_write_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_read_last_q  <= 1'b1;
+      chk_write_last_q <= 1'b1;
+    end else begin
+      if (chk_read_conflict) begin
+        chk_read_last_q <= mst1_req_ready;
+      end
+      if (chk_write_conflict) begin
+        chk_write_last_q <= mst1_req_ready;
+      end
+    end
+  end
+
+  // verilog_format: off
+  // a wanted free channel is always granted, to exactly one port, alternating under conflict
+  a_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_read_conflict || chk_write_conflict) |-> (mst0_req_ready != mst1_req_ready));
+
+  a_grant_free0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_want0 && !chk_read_conflict && !chk_write_conflict) |-> mst0_req_ready);
+
+  a_grant_free1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_want1 && !chk_read_conflict && !chk_write_conflict) |-> mst1_req_ready);
+
+  a_read_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_read_conflict |-> (mst1_req_ready != chk_read_last_q));
+
+  a_write_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_write_conflict |-> (mst1_req_ready != chk_write_last_q));
+
+  // one transaction per core, grants only to wanting ports
+  a_ready_wanted0 :
+  assert property (@(posedge clk) disable iff (!rst_n) mst0_req_ready |-> chk_want0);
+
+  a_ready_wanted1 :
+  assert property (@(posedge clk) disable iff (!rst_n) mst1_req_ready |-> chk_want1);
+
+  // ids of the issued transactions
+  a_arid0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst0_req_ready && !mst0_req_write) |=> (axi_arvalid && axi_arid == CW_AXI_ID_CORE0));
+
+  a_arid1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst1_req_ready && !mst1_req_write) |=> (axi_arvalid && axi_arid == CW_AXI_ID_CORE1));
+
+  a_awid0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst0_req_ready && mst0_req_write) |=> (axi_awvalid && axi_awid == CW_AXI_ID_CORE0));
+
+  a_awid1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst1_req_ready && mst1_req_write) |=> (axi_awvalid && axi_awid == CW_AXI_ID_CORE1));
+
+  // with both cores waiting on one channel the response goes by id
+  a_b_by_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_bvalid && axi_bready && chk_both_open && (&slot_write_q) && axi_bid == CW_AXI_ID_CORE1)
+      |=> (mst1_rsp_valid && !mst0_rsp_valid));
+
+  a_r_by_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_rvalid && axi_rready && chk_both_open && !(|slot_write_q) && axi_rid == CW_AXI_ID_CORE0)
+      |=> (mst0_rsp_valid && !mst1_rsp_valid));
+  // verilog_format: on
+
+endmodule
+
+bind cw_axi_master cw_axi_arb_chk u_axi_arb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mst_quiesce(mst_quiesce),
+    .mst0_req_valid(mst0_req_valid),
+    .mst0_req_ready(mst0_req_ready),
+    .mst0_req_write(mst0_req_write),
+    .mst0_rsp_valid(mst0_rsp_valid),
+    .mst1_req_valid(mst1_req_valid && (CW_HAS_SPLIT != 0)),
+    .mst1_req_ready(mst1_req_ready),
+    .mst1_req_write(mst1_req_write),
+    .mst1_rsp_valid(mst1_rsp_valid),
+    .axi_awid(axi_awid),
+    .axi_awvalid(axi_awvalid),
+    .axi_wvalid(axi_wvalid),
+    .axi_bid(axi_bid),
+    .axi_bvalid(axi_bvalid),
+    .axi_bready(axi_bready),
+    .axi_arid(axi_arid),
+    .axi_arvalid(axi_arvalid),
+    .axi_rid(axi_rid),
+    .axi_rvalid(axi_rvalid),
+    .axi_rready(axi_rready),
+    .slot_busy_q(slot_busy_q),
+    .slot_write_q(slot_write_q)
+);

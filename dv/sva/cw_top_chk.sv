@@ -3,6 +3,7 @@ module cw_top_chk (
     por_rst_n,
     func_quiesce,
     func_rst_n,
+    cfg_split,
     main_dev_req_valid,
     main_dev_rsp_valid,
     main_dmem_req_valid,
@@ -43,6 +44,7 @@ module cw_top_chk (
   // disable iff reads the reset as a level
   /* verilator lint_off SYNCASYNCNET */
   input wire func_rst_n;
+  input wire cfg_split;
   /* verilator lint_on SYNCASYNCNET */
   input wire main_dev_req_valid;
   input wire main_dev_rsp_valid;
@@ -111,13 +113,13 @@ module cw_top_chk (
 
   // nothing leaves the island before its compare has passed
   a_ar_after_compare :
-  assert property (@(posedge clk) disable iff (!func_rst_n) axi_arvalid && !chk_arvalid_q |-> chk_passed);
+  assert property (@(posedge clk) disable iff (!func_rst_n || cfg_split) axi_arvalid && !chk_arvalid_q |-> chk_passed);
 
   a_aw_after_compare :
-  assert property (@(posedge clk) disable iff (!func_rst_n) axi_awvalid && !chk_awvalid_q |-> chk_passed);
+  assert property (@(posedge clk) disable iff (!func_rst_n || cfg_split) axi_awvalid && !chk_awvalid_q |-> chk_passed);
 
   a_reg_after_compare :
-  assert property (@(posedge clk) disable iff (!func_rst_n) gate_reg_req_valid |-> chk_passed);
+  assert property (@(posedge clk) disable iff (!func_rst_n || cfg_split) gate_reg_req_valid |-> chk_passed);
 
   // no valid and no ready on axi in reset
   a_axi_quiet_in_reset :
@@ -206,6 +208,7 @@ bind cw_dcls_top cw_top_chk u_top_chk (
     .por_rst_n           (por_rst_n),
     .func_quiesce        (func_quiesce),
     .func_rst_n          (func_rst_n),
+    .cfg_split           (cfg_split),
     .main_dev_req_valid  (main_dev_req_valid),
     .main_dev_rsp_valid  (main_dev_rsp_valid),
     .main_dmem_req_valid (main_dmem_req_valid),

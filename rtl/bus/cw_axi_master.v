@@ -159,13 +159,15 @@ module cw_axi_master (
   reg [PORTS-1:0] slot_busy_q;
   reg [PORTS-1:0] slot_write_q;
   reg [CW_ADDR_W-1:0] slot_addr_q[0:PORTS-1];
-  reg arb_prio_q;
+  reg arb_read_prio_q;
+  reg arb_write_prio_q;
 
   wire [PORTS-1:0] port_valid;
   wire [PORTS-1:0] port_write;
   wire [PORTS-1:0] port_eligible;
   wire [PORTS-1:0] port_grant;
-  wire port_conflict;
+  wire read_conflict;
+  wire write_conflict;
   wire read_free;
   wire write_free;
 
@@ -201,7 +203,8 @@ module cw_axi_master (
   assign axi_arcache = 4'd0;
   assign axi_arqos = 4'd0;
 
-  // round robin between the gates, per channel
+  // round robin between the gates, per address channel; a channel's grant flips after every
+  // cycle in which both gates want it, and port 0 wins the first such cycle after reset
   assign port_valid = (CW_HAS_SPLIT != 0) ? {mst1_req_valid, mst0_req_valid} :
       {1'b0, mst0_req_valid};
   assign port_write = {mst1_req_write, mst0_req_write};
@@ -211,9 +214,12 @@ module cw_axi_master (
       (port_write[0] ? write_free : read_free);
   assign port_eligible[1] = port_valid[1] && !slot_busy_q[1] && !mst_quiesce &&
       (port_write[1] ? write_free : read_free);
-  assign port_conflict = (&port_eligible) && (port_write[0] == port_write[1]);
-  assign port_grant[0] = port_eligible[0] && !(port_conflict && arb_prio_q);
-  assign port_grant[1] = port_eligible[1] && !(port_conflict && !arb_prio_q);
+  assign read_conflict = (&port_eligible) && !port_write[0] && !port_write[1];
+  assign write_conflict = (&port_eligible) && port_write[0] && port_write[1];
+  assign port_grant[0] = port_eligible[0] && !(read_conflict && arb_read_prio_q) &&
+      !(write_conflict && arb_write_prio_q);
+  assign port_grant[1] = port_eligible[1] && !(read_conflict && !arb_read_prio_q) &&
+      !(write_conflict && !arb_write_prio_q);
 
   assign mst0_req_ready = port_grant[0];
   assign mst1_req_ready = port_grant[1];
@@ -236,9 +242,15 @@ module cw_axi_master (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_prio_q <= 1'b0;
-    end else if (port_conflict) begin
-      arb_prio_q <= !arb_prio_q;
+      arb_read_prio_q  <= 1'b0;
+      arb_write_prio_q <= 1'b0;
+    end else begin
+      if (read_conflict) begin
+        arb_read_prio_q <= !arb_read_prio_q;
+      end
+      if (write_conflict) begin
+        arb_write_prio_q <= !arb_write_prio_q;
+      end
     end
   end
 

@@ -4,6 +4,7 @@ module cw_core (
     cfg_boot_addr,
     cfg_debug_addr,
     cfg_hart_id,
+    cfg_split,
     ctl_halt,
     ctl_flush,
     ctl_input_hold,
@@ -82,6 +83,7 @@ module cw_core (
   input wire [CW_ADDR_W-1:0] cfg_boot_addr;
   input wire [CW_ADDR_W-1:0] cfg_debug_addr;
   input wire [CW_XLEN-1:0] cfg_hart_id;
+  input wire cfg_split;
 
   // hold: boot hold, rollback and safe state
   input wire ctl_halt;
@@ -531,6 +533,8 @@ module cw_core (
   wire de_amo = (de_amo_op != CW_AMO_NONE);
 
   cw_core_exec u_exec (
+      .cfg_split      (cfg_split),
+      .cfg_half       (cfg_hart_id[0]),
       .de_pc          (de_pc),
       .de_pc_next     (de_pc_next),
       .de_rs1         (de_rs1),

@@ -1,4 +1,6 @@
 module cw_core_exec (
+    cfg_split,
+    cfg_half,
     de_pc,
     de_pc_next,
     de_rs1,
@@ -49,6 +51,10 @@ module cw_core_exec (
   localparam [CW_XLEN-1:TCM_PAGE_LSB] TCM_PAGE = {
     {(CW_XLEN - CW_ADDR_W) {1'b0}}, CW_ITCM_BASE[CW_ADDR_W-1:TCM_PAGE_LSB]
   };
+
+  // split mode: the core owns one half of each tcm
+  input wire cfg_split;
+  input wire cfg_half;
 
   input wire [CW_XLEN-1:0] de_pc;
   input wire [CW_XLEN-1:0] de_pc_next;
@@ -164,6 +170,9 @@ module cw_core_exec (
   assign ex_dev = !ex_tcm && !high_address;
   wire writes = de_store || de_amo || de_sc;
   wire atomic = de_amo || de_lr || de_sc;
-  assign ex_access_fault = memory_op && (high_address || (writes && itcm) || (atomic && ex_dev));
+  // the other core's half of a tcm is never accessed, so a store there faults before it is sent
+  wire other_half = cfg_split && ex_tcm && (ex_agen[CW_TCM_OFFSET_W-1] != cfg_half);
+  assign ex_access_fault = memory_op &&
+      (high_address || (writes && itcm) || (atomic && ex_dev) || other_half);
 
 endmodule

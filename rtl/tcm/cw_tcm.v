@@ -4,6 +4,7 @@ module cw_tcm #(
     clk,
     rst_n,
     por_rst_n,
+    cfg_split,
     quiesce,
     init_done,
     fetch_req_valid,
@@ -12,6 +13,12 @@ module cw_tcm #(
     fetch_rsp_valid,
     fetch_rsp_data,
     fetch_rsp_err,
+    fetch1_req_valid,
+    fetch1_req_addr,
+    fetch1_req_ready,
+    fetch1_rsp_valid,
+    fetch1_rsp_data,
+    fetch1_rsp_err,
     data_req_valid,
     data_req_addr,
     data_req_size,
@@ -22,6 +29,16 @@ module cw_tcm #(
     data_rsp_valid,
     data_rsp_rdata,
     data_rsp_err,
+    data1_req_valid,
+    data1_req_addr,
+    data1_req_size,
+    data1_req_write,
+    data1_req_amo,
+    data1_req_wdata,
+    data1_req_ready,
+    data1_rsp_valid,
+    data1_rsp_rdata,
+    data1_rsp_err,
     undo_valid,
     undo_addr,
     undo_data,
@@ -53,15 +70,25 @@ module cw_tcm #(
   localparam DATA_LANE_W = 3;
   localparam WIN_HALF_W = 1;
 
+  // banks of each core in split mode
+  localparam [CW_TCM_BANKS-1:0] BANKS_ALL = {CW_TCM_BANKS{1'b1}};
+  localparam [CW_TCM_BANKS-1:0] BANKS_LOW = {
+    {(CW_TCM_BANKS / 2) {1'b0}}, {(CW_TCM_BANKS / 2) {1'b1}}
+  };
+  localparam [CW_TCM_BANKS-1:0] BANKS_HIGH = ~BANKS_LOW;
+
   input wire clk;
   input wire rst_n;
   input wire por_rst_n;
+
+  // split mode, static while the cores run
+  input wire cfg_split;
 
   // reset warning and initialization
   input wire quiesce;
   output wire init_done;
 
-  // instruction fetch, word address
+  // port group 0, instruction fetch, word address
   input wire fetch_req_valid;
   input wire [CW_TCM_WORD_ADDR_W-1:0] fetch_req_addr;
   output wire fetch_req_ready;
@@ -69,7 +96,15 @@ module cw_tcm #(
   output wire [CW_TCM_DATA_W-1:0] fetch_rsp_data;
   output wire fetch_rsp_err;
 
-  // core data access, byte address
+  // port group 1, core 1 fetch in split mode
+  input wire fetch1_req_valid;
+  input wire [CW_TCM_WORD_ADDR_W-1:0] fetch1_req_addr;
+  output wire fetch1_req_ready;
+  output wire fetch1_rsp_valid;
+  output wire [CW_TCM_DATA_W-1:0] fetch1_rsp_data;
+  output wire fetch1_rsp_err;
+
+  // port group 0, core data access, byte address
   input wire data_req_valid;
   input wire [CW_TCM_OFFSET_W-1:0] data_req_addr;
   input wire [CW_SIZE_W-1:0] data_req_size;
@@ -81,7 +116,19 @@ module cw_tcm #(
   output wire [CW_TCM_DATA_W-1:0] data_rsp_rdata;
   output wire data_rsp_err;
 
-  // undo tap
+  // port group 1, core 1 data access in split mode
+  input wire data1_req_valid;
+  input wire [CW_TCM_OFFSET_W-1:0] data1_req_addr;
+  input wire [CW_SIZE_W-1:0] data1_req_size;
+  input wire data1_req_write;
+  input wire [CW_AMO_OP_W-1:0] data1_req_amo;
+  input wire [CW_TCM_DATA_W-1:0] data1_req_wdata;
+  output wire data1_req_ready;
+  output wire data1_rsp_valid;
+  output wire [CW_TCM_DATA_W-1:0] data1_rsp_rdata;
+  output wire data1_rsp_err;
+
+  // undo tap, port group 0 only
   output wire undo_valid;
   output wire [CW_TCM_WORD_ADDR_W-1:0] undo_addr;
   output wire [CW_TCM_DATA_W-1:0] undo_data;
@@ -115,6 +162,17 @@ module cw_tcm #(
   output reg [CW_TCM_WORD_ADDR_W-1:0] err_addr;
 
   reg tcm_run_q;
+  wire tcm_split;
+  wire [CW_TCM_BANKS-1:0] port0_banks;
+  wire [CW_TCM_BANKS-1:0] port1_banks;
+  wire [CW_TCM_BANKS-1:0] data0_route;
+  wire [CW_TCM_BANKS-1:0] data1_route;
+  wire [CW_TCM_BANKS-1:0] fetch0_route;
+  wire [CW_TCM_BANKS-1:0] fetch1_route;
+  wire data0_refuse;
+  wire data1_refuse;
+  wire fetch0_refuse;
+  wire fetch1_refuse;
   wire tcm_init_write;
   wire [CW_TCM_ROW_W-1:0] tcm_init_row;
   wire tcm_arb_open;
@@ -144,9 +202,22 @@ module cw_tcm #(
   wire data_rep_merge;
   wire [CW_TCM_WORD_ADDR_W-1:0] data_rep_addr;
 
+  wire data1_rmw_s1;
+  wire [CW_TCM_BANK_SEL_W-1:0] data1_bank_s1;
+  wire data1_wr_valid;
+  wire [CW_TCM_WORD_ADDR_W-1:0] data1_wr_addr;
+  wire [CW_TCM_DATA_W-1:0] data1_wr_data;
+  wire data1_rep_corr;
+  wire data1_rep_uncorr;
+  wire data1_rep_merge;
+  wire [CW_TCM_WORD_ADDR_W-1:0] data1_rep_addr;
+
   wire fetch_rep_corr;
   wire fetch_rep_uncorr;
   wire [CW_TCM_WORD_ADDR_W-1:0] fetch_rep_addr;
+  wire fetch1_rep_corr;
+  wire fetch1_rep_uncorr;
+  wire [CW_TCM_WORD_ADDR_W-1:0] fetch1_rep_addr;
 
   wire win_write_s1;
   wire win_inject_s1;
@@ -194,6 +265,28 @@ module cw_tcm #(
 
   assign tcm_arb_open = tcm_run_q & init_done & ~quiesce;
 
+  // Port group 0 reaches every bank in lockstep and the low half in split
+  // mode, port group 1 the high half in split mode and nothing in lockstep.
+  // A request outside its port's banks is refused without a bank access.
+  assign tcm_split = cfg_split & (CW_HAS_SPLIT != 0);
+  assign port0_banks = tcm_split ? BANKS_LOW : BANKS_ALL;
+  assign port1_banks = tcm_split ? BANKS_HIGH : {CW_TCM_BANKS{1'b0}};
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < CW_TCM_BANKS; bank = bank + 1) begin : gen_route
+      assign data0_route[bank] = port0_banks[bank] & (data_req_addr[CW_TCM_OFFSET_W-1-:CW_TCM_BANK_SEL_W] == bank);
+      assign data1_route[bank] = port1_banks[bank] & (data1_req_addr[CW_TCM_OFFSET_W-1-:CW_TCM_BANK_SEL_W] == bank);
+      assign fetch0_route[bank] = port0_banks[bank] & (fetch_req_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
+      assign fetch1_route[bank] = port1_banks[bank] & (fetch1_req_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
+    end
+  endgenerate
+
+  assign data0_refuse = ~|data0_route;
+  assign data1_refuse = ~|data1_route;
+  assign fetch0_refuse = ~|fetch0_route;
+  assign fetch1_refuse = ~|fetch1_route;
+
   // bank arbitration
   assign data_rmw = data_req_write | (data_req_amo != CW_AMO_NONE);
 
@@ -207,14 +300,24 @@ module cw_tcm #(
       .unwind_valid(unwind_valid),
       .unwind_bank(unwind_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W]),
       .unwind_ready(unwind_ready),
-      .data_valid(data_req_valid),
-      .data_rmw(data_rmw),
-      .data_bank(data_req_addr[CW_TCM_OFFSET_W-1-:CW_TCM_BANK_SEL_W]),
       .undo_ready(undo_ready),
-      .data_ready(data_req_ready),
-      .fetch_valid(fetch_req_valid),
-      .fetch_bank(fetch_req_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W]),
-      .fetch_ready(fetch_req_ready),
+      .data0_valid(data_req_valid),
+      .data0_rmw(data_rmw),
+      .data0_route(data0_route),
+      .data0_refuse(data0_refuse),
+      .data0_ready(data_req_ready),
+      .data1_valid(data1_req_valid),
+      .data1_route(data1_route),
+      .data1_refuse(data1_refuse),
+      .data1_ready(data1_req_ready),
+      .fetch0_valid(fetch_req_valid),
+      .fetch0_route(fetch0_route),
+      .fetch0_refuse(fetch0_refuse),
+      .fetch0_ready(fetch_req_ready),
+      .fetch1_valid(fetch1_req_valid),
+      .fetch1_route(fetch1_route),
+      .fetch1_refuse(fetch1_refuse),
+      .fetch1_ready(fetch1_req_ready),
       .win_valid(win_req_valid),
       .win_bank(win_req_addr[CW_TCM_WIN_ADDR_W-1-:CW_TCM_BANK_SEL_W]),
       .win_ready(win_req_ready),
@@ -229,31 +332,41 @@ module cw_tcm #(
   );
 
   // merge writes and read-modify-writes in flight, per bank
-  genvar bank;
   generate
     for (bank = 0; bank < CW_TCM_BANKS; bank = bank + 1) begin : gen_bank
       wire data_hit;
+      wire data1_hit;
       wire win_hit;
       wire scrub_hit;
+      wire [CW_TCM_ROW_W-1:0] data_row;
+      wire [CW_TCM_ROW_W-1:0] fetch_row;
 
       assign data_hit = data_wr_valid & (data_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
+      assign data1_hit = data1_wr_valid & (data1_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
       assign win_hit = win_wr_valid & (win_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
       assign scrub_hit = scrub_wr_valid & (scrub_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
 
-      assign merge_valid[bank] = data_hit | win_hit | scrub_hit;
+      assign merge_valid[bank] = data_hit | data1_hit | win_hit | scrub_hit;
       assign merge_row[bank*CW_TCM_ROW_W+:CW_TCM_ROW_W] =
           ({CW_TCM_ROW_W{data_hit}} & data_wr_addr[CW_TCM_ROW_W-1:0])
+          | ({CW_TCM_ROW_W{data1_hit}} & data1_wr_addr[CW_TCM_ROW_W-1:0])
           | ({CW_TCM_ROW_W{win_hit}} & win_wr_addr[CW_TCM_ROW_W-1:0])
           | ({CW_TCM_ROW_W{scrub_hit}} & scrub_wr_addr[CW_TCM_ROW_W-1:0]);
       assign merge_data[bank*CW_TCM_DATA_W+:CW_TCM_DATA_W] =
           ({CW_TCM_DATA_W{data_hit}} & data_wr_data)
+          | ({CW_TCM_DATA_W{data1_hit}} & data1_wr_data)
           | ({CW_TCM_DATA_W{win_hit}} & win_wr_data)
           | ({CW_TCM_DATA_W{scrub_hit}} & scrub_wr_data);
       assign merge_flip[bank*CW_TCM_DATA_W+:CW_TCM_DATA_W] = {CW_TCM_DATA_W{win_hit}} & win_wr_flip;
 
-      assign rmw_busy[bank] = (data_rmw_s1 & (data_bank_s1 == bank)) | (win_write_s1 & (win_bank_s1 == bank))
-          | (scrub_valid_s1 & (scrub_bank_s1 == bank));
+      assign rmw_busy[bank] = (data_rmw_s1 & (data_bank_s1 == bank)) | (data1_rmw_s1 & (data1_bank_s1 == bank))
+          | (win_write_s1 & (win_bank_s1 == bank)) | (scrub_valid_s1 & (scrub_bank_s1 == bank));
       assign inject_busy[bank] = win_inject_s1 & (win_bank_s1 == bank);
+
+      // core rows, from the port that owns the bank in the current mode
+      assign data_row = port1_banks[bank] ? data1_req_addr[DATA_LANE_W+:CW_TCM_ROW_W] :
+          data_req_addr[DATA_LANE_W+:CW_TCM_ROW_W];
+      assign fetch_row = port1_banks[bank] ? fetch1_req_addr[CW_TCM_ROW_W-1:0] : fetch_req_addr[CW_TCM_ROW_W-1:0];
 
       // bank port
       assign bank_sel[bank*CW_TCM_ACCS+CW_TCM_ACC_INIT] = tcm_init_write;
@@ -273,8 +386,8 @@ module cw_tcm #(
           .bank_rows({
             scrub_req_addr[CW_TCM_ROW_W-1:0],
             win_req_addr[WIN_HALF_W+:CW_TCM_ROW_W],
-            fetch_req_addr[CW_TCM_ROW_W-1:0],
-            data_req_addr[DATA_LANE_W+:CW_TCM_ROW_W],
+            fetch_row,
+            data_row,
             merge_row[bank*CW_TCM_ROW_W+:CW_TCM_ROW_W],
             unwind_addr[CW_TCM_ROW_W-1:0],
             tcm_init_row
@@ -294,6 +407,7 @@ module cw_tcm #(
       .clk(clk),
       .rst_n(rst_n),
       .data_accept(data_req_valid & data_req_ready),
+      .data_req_refuse(data0_refuse),
       .data_req_addr(data_req_addr),
       .data_req_size(data_req_size),
       .data_req_write(data_req_write),
@@ -326,6 +440,7 @@ module cw_tcm #(
       .clk(clk),
       .rst_n(rst_n),
       .fetch_accept(fetch_req_valid & fetch_req_ready),
+      .fetch_req_refuse(fetch0_refuse),
       .fetch_req_addr(fetch_req_addr),
       .bank_rdata(bank_rdata),
       .merge_valid(merge_valid),
@@ -338,6 +453,97 @@ module cw_tcm #(
       .fetch_rep_uncorr(fetch_rep_uncorr),
       .fetch_rep_addr(fetch_rep_addr)
   );
+
+  // port group 1 pipelines, without an undo tap
+  generate
+    if (CW_HAS_SPLIT != 0) begin : gen_port1
+      /* verilator lint_off UNUSEDSIGNAL */
+      // there is no undo log in split mode
+      wire data1_undo_valid;
+      wire [CW_TCM_WORD_ADDR_W-1:0] data1_undo_addr;
+      wire [CW_TCM_DATA_W-1:0] data1_undo_data;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      cw_tcm_data #(
+          .TCM_ID(TCM_ID)
+      ) u_data1 (
+          .clk(clk),
+          .rst_n(rst_n),
+          .data_accept(data1_req_valid & data1_req_ready),
+          .data_req_refuse(data1_refuse),
+          .data_req_addr(data1_req_addr),
+          .data_req_size(data1_req_size),
+          .data_req_write(data1_req_write),
+          .data_req_amo(data1_req_amo),
+          .data_req_wdata(data1_req_wdata),
+          .bank_rdata(bank_rdata),
+          .merge_valid(merge_valid),
+          .merge_row(merge_row),
+          .merge_data(merge_data),
+          .data_rsp_valid(data1_rsp_valid),
+          .data_rsp_rdata(data1_rsp_rdata),
+          .data_rsp_err(data1_rsp_err),
+          .undo_valid(data1_undo_valid),
+          .undo_addr(data1_undo_addr),
+          .undo_data(data1_undo_data),
+          .data_rmw_s1(data1_rmw_s1),
+          .data_bank_s1(data1_bank_s1),
+          .data_wr_valid(data1_wr_valid),
+          .data_wr_addr(data1_wr_addr),
+          .data_wr_data(data1_wr_data),
+          .data_rep_corr(data1_rep_corr),
+          .data_rep_uncorr(data1_rep_uncorr),
+          .data_rep_merge(data1_rep_merge),
+          .data_rep_addr(data1_rep_addr)
+      );
+
+      cw_tcm_fetch #(
+          .TCM_ID(TCM_ID)
+      ) u_fetch1 (
+          .clk(clk),
+          .rst_n(rst_n),
+          .fetch_accept(fetch1_req_valid & fetch1_req_ready),
+          .fetch_req_refuse(fetch1_refuse),
+          .fetch_req_addr(fetch1_req_addr),
+          .bank_rdata(bank_rdata),
+          .merge_valid(merge_valid),
+          .merge_row(merge_row),
+          .merge_data(merge_data),
+          .fetch_rsp_valid(fetch1_rsp_valid),
+          .fetch_rsp_data(fetch1_rsp_data),
+          .fetch_rsp_err(fetch1_rsp_err),
+          .fetch_rep_corr(fetch1_rep_corr),
+          .fetch_rep_uncorr(fetch1_rep_uncorr),
+          .fetch_rep_addr(fetch1_rep_addr)
+      );
+    end else begin : gen_no_port1
+      /* verilator lint_off UNUSEDSIGNAL */
+      // port group 1 is never served without split mode
+      wire data1_unused = &{1'b0, data1_req_valid, data1_req_addr, data1_req_size, data1_req_write,
+          data1_req_amo, data1_req_wdata, data1_req_ready, fetch1_req_valid, fetch1_req_addr,
+          fetch1_req_ready, fetch1_route, data1_route};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign data1_rsp_valid = 1'b0;
+      assign data1_rsp_rdata = {CW_TCM_DATA_W{1'b0}};
+      assign data1_rsp_err = 1'b0;
+      assign data1_rmw_s1 = 1'b0;
+      assign data1_bank_s1 = {CW_TCM_BANK_SEL_W{1'b0}};
+      assign data1_wr_valid = 1'b0;
+      assign data1_wr_addr = {CW_TCM_WORD_ADDR_W{1'b0}};
+      assign data1_wr_data = {CW_TCM_DATA_W{1'b0}};
+      assign data1_rep_corr = 1'b0;
+      assign data1_rep_uncorr = 1'b0;
+      assign data1_rep_merge = 1'b0;
+      assign data1_rep_addr = {CW_TCM_WORD_ADDR_W{1'b0}};
+      assign fetch1_rsp_valid = 1'b0;
+      assign fetch1_rsp_data = {CW_TCM_DATA_W{1'b0}};
+      assign fetch1_rsp_err = 1'b0;
+      assign fetch1_rep_corr = 1'b0;
+      assign fetch1_rep_uncorr = 1'b0;
+      assign fetch1_rep_addr = {CW_TCM_WORD_ADDR_W{1'b0}};
+    end
+  endgenerate
 
   cw_tcm_win #(
       .TCM_ID(TCM_ID)
@@ -393,33 +599,41 @@ module cw_tcm #(
       .scrub_rep_addr(scrub_rep_addr)
   );
 
-  // error reports
-  assign err_corr[CW_TCM_SRC_FETCH] = fetch_rep_corr;
-  assign err_corr[CW_TCM_SRC_DATA] = data_rep_corr & ~data_rep_merge;
-  assign err_corr[CW_TCM_SRC_MERGE] = data_rep_corr & data_rep_merge;
+  // error reports, both port groups on one source bit
+  assign err_corr[CW_TCM_SRC_FETCH] = fetch_rep_corr | fetch1_rep_corr;
+  assign err_corr[CW_TCM_SRC_DATA] = (data_rep_corr & ~data_rep_merge) | (data1_rep_corr & ~data1_rep_merge);
+  assign err_corr[CW_TCM_SRC_MERGE] = (data_rep_corr & data_rep_merge) | (data1_rep_corr & data1_rep_merge);
   assign err_corr[CW_TCM_SRC_WINDOW] = win_rep_corr;
   assign err_corr[CW_TCM_SRC_SCRUB] = scrub_rep_corr;
 
-  assign err_uncorr[CW_TCM_SRC_FETCH] = fetch_rep_uncorr;
-  assign err_uncorr[CW_TCM_SRC_DATA] = data_rep_uncorr & ~data_rep_merge;
-  assign err_uncorr[CW_TCM_SRC_MERGE] = data_rep_uncorr & data_rep_merge;
+  assign err_uncorr[CW_TCM_SRC_FETCH] = fetch_rep_uncorr | fetch1_rep_uncorr;
+  assign err_uncorr[CW_TCM_SRC_DATA] = (data_rep_uncorr & ~data_rep_merge) | (data1_rep_uncorr & ~data1_rep_merge);
+  assign err_uncorr[CW_TCM_SRC_MERGE] = (data_rep_uncorr & data_rep_merge) | (data1_rep_uncorr & data1_rep_merge);
   assign err_uncorr[CW_TCM_SRC_WINDOW] = win_rep_uncorr;
   assign err_uncorr[CW_TCM_SRC_SCRUB] = scrub_rep_uncorr;
 
-  // address of the most severe report, sources in port order
+  // address of the most severe report, sources in port order, port group 0 first
   always @(*) begin
     if (fetch_rep_uncorr) begin
       err_addr = fetch_rep_addr;
+    end else if (fetch1_rep_uncorr) begin
+      err_addr = fetch1_rep_addr;
     end else if (data_rep_uncorr) begin
       err_addr = data_rep_addr;
+    end else if (data1_rep_uncorr) begin
+      err_addr = data1_rep_addr;
     end else if (win_rep_uncorr) begin
       err_addr = win_rep_addr;
     end else if (scrub_rep_uncorr) begin
       err_addr = scrub_rep_addr;
     end else if (fetch_rep_corr) begin
       err_addr = fetch_rep_addr;
+    end else if (fetch1_rep_corr) begin
+      err_addr = fetch1_rep_addr;
     end else if (data_rep_corr) begin
       err_addr = data_rep_addr;
+    end else if (data1_rep_corr) begin
+      err_addr = data1_rep_addr;
     end else if (win_rep_corr) begin
       err_addr = win_rep_addr;
     end else begin

@@ -8,14 +8,24 @@ module cw_tcm_arb (
     unwind_valid,
     unwind_bank,
     unwind_ready,
-    data_valid,
-    data_rmw,
-    data_bank,
     undo_ready,
-    data_ready,
-    fetch_valid,
-    fetch_bank,
-    fetch_ready,
+    data0_valid,
+    data0_rmw,
+    data0_route,
+    data0_refuse,
+    data0_ready,
+    data1_valid,
+    data1_route,
+    data1_refuse,
+    data1_ready,
+    fetch0_valid,
+    fetch0_route,
+    fetch0_refuse,
+    fetch0_ready,
+    fetch1_valid,
+    fetch1_route,
+    fetch1_refuse,
+    fetch1_ready,
     win_valid,
     win_bank,
     win_ready,
@@ -45,14 +55,27 @@ module cw_tcm_arb (
   input wire unwind_valid;
   input wire [CW_TCM_BANK_SEL_W-1:0] unwind_bank;
   output wire unwind_ready;
-  input wire data_valid;
-  input wire data_rmw;
-  input wire [CW_TCM_BANK_SEL_W-1:0] data_bank;
   input wire undo_ready;
-  output wire data_ready;
-  input wire fetch_valid;
-  input wire [CW_TCM_BANK_SEL_W-1:0] fetch_bank;
-  output wire fetch_ready;
+
+  // core ports, bank one-hot within the port's own half, refused outside it
+  input wire data0_valid;
+  input wire data0_rmw;
+  input wire [CW_TCM_BANKS-1:0] data0_route;
+  input wire data0_refuse;
+  output wire data0_ready;
+  input wire data1_valid;
+  input wire [CW_TCM_BANKS-1:0] data1_route;
+  input wire data1_refuse;
+  output wire data1_ready;
+  input wire fetch0_valid;
+  input wire [CW_TCM_BANKS-1:0] fetch0_route;
+  input wire fetch0_refuse;
+  output wire fetch0_ready;
+  input wire fetch1_valid;
+  input wire [CW_TCM_BANKS-1:0] fetch1_route;
+  input wire fetch1_refuse;
+  output wire fetch1_ready;
+
   input wire win_valid;
   input wire [CW_TCM_BANK_SEL_W-1:0] win_bank;
   output wire win_ready;
@@ -71,10 +94,11 @@ module cw_tcm_arb (
   reg [CW_TCM_WAIT_W-1:0] arb_scrub_wait_q;
   wire arb_win_promoted;
   wire arb_scrub_promoted;
+  wire arb_data0_room;
 
   wire [CW_TCM_BANKS-1:0] arb_unwind_hit;
-  wire [CW_TCM_BANKS-1:0] arb_data_hit;
-  wire [CW_TCM_BANKS-1:0] arb_fetch_hit;
+  wire [CW_TCM_BANKS-1:0] arb_data_req;
+  wire [CW_TCM_BANKS-1:0] arb_fetch_req;
   wire [CW_TCM_BANKS-1:0] arb_win_hit;
   wire [CW_TCM_BANKS-1:0] arb_scrub_hit;
   wire [CW_TCM_BANKS-1:0] arb_bank_open;
@@ -101,12 +125,18 @@ module cw_tcm_arb (
   generate
     for (bank = 0; bank < CW_TCM_BANKS; bank = bank + 1) begin : gen_bank
       assign arb_unwind_hit[bank] = unwind_bank == bank;
-      assign arb_data_hit[bank] = data_bank == bank;
-      assign arb_fetch_hit[bank] = fetch_bank == bank;
       assign arb_win_hit[bank] = win_bank == bank;
       assign arb_scrub_hit[bank] = scrub_bank == bank;
     end
   endgenerate
+
+  // The two halves are disjoint in split mode, so each bank sees at most one
+  // core's data port and one core's fetch port. Only port 0 feeds the undo log.
+  assign arb_data0_room = ~data0_rmw | undo_ready;
+  assign arb_data_req = ({CW_TCM_BANKS{data0_valid & arb_data0_room}} & data0_route)
+      | ({CW_TCM_BANKS{data1_valid}} & data1_route);
+  assign arb_fetch_req = ({CW_TCM_BANKS{fetch0_valid}} & fetch0_route)
+      | ({CW_TCM_BANKS{fetch1_valid}} & fetch1_route);
 
   // A merge write owns its bank in its slot. Unwind also waits for a
   // read-modify-write in its read stage, which would otherwise overwrite the
@@ -126,10 +156,10 @@ module cw_tcm_arb (
       & arb_scrub_hit;
 
   assign arb_free_data = arb_scrub_promoted_free & ~arb_take_scrub_promoted;
-  assign arb_take_data = arb_free_data & {CW_TCM_BANKS{data_valid & (~data_rmw | undo_ready)}} & arb_data_hit;
+  assign arb_take_data = arb_free_data & arb_data_req;
 
   assign arb_free_fetch = arb_free_data & ~arb_take_data;
-  assign arb_take_fetch = arb_free_fetch & {CW_TCM_BANKS{fetch_valid}} & arb_fetch_hit;
+  assign arb_take_fetch = arb_free_fetch & arb_fetch_req;
 
   assign arb_free_win = arb_free_fetch & ~arb_take_fetch;
   assign arb_take_win_low = arb_free_win & {CW_TCM_BANKS{win_valid}} & arb_win_hit;
@@ -143,10 +173,13 @@ module cw_tcm_arb (
   assign sel_win = arb_take_win_promoted | arb_take_win_low;
   assign sel_scrub = arb_take_scrub_promoted | arb_take_scrub_low;
 
-  // readies do not depend on the requester's own valid
+  // readies do not depend on the requester's own valid, and a refused
+  // request is taken at once without a bank
   assign unwind_ready = |(arb_unwind_hit & arb_unwind_free);
-  assign data_ready = |(arb_data_hit & arb_free_data) & (~data_rmw | undo_ready);
-  assign fetch_ready = |(arb_fetch_hit & arb_free_fetch);
+  assign data0_ready = data0_refuse ? arb_open : (|(data0_route & arb_free_data) & arb_data0_room);
+  assign data1_ready = (CW_HAS_SPLIT != 0) & (data1_refuse ? arb_open : |(data1_route & arb_free_data));
+  assign fetch0_ready = fetch0_refuse ? arb_open : |(fetch0_route & arb_free_fetch);
+  assign fetch1_ready = (CW_HAS_SPLIT != 0) & (fetch1_refuse ? arb_open : |(fetch1_route & arb_free_fetch));
   assign win_ready = |(arb_win_hit & (arb_win_promoted ? arb_promoted_free : arb_free_win));
   assign scrub_ready = |(arb_scrub_hit & (arb_scrub_promoted ? arb_scrub_promoted_free : arb_free_scrub));
 

@@ -4,6 +4,7 @@ module cw_tcm_data #(
     clk,
     rst_n,
     data_accept,
+    data_req_refuse,
     data_req_addr,
     data_req_size,
     data_req_write,
@@ -41,6 +42,7 @@ module cw_tcm_data #(
 
   // accepted request
   input wire data_accept;
+  input wire data_req_refuse;
   input wire [CW_TCM_OFFSET_W-1:0] data_req_addr;
   input wire [CW_SIZE_W-1:0] data_req_size;
   input wire data_req_write;
@@ -78,6 +80,7 @@ module cw_tcm_data #(
 
   // read stage
   reg data_valid_s1;
+  reg data_refuse_s1;
   reg data_rmw_kind_s1;
   reg data_amo_kind_s1;
   reg [CW_TCM_OFFSET_W-1:0] data_addr_s1;
@@ -85,6 +88,7 @@ module cw_tcm_data #(
   reg [CW_AMO_OP_W-1:0] data_amo_op_s1;
   reg [CW_TCM_DATA_W-1:0] data_wdata_s1;
 
+  wire data_read_s1;
   wire [CW_TCM_WORD_ADDR_W-1:0] data_word_s1;
   wire [LANE_W-1:0] data_lane_s1;
   wire [CW_TCM_DATA_W-1:0] data_old_s1;
@@ -96,6 +100,7 @@ module cw_tcm_data #(
 
   // merge stage
   reg data_rsp_valid_s2;
+  reg data_refuse_s2;
   reg data_wr_s2;
   reg data_corr_s2;
   reg data_uncorr_s2;
@@ -114,9 +119,11 @@ module cw_tcm_data #(
   // request capture
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_valid_s1 <= 1'b0;
+      data_valid_s1  <= 1'b0;
+      data_refuse_s1 <= 1'b0;
     end else begin
-      data_valid_s1 <= data_accept;
+      data_valid_s1  <= data_accept;
+      data_refuse_s1 <= data_accept & data_req_refuse;
     end
   end
 
@@ -135,7 +142,8 @@ module cw_tcm_data #(
   assign data_word_s1 = data_addr_s1[CW_TCM_OFFSET_W-1:LANE_W];
   assign data_lane_s1 = data_addr_s1[LANE_W-1:0];
   assign data_bank_s1 = data_word_s1[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W];
-  assign data_rmw_s1  = data_valid_s1 & data_rmw_kind_s1;
+  assign data_read_s1 = data_valid_s1 & ~data_refuse_s1;
+  assign data_rmw_s1  = data_read_s1 & data_rmw_kind_s1;
 
   cw_tcm_read #(
       .TCM_ID(TCM_ID)
@@ -173,14 +181,16 @@ module cw_tcm_data #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_rsp_valid_s2 <= 1'b0;
+      data_refuse_s2 <= 1'b0;
       data_wr_s2 <= 1'b0;
       data_corr_s2 <= 1'b0;
       data_uncorr_s2 <= 1'b0;
     end else begin
       data_rsp_valid_s2 <= data_valid_s1 & (~data_rmw_kind_s1 | data_amo_kind_s1);
+      data_refuse_s2 <= data_refuse_s1;
       data_wr_s2 <= data_rmw_s1 & ~data_double_s1;
-      data_corr_s2 <= data_valid_s1 & data_single_s1;
-      data_uncorr_s2 <= data_valid_s1 & data_double_s1;
+      data_corr_s2 <= data_read_s1 & data_single_s1;
+      data_uncorr_s2 <= data_read_s1 & data_double_s1;
     end
   end
 
@@ -211,10 +221,10 @@ module cw_tcm_data #(
   assign data_wr_data = data_amo_kind_s2 ? data_amo_result_s2
       : (data_old_s2 & ~data_mask_s2) | (data_operand_s2 & data_mask_s2);
 
-  // outputs
+  // outputs, a refused access answers with an error and whatever data the bank held
   assign data_rsp_valid = data_rsp_valid_s2;
   assign data_rsp_rdata = data_old_s2;
-  assign data_rsp_err = data_uncorr_s2;
+  assign data_rsp_err = data_uncorr_s2 | data_refuse_s2;
 
   assign undo_valid = data_wr_s2;
   assign undo_addr = data_word_s2;

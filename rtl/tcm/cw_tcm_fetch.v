@@ -4,6 +4,7 @@ module cw_tcm_fetch #(
     clk,
     rst_n,
     fetch_accept,
+    fetch_req_refuse,
     fetch_req_addr,
     bank_rdata,
     merge_valid,
@@ -24,6 +25,7 @@ module cw_tcm_fetch #(
 
   // accepted request
   input wire fetch_accept;
+  input wire fetch_req_refuse;
   input wire [CW_TCM_WORD_ADDR_W-1:0] fetch_req_addr;
 
   // bank read data and merge writes of this cycle
@@ -43,12 +45,15 @@ module cw_tcm_fetch #(
   output wire [CW_TCM_WORD_ADDR_W-1:0] fetch_rep_addr;
 
   reg fetch_valid_s1;
+  reg fetch_refuse_s1;
+  wire fetch_read_s1;
   reg [CW_TCM_WORD_ADDR_W-1:0] fetch_word_s1;
   wire [CW_TCM_DATA_W-1:0] fetch_data_s1;
   wire fetch_single_s1;
   wire fetch_double_s1;
 
   reg fetch_valid_s2;
+  reg fetch_refuse_s2;
   reg fetch_corr_s2;
   reg fetch_uncorr_s2;
   reg [CW_TCM_WORD_ADDR_W-1:0] fetch_word_s2;
@@ -56,9 +61,11 @@ module cw_tcm_fetch #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_valid_s1 <= 1'b0;
+      fetch_valid_s1  <= 1'b0;
+      fetch_refuse_s1 <= 1'b0;
     end else begin
-      fetch_valid_s1 <= fetch_accept;
+      fetch_valid_s1  <= fetch_accept;
+      fetch_refuse_s1 <= fetch_accept & fetch_req_refuse;
     end
   end
 
@@ -67,6 +74,8 @@ module cw_tcm_fetch #(
       fetch_word_s1 <= fetch_req_addr;
     end
   end
+
+  assign fetch_read_s1 = fetch_valid_s1 & ~fetch_refuse_s1;
 
   cw_tcm_read #(
       .TCM_ID(TCM_ID)
@@ -85,12 +94,14 @@ module cw_tcm_fetch #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_valid_s2  <= 1'b0;
+      fetch_refuse_s2 <= 1'b0;
       fetch_corr_s2   <= 1'b0;
       fetch_uncorr_s2 <= 1'b0;
     end else begin
       fetch_valid_s2  <= fetch_valid_s1;
-      fetch_corr_s2   <= fetch_valid_s1 & fetch_single_s1;
-      fetch_uncorr_s2 <= fetch_valid_s1 & fetch_double_s1;
+      fetch_refuse_s2 <= fetch_refuse_s1;
+      fetch_corr_s2   <= fetch_read_s1 & fetch_single_s1;
+      fetch_uncorr_s2 <= fetch_read_s1 & fetch_double_s1;
     end
   end
 
@@ -101,7 +112,7 @@ module cw_tcm_fetch #(
 
   assign fetch_rsp_valid  = fetch_valid_s2;
   assign fetch_rsp_data   = fetch_data_s2;
-  assign fetch_rsp_err    = fetch_uncorr_s2;
+  assign fetch_rsp_err    = fetch_uncorr_s2 | fetch_refuse_s2;
 
   assign fetch_rep_corr   = fetch_corr_s2;
   assign fetch_rep_uncorr = fetch_uncorr_s2;

@@ -493,6 +493,7 @@ struct Bench {
     top->cfg_boot_addr = TCM_BASE;
     top->cfg_debug_addr = DEBUG_ADDR;
     top->cfg_hart_id = 0;
+    top->cfg_split = 0;
     top->eval();
     for (int i = 0; i < 4; i++) step_clock();
     top->rst_n = 1;

@@ -12,19 +12,22 @@ status=0
 # the shared include files declare constants that no single unit uses all of
 echo "tcm: lint"
 for id in 0 1; do
-  verilator --lint-only --quiet -Wall -Wno-UNUSEDPARAM -f rtl/tcm.f --top-module cw_tcm -GTCM_ID=$id || status=1
+  for define in "" "+define+CW_NO_SPLIT"; do
+    verilator --lint-only --quiet -Wall -Wno-UNUSEDPARAM $define -f rtl/tcm.f --top-module cw_tcm -GTCM_ID=$id || status=1
+  done
 done
 
 # rst_n is sampled by the checker's reset assertions, which is intended
 for id in 0 1; do
   echo "tcm: build tcm$id"
-  verilator --cc --exe --build -j 0 -O2 --assert --public-flat-rw \
+  verilator --cc --exe --build -j 2 -O2 --assert --public-flat-rw \
     --x-assign unique --x-initial unique -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
     -f rtl/tcm.f dv/sva/cw_tcm_chk.sv --top-module cw_tcm -GTCM_ID=$id \
     -CFLAGS "-O2 -std=c++17 -DTB_TCM_ID=$id" \
     -Mdir "$build/tcm$id" -o tb_tcm dv/unit/tcm/tb_tcm.cpp \
     > "$build/tcm$id.build.log" 2>&1 || { echo "tcm: build tcm$id failed, see $build/tcm$id.build.log"; status=1; continue; }
-  for test in random order init init_reset reset_traffic ecc code wrong_address starve; do
+  for test in random order init init_reset reset_traffic ecc code wrong_address starve split_random split_bank \
+    split_reset; do
     for seed in 1 2; do
       "$build/tcm$id/tb_tcm" --test=$test --seed=$seed > "$build/tcm$id.$test.$seed.log" 2>&1
       rc=$?

@@ -23,6 +23,7 @@ using tcm::Memory;
 namespace {
 
 constexpr int kInitCycles = tcm::kRows + 1;
+constexpr int kPorts = 2;
 constexpr int kWaitBound = 15 + 3;
 
 struct DataReq {
@@ -33,12 +34,15 @@ struct DataReq {
   int amo = 0;
   uint64_t wdata = 0;
   uint64_t first = 0;
+  bool refused = false;
   bool rmw() const { return write || amo != tcm::kAmoNone; }
 };
 
 struct FetchReq {
   bool valid = false;
   uint16_t word = 0;
+  uint64_t first = 0;
+  bool refused = false;
 };
 
 struct WinReq {
@@ -59,12 +63,12 @@ struct UnwindReq {
 
 struct Batch {
   uint64_t cycle = 0;
-  bool data = false;
-  bool fetch = false;
+  bool data[kPorts] = {false, false};
+  bool fetch[kPorts] = {false, false};
   bool win = false;
   bool unwind = false;
-  DataReq data_req;
-  FetchReq fetch_req;
+  DataReq data_req[kPorts];
+  FetchReq fetch_req[kPorts];
   WinReq win_req;
   UnwindReq unwind_req;
 };
@@ -80,6 +84,21 @@ struct Traffic {
   double undo_ready = 1.0;
   double hot = 0.7;
   int bank = -1;
+  // port group 1, and the share of requests sent to the other core's half
+  double data1 = 0.0;
+  double fetch1 = 0.0;
+  double cross = 0.0;
+};
+
+// report slots in the order the error address follows
+enum Slot { kSlotFetch0, kSlotFetch1, kSlotData0, kSlotData1, kSlotWindow, kSlotScrub, kSlots };
+
+struct Reports {
+  uint32_t corr = 0;
+  uint32_t uncorr = 0;
+  bool slot_corr[kSlots] = {};
+  bool slot_uncorr[kSlots] = {};
+  int slot_addr[kSlots] = {};
 };
 
 class Bench {
@@ -126,6 +145,7 @@ class Bench {
     dut_->por_rst_n = 1;
     dut_->rst_n = 1;
     in_reset_ = false;
+    release_cycle = cycle_ + 1;
   }
 
   // the reset wrapper warns for quiet_cycles before the functional reset
@@ -139,6 +159,8 @@ class Bench {
     for (int i = 0; i < reset_cycles; ++i) step();
     dut_->rst_n = 1;
     in_reset_ = false;
+    // the ports open at the second edge after the release
+    release_cycle = cycle_ + 1;
   }
 
   int wait_init() {
@@ -202,7 +224,7 @@ class Bench {
     const Traffic saved = traffic_;
     traffic_ = quiet;
     int guard = 0;
-    while ((data_.valid || fetch_.valid || win_.valid || unwind_.valid || !pending_.empty()) && guard < 1000) {
+    while ((busy_ports() || win_.valid || unwind_.valid || !pending_.empty()) && guard < 1000) {
       step();
       ++guard;
     }
@@ -212,15 +234,39 @@ class Bench {
   }
 
   // directed requests, presented in the next cycle and held until accepted
-  void load(int word, int size = 3) { present_data(word, size, false, tcm::kAmoNone, 0); }
-  void store(int word, int size, int offset, uint64_t value) {
-    present_data(word, size, true, tcm::kAmoNone, value, offset);
+  void load(int word, int size = 3, int port = 0) { present_data(port, word, size, false, tcm::kAmoNone, 0); }
+  void store(int word, int size, int offset, uint64_t value, int port = 0) {
+    present_data(port, word, size, true, tcm::kAmoNone, value, offset);
   }
-  void amo(int word, int size, int op, uint64_t value) { present_data(word, size, true, op, value); }
-  void fetch(int word) {
-    fetch_.valid = true;
-    fetch_.word = static_cast<uint16_t>(word);
+  void amo(int word, int size, int op, uint64_t value, int port = 0) {
+    present_data(port, word, size, true, op, value);
   }
+  void fetch(int word, int port = 0) {
+    fetch_[port].valid = true;
+    fetch_[port].word = static_cast<uint16_t>(word);
+    fetch_[port].first = cycle_;
+  }
+
+  // split mode input, changed only in reset by the tests
+  void set_split(bool split) { split_ = split; }
+  bool split() const { return split_; }
+
+  // a port reaches its own half in split mode, port 0 everything in lockstep
+  bool owns(int port, int word) const { return split_ ? ((word >> 12) & 1) == port : port == 0; }
+
+  // requesters that are reset with the tcm
+  void clear_requests() {
+    for (int port = 0; port < kPorts; ++port) {
+      data_[port].valid = false;
+      fetch_[port].valid = false;
+    }
+    win_.valid = false;
+    unwind_.valid = false;
+  }
+
+  // requests that a test still waits for
+  bool data_pending(int port) const { return data_[port].valid; }
+  bool fetch_pending(int port) const { return fetch_[port].valid; }
   void window(bool write, int addr, uint32_t value, int strb, int inject) {
     win_.valid = true;
     win_.write = write;
@@ -237,7 +283,7 @@ class Bench {
   }
   void settle() {
     int guard = 0;
-    while ((data_.valid || fetch_.valid || win_.valid || unwind_.valid) && guard < 1000) {
+    while ((busy_ports() || win_.valid || unwind_.valid) && guard < 1000) {
       step();
       ++guard;
     }
@@ -252,7 +298,10 @@ class Bench {
   uint64_t scrub_corrections = 0;
   uint64_t scrub_uncorrectable = 0;
   uint64_t uncorrectable_reads = 0;
+  uint64_t refused_responses = 0;
   bool present_at_release = false;
+  // first cycle in which the ports may take a request after a reset
+  uint64_t release_cycle = 0;
 
   void step() {
     drive();
@@ -269,13 +318,20 @@ class Bench {
   }
 
  private:
+  bool busy_ports() const {
+    return data_[0].valid || data_[1].valid || fetch_[0].valid || fetch_[1].valid;
+  }
+
   void idle_inputs() {
     dut_->clk = 0;
     dut_->por_rst_n = 1;
     dut_->rst_n = 1;
     dut_->quiesce = 0;
+    dut_->cfg_split = 0;
     dut_->fetch_req_valid = 0;
+    dut_->fetch1_req_valid = 0;
     dut_->data_req_valid = 0;
+    dut_->data1_req_valid = 0;
     dut_->win_req_valid = 0;
     dut_->unwind_valid = 0;
     dut_->undo_ready = 1;
@@ -283,27 +339,37 @@ class Bench {
     dut_->scrub_interval = 0;
   }
 
-  void present_data(int word, int size, bool write, int op, uint64_t value, int offset = 0) {
-    data_.valid = true;
-    data_.size = size;
-    data_.write = write;
-    data_.amo = op;
-    data_.wdata = value;
+  void present_data(int port, int word, int size, bool write, int op, uint64_t value, int offset = 0) {
+    DataReq& req = data_[port];
+    req.valid = true;
+    req.size = size;
+    req.write = write;
+    req.amo = op;
+    req.wdata = value;
     const int align = 1 << size;
-    data_.addr = static_cast<uint16_t>(word * 8 + (offset & ~(align - 1) & 7));
-    data_.first = cycle_;
+    req.addr = static_cast<uint16_t>(word * 8 + (offset & ~(align - 1) & 7));
+    req.first = cycle_;
   }
 
   void drive() {
     dut_->quiesce = quiesce_;
-    dut_->data_req_valid = data_.valid;
-    dut_->data_req_addr = data_.addr;
-    dut_->data_req_size = data_.size;
-    dut_->data_req_write = data_.write;
-    dut_->data_req_amo = data_.amo;
-    dut_->data_req_wdata = data_.wdata;
-    dut_->fetch_req_valid = TB_TCM_ID == 0 && fetch_.valid;
-    dut_->fetch_req_addr = fetch_.word;
+    dut_->cfg_split = split_;
+    dut_->data_req_valid = data_[0].valid;
+    dut_->data_req_addr = data_[0].addr;
+    dut_->data_req_size = data_[0].size;
+    dut_->data_req_write = data_[0].write;
+    dut_->data_req_amo = data_[0].amo;
+    dut_->data_req_wdata = data_[0].wdata;
+    dut_->data1_req_valid = data_[1].valid;
+    dut_->data1_req_addr = data_[1].addr;
+    dut_->data1_req_size = data_[1].size;
+    dut_->data1_req_write = data_[1].write;
+    dut_->data1_req_amo = data_[1].amo;
+    dut_->data1_req_wdata = data_[1].wdata;
+    dut_->fetch_req_valid = TB_TCM_ID == 0 && fetch_[0].valid;
+    dut_->fetch_req_addr = fetch_[0].word;
+    dut_->fetch1_req_valid = TB_TCM_ID == 0 && fetch_[1].valid;
+    dut_->fetch1_req_addr = fetch_[1].word;
     dut_->win_req_valid = win_.valid;
     dut_->win_req_write = win_.write;
     dut_->win_req_addr = win_.addr;
@@ -327,23 +393,36 @@ class Bench {
     return word;
   }
 
+  // in split mode a port mostly stays in its own half
+  int random_word(int port) {
+    const int word = random_word();
+    if (!split_ || traffic_.bank >= 0) return word;
+    const int half = uniform() < traffic_.cross ? 1 - port : port;
+    return (word & ~(1 << 12)) | (half << 12);
+  }
+
+  void random_data(int port) {
+    const double kind = uniform();
+    const int word = random_word(port);
+    if (kind < 0.45) {
+      present_data(port, word, static_cast<int>(rng_() % 4), false, tcm::kAmoNone, 0, static_cast<int>(rng_() % 8));
+    } else if (kind < 0.85) {
+      present_data(port, word, static_cast<int>(rng_() % 4), true, tcm::kAmoNone, rng_(), static_cast<int>(rng_() % 8));
+    } else {
+      const int op = 1 + static_cast<int>(rng_() % 9);
+      present_data(port, word, (rng_() & 1) ? 3 : 2, (rng_() & 1) != 0, op, rng_(), static_cast<int>(rng_() % 8));
+    }
+  }
+
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
 
   void next_requests() {
     undo_ready_ = uniform() < traffic_.undo_ready;
-    if (!data_.valid && uniform() < traffic_.data) {
-      const double kind = uniform();
-      const int word = random_word();
-      if (kind < 0.45) {
-        present_data(word, static_cast<int>(rng_() % 4), false, tcm::kAmoNone, 0, static_cast<int>(rng_() % 8));
-      } else if (kind < 0.85) {
-        present_data(word, static_cast<int>(rng_() % 4), true, tcm::kAmoNone, rng_(), static_cast<int>(rng_() % 8));
-      } else {
-        const int op = 1 + static_cast<int>(rng_() % 9);
-        present_data(word, (rng_() & 1) ? 3 : 2, (rng_() & 1) != 0, op, rng_(), static_cast<int>(rng_() % 8));
-      }
-    }
-    if (!fetch_.valid && TB_TCM_ID == 0 && uniform() < traffic_.fetch) fetch(random_word());
+    if (!data_[0].valid && uniform() < traffic_.data) random_data(0);
+    if (!fetch_[0].valid && TB_TCM_ID == 0 && uniform() < traffic_.fetch) fetch(random_word(0), 0);
+    if (traffic_.data1 > 0.0 && !data_[1].valid && uniform() < traffic_.data1) random_data(1);
+    if (traffic_.fetch1 > 0.0 && !fetch_[1].valid && TB_TCM_ID == 0 && uniform() < traffic_.fetch1)
+      fetch(random_word(1), 1);
     if (!win_.valid && uniform() < traffic_.win) {
       const bool write = uniform() < traffic_.win_write;
       int inject = 0;
@@ -363,41 +442,83 @@ class Bench {
   }
 
   void accept() {
-    const bool data_ready = dut_->data_req_ready;
-    const bool fetch_ready = dut_->fetch_req_ready;
+    const bool data_ready[kPorts] = {bool(dut_->data_req_ready), bool(dut_->data1_req_ready)};
+    const bool fetch_ready[kPorts] = {bool(dut_->fetch_req_ready), bool(dut_->fetch1_req_ready)};
     const bool win_ready = dut_->win_req_ready;
     const bool unwind_ready = dut_->unwind_ready;
-    if ((in_reset_ || !dut_->init_done || quiesce_) && (data_ready || fetch_ready || win_ready || unwind_ready))
+    const bool closed = in_reset_ || !dut_->init_done || quiesce_ || cycle_ < release_cycle;
+    if (closed && (data_ready[0] || data_ready[1] || fetch_ready[0] || fetch_ready[1] || win_ready || unwind_ready))
       fail("a port is ready in reset, before initialization or while quiescing");
 
-    // fixed priority: data over fetch over a window request not yet promoted
-    const bool data_eligible = data_.valid && (!data_.rmw() || undo_ready_);
-    const int data_bank = data_.addr >> 14;
-    if (data_eligible && TB_TCM_ID == 0 && fetch_.valid && fetch_ready && (fetch_.word >> 11) == data_bank)
-      fail("fetch accepted over a data request to bank %d", data_bank);
-    if (data_eligible && win_.valid && win_ready && (win_.addr >> 12) == data_bank && cycle_ - win_.first < 15)
-      fail("window accepted over a data request after %llu cycles", static_cast<unsigned long long>(cycle_ - win_.first));
+    // a request outside its port's half is taken at once, without a bank
+    for (int port = 0; port < kPorts; ++port) {
+      const bool fetch_used = TB_TCM_ID == 0;
+      if (!closed && data_[port].valid && !owns(port, data_[port].addr >> 3) && !data_ready[port])
+        fail("refused data request on port %d not taken at once", port);
+      if (!closed && fetch_used && fetch_[port].valid && !owns(port, fetch_[port].word) && !fetch_ready[port])
+        fail("refused fetch on port %d not taken at once", port);
+    }
+
+    // fixed priority: data over fetch over a window request not yet promoted, per bank
+    int data_bank[kPorts] = {-1, -1};
+    for (int port = 0; port < kPorts; ++port) {
+      const DataReq& req = data_[port];
+      const bool eligible = req.valid && owns(port, req.addr >> 3) && (port == 1 || !req.rmw() || undo_ready_);
+      if (eligible) data_bank[port] = req.addr >> 14;
+    }
+    for (int port = 0; port < kPorts; ++port) {
+      const FetchReq& req = fetch_[port];
+      if (TB_TCM_ID != 0 || !req.valid || !fetch_ready[port] || !owns(port, req.word)) continue;
+      for (int other = 0; other < kPorts; ++other)
+        if (data_bank[other] == (req.word >> 11)) fail("fetch %d accepted over a data request to bank %d", port, data_bank[other]);
+    }
+    for (int port = 0; port < kPorts; ++port) {
+      if (data_bank[port] >= 0 && win_.valid && win_ready && (win_.addr >> 12) == data_bank[port] && cycle_ - win_.first < 15)
+        fail("window accepted over a data request after %llu cycles",
+             static_cast<unsigned long long>(cycle_ - win_.first));
+    }
 
     Batch batch;
     batch.cycle = cycle_;
-    if (data_.valid && data_ready) {
-      if (data_.rmw() && !undo_ready_) fail("store accepted while undo_ready is low");
-      batch.data = true;
-      batch.data_req = data_;
-      const int word = data_.addr >> 3;
-      count_data(word);
-      if (data_.rmw()) last_rmw_[word] = cycle_;
-      data_.valid = false;
-    } else if (data_.valid && data_.rmw() && !undo_ready_) {
-      ++cover["store held by undo_ready"];
+    for (int port = 0; port < kPorts; ++port) {
+      DataReq& req = data_[port];
+      if (req.valid && data_ready[port]) {
+        req.refused = !owns(port, req.addr >> 3);
+        if (port == 0 && req.rmw() && !req.refused && !undo_ready_) fail("store accepted while undo_ready is low");
+        batch.data[port] = true;
+        batch.data_req[port] = req;
+        const int word = req.addr >> 3;
+        if (req.refused) {
+          ++cover["refused data port " + std::to_string(port)];
+        } else {
+          count_data(req, word);
+          if (req.rmw()) last_rmw_[word] = cycle_;
+          if (split_) ++cover["split data port " + std::to_string(port)];
+        }
+        req.valid = false;
+      } else if (port == 0 && req.valid && req.rmw() && !undo_ready_) {
+        ++cover["store held by undo_ready"];
+      }
     }
-    if (data_.valid && fetch_.valid && TB_TCM_ID == 0 && (data_.addr >> 14) == (fetch_.word >> 11))
+    if (batch.data[0] && batch.data[1] && !batch.data_req[0].refused && !batch.data_req[1].refused &&
+        (batch.data_req[0].addr >> 3 & (tcm::kRows - 1)) == (batch.data_req[1].addr >> 3 & (tcm::kRows - 1)))
+      ++cover["both data ports on one row in one cycle"];
+    if (batch.data[0] && batch.data[1] && !batch.data_req[0].refused && !batch.data_req[1].refused)
+      ++cover["both data ports in one cycle"];
+    if (data_[0].valid && fetch_[0].valid && TB_TCM_ID == 0 && (data_[0].addr >> 14) == (fetch_[0].word >> 11))
       ++cover["fetch and data on one bank"];
-    if (TB_TCM_ID == 0 && fetch_.valid && fetch_ready) {
-      batch.fetch = true;
-      batch.fetch_req = fetch_;
-      fetch_.valid = false;
+    for (int port = 0; port < kPorts; ++port) {
+      FetchReq& req = fetch_[port];
+      if (TB_TCM_ID == 0 && req.valid && fetch_ready[port]) {
+        req.refused = !owns(port, req.word);
+        batch.fetch[port] = true;
+        batch.fetch_req[port] = req;
+        if (req.refused) ++cover["refused fetch port " + std::to_string(port)];
+        req.valid = false;
+      }
     }
+    if (batch.fetch[0] && batch.fetch[1] && !batch.fetch_req[0].refused && !batch.fetch_req[1].refused)
+      ++cover["both fetch ports in one cycle"];
     if (win_.valid && win_ready) {
       batch.win = true;
       batch.win_req = win_;
@@ -411,24 +532,26 @@ class Bench {
       ++cover["unwind"];
       unwind_.valid = false;
     }
-    if (batch.data || batch.fetch || batch.win || batch.unwind) pending_.push_back(batch);
-    if (present_at_release && (batch.data || batch.fetch || batch.win || batch.unwind)) {
+    const bool any = batch.data[0] || batch.data[1] || batch.fetch[0] || batch.fetch[1] || batch.win || batch.unwind;
+    if (any) pending_.push_back(batch);
+    if (present_at_release && any) {
       ++cover["access after reset"];
+      if (cycle_ == release_cycle) ++cover["access in the first cycle after reset"];
       present_at_release = false;
     }
   }
 
-  void count_data(int word) {
+  void count_data(const DataReq& req, int word) {
     static const char* kSize[4] = {"b", "h", "w", "d"};
-    if (data_.amo != tcm::kAmoNone) {
-      ++cover["amo op " + std::to_string(data_.amo) + " " + kSize[data_.size]];
-    } else if (data_.write) {
-      ++cover[std::string("store ") + kSize[data_.size]];
+    if (req.amo != tcm::kAmoNone) {
+      ++cover["amo op " + std::to_string(req.amo) + " " + kSize[req.size]];
+    } else if (req.write) {
+      ++cover[std::string("store ") + kSize[req.size]];
     } else {
-      ++cover[std::string("load ") + kSize[data_.size]];
+      ++cover[std::string("load ") + kSize[req.size]];
       const auto last = last_rmw_.find(word);
       if (last != last_rmw_.end()) {
-        const uint64_t presented = data_.first - last->second;
+        const uint64_t presented = req.first - last->second;
         const uint64_t accepted = cycle_ - last->second;
         if (presented >= 1 && presented <= 4) ++cover["load presented " + std::to_string(presented) + " after store"];
         if (accepted >= 1 && accepted <= 4) ++cover["load accepted " + std::to_string(accepted) + " after store"];
@@ -441,24 +564,26 @@ class Bench {
   void observe() {
     const uint32_t corr_seen = dut_->err_corr;
     const uint32_t uncorr_seen = dut_->err_uncorr;
+    const bool data_rsp_seen[kPorts] = {bool(dut_->data_rsp_valid), bool(dut_->data1_rsp_valid)};
+    const bool fetch_rsp_seen[kPorts] = {bool(dut_->fetch_rsp_valid), bool(dut_->fetch1_rsp_valid)};
     if (in_reset_) {
       // the outputs settle at the first clock edge after construction
-      if (cycle_ > 0 && (dut_->data_rsp_valid || dut_->fetch_rsp_valid || dut_->win_rsp_valid || dut_->undo_valid ||
-          corr_seen || uncorr_seen))
-        fail("output valid in reset: %d %d %d %d %02x %02x", dut_->data_rsp_valid, dut_->fetch_rsp_valid,
-             dut_->win_rsp_valid, dut_->undo_valid, corr_seen, uncorr_seen);
+      if (cycle_ > 0 && (data_rsp_seen[0] || data_rsp_seen[1] || fetch_rsp_seen[0] || fetch_rsp_seen[1] ||
+                         dut_->win_rsp_valid || dut_->undo_valid || corr_seen || uncorr_seen))
+        fail("output valid in reset: %d %d %d %d %d %d %02x %02x", data_rsp_seen[0], data_rsp_seen[1], fetch_rsp_seen[0],
+             fetch_rsp_seen[1], dut_->win_rsp_valid, dut_->undo_valid, corr_seen, uncorr_seen);
       return;
     }
 
-    uint32_t corr = 0;
-    uint32_t uncorr = 0;
-    int addr[tcm::kSources] = {0, 0, 0, 0, 0};
-    bool data_rsp = false;
-    uint64_t data_rdata = 0;
-    bool data_err = false;
-    bool fetch_rsp = false;
-    uint64_t fetch_data = 0;
-    bool fetch_err = false;
+    Reports reports;
+    bool data_rsp[kPorts] = {false, false};
+    uint64_t data_rdata[kPorts] = {0, 0};
+    bool data_err[kPorts] = {false, false};
+    bool data_refused[kPorts] = {false, false};
+    bool fetch_rsp[kPorts] = {false, false};
+    uint64_t fetch_data[kPorts] = {0, 0};
+    bool fetch_err[kPorts] = {false, false};
+    bool fetch_refused[kPorts] = {false, false};
     bool win_rsp = false;
     uint32_t win_rdata = 0;
     bool win_err = false;
@@ -478,9 +603,11 @@ class Bench {
         if (!word.dbl) fail("scrubber reported word %d uncorrectable, the model disagrees", scrub_word);
         ++scrub_uncorrectable;
       }
-      addr[tcm::kSrcScrub] = scrub_word;
-      corr |= corr_seen & (1u << tcm::kSrcScrub);
-      uncorr |= uncorr_seen & (1u << tcm::kSrcScrub);
+      reports.slot_addr[kSlotScrub] = scrub_word;
+      reports.slot_corr[kSlotScrub] = (corr_seen >> tcm::kSrcScrub) & 1;
+      reports.slot_uncorr[kSlotScrub] = (uncorr_seen >> tcm::kSrcScrub) & 1;
+      reports.corr |= corr_seen & (1u << tcm::kSrcScrub);
+      reports.uncorr |= uncorr_seen & (1u << tcm::kSrcScrub);
     }
 
     while (!pending_.empty() && pending_.front().cycle + 2 <= cycle_) {
@@ -491,26 +618,42 @@ class Bench {
         continue;
       }
       if (batch.unwind) memory_.write(batch.unwind_req.word, batch.unwind_req.data);
-      if (batch.fetch) {
-        const int word = batch.fetch_req.word;
+      for (int port = 0; port < kPorts; ++port) {
+        if (!batch.fetch[port]) continue;
+        const int word = batch.fetch_req[port].word;
+        fetch_rsp[port] = true;
+        if (batch.fetch_req[port].refused) {
+          fetch_err[port] = true;
+          fetch_refused[port] = true;
+          continue;
+        }
         const auto read = memory_.read(word);
-        fetch_rsp = true;
-        fetch_data = read.data;
-        fetch_err = read.dbl;
-        note(read, tcm::kSrcFetch, word, corr, uncorr, addr);
+        fetch_data[port] = read.data;
+        fetch_err[port] = read.dbl;
+        note(read, tcm::kSrcFetch, port == 0 ? kSlotFetch0 : kSlotFetch1, word, reports);
       }
-      if (batch.data) {
-        const DataReq& req = batch.data_req;
+      for (int port = 0; port < kPorts; ++port) {
+        if (!batch.data[port]) continue;
+        const DataReq& req = batch.data_req[port];
         const int word = req.addr >> 3;
         const int offset = req.addr & 7;
-        const auto read = memory_.read(word);
         const bool returns = !req.write || req.amo != tcm::kAmoNone;
-        if (returns) {
-          data_rsp = true;
-          data_rdata = read.data;
-          data_err = read.dbl;
+        if (req.refused) {
+          // an error for loads and amos, and a refused store simply has no effect
+          if (returns) {
+            data_rsp[port] = true;
+            data_err[port] = true;
+            data_refused[port] = true;
+          }
+          continue;
         }
-        note(read, req.rmw() ? tcm::kSrcMerge : tcm::kSrcData, word, corr, uncorr, addr);
+        const auto read = memory_.read(word);
+        if (returns) {
+          data_rsp[port] = true;
+          data_rdata[port] = read.data;
+          data_err[port] = read.dbl;
+        }
+        note(read, req.rmw() ? tcm::kSrcMerge : tcm::kSrcData, port == 0 ? kSlotData0 : kSlotData1, word, reports);
         if (req.rmw() && !read.dbl) {
           uint64_t value;
           if (req.amo != tcm::kAmoNone) {
@@ -520,9 +663,11 @@ class Bench {
             value = (read.data & ~mask) | ((req.wdata << (8 * offset)) & mask);
           }
           memory_.write(word, value);
-          undo = true;
-          undo_word = word;
-          undo_data = read.data;
+          if (port == 0) {
+            undo = true;
+            undo_word = word;
+            undo_data = read.data;
+          }
         }
       }
       if (batch.win) {
@@ -533,7 +678,7 @@ class Bench {
         win_rsp = true;
         win_rdata = static_cast<uint32_t>(read.data >> shift);
         win_err = read.dbl;
-        note(read, tcm::kSrcWindow, word, corr, uncorr, addr);
+        note(read, tcm::kSrcWindow, kSlotWindow, word, reports);
         if (req.write && (!read.dbl || req.strb == 0xf)) {
           uint64_t mask = 0;
           for (int b = 0; b < 4; ++b)
@@ -552,16 +697,34 @@ class Bench {
     }
 
     // compare
-    if (dut_->data_rsp_valid != data_rsp) fail("data_rsp_valid %d, expected %d", dut_->data_rsp_valid, data_rsp);
-    if (data_rsp && (dut_->data_rsp_rdata != data_rdata || dut_->data_rsp_err != data_err))
-      fail("data response %016llx err %d, expected %016llx err %d",
-           static_cast<unsigned long long>(dut_->data_rsp_rdata), dut_->data_rsp_err,
-           static_cast<unsigned long long>(data_rdata), data_err);
-    if (dut_->fetch_rsp_valid != fetch_rsp) fail("fetch_rsp_valid %d, expected %d", dut_->fetch_rsp_valid, fetch_rsp);
-    if (fetch_rsp && (dut_->fetch_rsp_data != fetch_data || dut_->fetch_rsp_err != fetch_err))
-      fail("fetch response %016llx err %d, expected %016llx err %d",
-           static_cast<unsigned long long>(dut_->fetch_rsp_data), dut_->fetch_rsp_err,
-           static_cast<unsigned long long>(fetch_data), fetch_err);
+    const uint64_t data_rdata_seen[kPorts] = {dut_->data_rsp_rdata, dut_->data1_rsp_rdata};
+    const bool data_err_seen[kPorts] = {bool(dut_->data_rsp_err), bool(dut_->data1_rsp_err)};
+    const uint64_t fetch_data_seen[kPorts] = {dut_->fetch_rsp_data, dut_->fetch1_rsp_data};
+    const bool fetch_err_seen[kPorts] = {bool(dut_->fetch_rsp_err), bool(dut_->fetch1_rsp_err)};
+    for (int port = 0; port < kPorts; ++port) {
+      if (data_rsp_seen[port] != data_rsp[port])
+        fail("data_rsp_valid on port %d is %d, expected %d", port, data_rsp_seen[port], data_rsp[port]);
+      // a refused access answers with an error and no defined data
+      if (data_refused[port] && data_rsp_seen[port]) {
+        if (!data_err_seen[port]) fail("refused data access on port %d answered without error", port);
+        ++refused_responses;
+      } else if (data_rsp[port] && (data_rdata_seen[port] != data_rdata[port] || data_err_seen[port] != data_err[port])) {
+        fail("data response on port %d %016llx err %d, expected %016llx err %d", port,
+             static_cast<unsigned long long>(data_rdata_seen[port]), data_err_seen[port],
+             static_cast<unsigned long long>(data_rdata[port]), data_err[port]);
+      }
+      if (fetch_rsp_seen[port] != fetch_rsp[port])
+        fail("fetch_rsp_valid on port %d is %d, expected %d", port, fetch_rsp_seen[port], fetch_rsp[port]);
+      if (fetch_refused[port] && fetch_rsp_seen[port]) {
+        if (!fetch_err_seen[port]) fail("refused fetch on port %d answered without error", port);
+        ++refused_responses;
+      } else if (fetch_rsp[port] &&
+                 (fetch_data_seen[port] != fetch_data[port] || fetch_err_seen[port] != fetch_err[port])) {
+        fail("fetch response on port %d %016llx err %d, expected %016llx err %d", port,
+             static_cast<unsigned long long>(fetch_data_seen[port]), fetch_err_seen[port],
+             static_cast<unsigned long long>(fetch_data[port]), fetch_err[port]);
+      }
+    }
     if (dut_->win_rsp_valid != win_rsp) fail("win_rsp_valid %d, expected %d", dut_->win_rsp_valid, win_rsp);
     if (win_rsp && (dut_->win_rsp_rdata != win_rdata || dut_->win_rsp_err != win_err))
       fail("window response %08x err %d, expected %08x err %d", dut_->win_rsp_rdata, dut_->win_rsp_err, win_rdata,
@@ -570,32 +733,30 @@ class Bench {
     if (undo && (dut_->undo_addr != undo_word || dut_->undo_data != undo_data))
       fail("undo entry %d %016llx, expected %d %016llx", dut_->undo_addr,
            static_cast<unsigned long long>(dut_->undo_data), undo_word, static_cast<unsigned long long>(undo_data));
-    if (corr_seen != corr || uncorr_seen != uncorr)
-      fail("reports corrected %02x uncorrectable %02x, expected %02x %02x", corr_seen, uncorr_seen, corr, uncorr);
-    if (corr | uncorr) {
-      static const int kOrder[4] = {tcm::kSrcFetch, tcm::kSrcData, tcm::kSrcWindow, tcm::kSrcScrub};
+    if (corr_seen != reports.corr || uncorr_seen != reports.uncorr)
+      fail("reports corrected %02x uncorrectable %02x, expected %02x %02x", corr_seen, uncorr_seen, reports.corr,
+           reports.uncorr);
+    if (reports.corr | reports.uncorr) {
+      // uncorrectable before corrected, each in slot order
       int expected = -1;
-      for (int pass = 0; pass < 2 && expected < 0; ++pass) {
-        const uint32_t flags = pass == 0 ? uncorr : corr;
-        for (int source : kOrder) {
-          const uint32_t bits = source == tcm::kSrcData ? (1u << tcm::kSrcData) | (1u << tcm::kSrcMerge) : 1u << source;
-          if (flags & bits) {
-            expected = addr[source == tcm::kSrcData && (flags & (1u << tcm::kSrcMerge)) ? tcm::kSrcMerge : source];
-            break;
-          }
-        }
-      }
+      for (int pass = 0; pass < 2 && expected < 0; ++pass)
+        for (int slot = 0; slot < kSlots && expected < 0; ++slot)
+          if (pass == 0 ? reports.slot_uncorr[slot] : reports.slot_corr[slot]) expected = reports.slot_addr[slot];
       if (dut_->err_addr != expected) fail("err_addr %d, expected %d", dut_->err_addr, expected);
     }
   }
 
-  void note(const tcm::Secded::Decoded& read, int source, int word, uint32_t& corr, uint32_t& uncorr, int* addr) {
-    if (read.single) corr |= 1u << source;
+  void note(const tcm::Secded::Decoded& read, int source, int slot, int word, Reports& reports) {
+    if (read.single) {
+      reports.corr |= 1u << source;
+      reports.slot_corr[slot] = true;
+    }
     if (read.dbl) {
-      uncorr |= 1u << source;
+      reports.uncorr |= 1u << source;
+      reports.slot_uncorr[slot] = true;
       ++uncorrectable_reads;
     }
-    addr[source] = word;
+    reports.slot_addr[slot] = word;
   }
 
   VerilatedContext* context_;
@@ -606,8 +767,9 @@ class Bench {
   VlUnpacked<VlWide<3>, tcm::kRows>* ram_[tcm::kBanks];
   std::vector<uint16_t> hot_;
   Traffic traffic_;
-  DataReq data_;
-  FetchReq fetch_;
+  DataReq data_[kPorts];
+  FetchReq fetch_[kPorts];
+  bool split_ = false;
   WinReq win_;
   UnwindReq unwind_;
   bool undo_ready_ = true;
@@ -1024,6 +1186,194 @@ int test_starve(Bench& bench) {
   return failures;
 }
 
+// both port groups in split mode, each mostly in its own half
+Traffic split_traffic() {
+  Traffic traffic;
+  traffic.data = 0.7;
+  traffic.fetch = 0.5;
+  traffic.data1 = 0.7;
+  traffic.fetch1 = 0.5;
+  traffic.win = 0.1;
+  traffic.cross = 0.05;
+  traffic.undo_ready = 0.8;
+  return traffic;
+}
+
+int test_split_random(Bench& bench) {
+  bench.set_split(true);
+  bench.por();
+  bench.wait_init();
+  bench.model().clear_all();
+  bench.set_scrub(true, 7);
+  Traffic traffic = split_traffic();
+  traffic.inject = 0.2;
+  bench.set_traffic(traffic);
+  bench.run(60000);
+  bench.drain();
+  int failures = bench.compare_storage("after split traffic");
+  for (int port = 0; port < kPorts; ++port) {
+    failures += require(bench, "split data port " + std::to_string(port), 1000);
+    failures += require(bench, "refused data port " + std::to_string(port), 100);
+    if (TB_TCM_ID == 0) failures += require(bench, "refused fetch port " + std::to_string(port), 100);
+  }
+  failures += require(bench, "both data ports in one cycle", 1000);
+  failures += require(bench, "both data ports on one row in one cycle", 10);
+  if (TB_TCM_ID == 0) failures += require(bench, "both fetch ports in one cycle", 1000);
+  failures += require(bench, "window partial write");
+  failures += require(bench, "inject single");
+  failures += require(bench, "inject double");
+  if (bench.scrub_corrections == 0) {
+    std::printf("ERROR the scrubber corrected nothing in split mode\n");
+    ++failures;
+  }
+  std::printf("split random: %llu cycles, refused responses %llu, uncorrectable reads %llu\n",
+              static_cast<unsigned long long>(bench.cycle()), static_cast<unsigned long long>(bench.refused_responses),
+              static_cast<unsigned long long>(bench.uncorrectable_reads));
+  return failures;
+}
+
+// each port on its own half and on the other, with uncorrectable words in the other half
+int test_split_bank(Bench& bench) {
+  bench.set_split(true);
+  bench.por();
+  bench.wait_init();
+  bench.model().clear_all();
+  std::mt19937_64 rng(bench.seed() * 1000 + 83);
+  int failures = 0;
+  const uint64_t start_uncorrectable = bench.uncorrectable_reads;
+  for (int i = 0; i < 100; ++i) {
+    for (int port = 0; port < kPorts; ++port) {
+      const int row = static_cast<int>(rng() % (2 * tcm::kRows));
+      const int own = (port << 12) | row;
+      const int other = ((1 - port) << 12) | row;
+
+      // the other half holds a double error that a bank read would report
+      tcm::Codeword broken = bench.model().raw(other);
+      broken.data ^= 3ull << (rng() % 62);
+      bench.poke_both(other, broken);
+      const tcm::Codeword before = bench.peek(other);
+
+      bench.store(own, 3, 0, rng(), port);
+      bench.store(other, static_cast<int>(rng() % 4), static_cast<int>(rng() % 8), rng(), port);
+      bench.settle();
+      bench.load(other, static_cast<int>(rng() % 4), port);
+      bench.settle();
+      bench.amo(other, 3, tcm::kAmoAdd, 1, port);
+      bench.settle();
+      if (TB_TCM_ID == 0) {
+        bench.fetch(other, port);
+        bench.settle();
+        bench.fetch(own, port);
+        bench.settle();
+      }
+      bench.load(own, 3, port);
+      bench.settle();
+      if (bench.peek(other) != before) {
+        std::printf("ERROR port %d changed word %d of the other half\n", port, other);
+        ++failures;
+      }
+
+      // put a valid word back through the window
+      bench.window(true, other * 2, 0, 0xf, 0);
+      bench.settle();
+      bench.window(true, other * 2 + 1, 0, 0xf, 0);
+      bench.settle();
+    }
+
+    // the same row of both halves in one cycle, both taken at once
+    const int row = static_cast<int>(rng() % (2 * tcm::kRows));
+    bench.store(row, 3, 0, rng(), 0);
+    bench.store((1 << 12) | row, 3, 0, rng(), 1);
+    bench.step();
+    bench.step();
+    if (bench.data_pending(0) || bench.data_pending(1)) {
+      std::printf("ERROR stores to row %d of both halves were not taken together\n", row);
+      ++failures;
+    }
+    bench.settle();
+  }
+  // only the window writes over the broken words read them
+  if (bench.uncorrectable_reads - start_uncorrectable != 2 * 100) {
+    std::printf("ERROR %llu uncorrectable reads, expected only the %d window repairs\n",
+                static_cast<unsigned long long>(bench.uncorrectable_reads - start_uncorrectable), 2 * 100);
+    ++failures;
+  }
+  failures += require(bench, "both data ports on one row in one cycle", 100);
+  failures += require(bench, "refused data port 0", 300);
+  failures += require(bench, "refused data port 1", 300);
+  failures += bench.compare_storage("after split bank test");
+
+  // lockstep: port group 1 is refused everywhere
+  bench.set_split(false);
+  bench.functional_reset(1, 2);
+  for (int i = 0; i < 50; ++i) {
+    const int word = static_cast<int>(rng() % tcm::kWords);
+    bench.load(word, 3, 1);
+    bench.settle();
+    bench.store(word, 3, 0, rng(), 1);
+    bench.settle();
+    if (TB_TCM_ID == 0) {
+      bench.fetch(word, 1);
+      bench.settle();
+    }
+    bench.load(word, 3, 0);
+    bench.settle();
+  }
+  failures += bench.compare_storage("after port group 1 in lockstep");
+  std::printf("split bank: %llu refused responses\n", static_cast<unsigned long long>(bench.refused_responses));
+  return failures;
+}
+
+// the mode follows cfg_split at each release, with traffic up to the reset and from the first open cycle
+int test_split_reset(Bench& bench) {
+  bench.por();
+  bench.wait_init();
+  bench.model().clear_all();
+  bench.set_scrub(true, 3);
+  std::mt19937_64 rng(bench.seed() * 1000 + 97);
+  int failures = 0;
+  int first_cycle = 0;
+  for (int round = 0; round < 40; ++round) {
+    Traffic traffic = bench.split() ? split_traffic() : busy_traffic();
+    if (!bench.split()) {
+      traffic.data1 = 0.2;
+      traffic.fetch1 = 0.2;
+    }
+    bench.set_traffic(traffic);
+    bench.run(200 + static_cast<int>(rng() % 800));
+    const bool next_split = (rng() & 1) != 0;
+    bench.set_traffic(Traffic());
+    bench.functional_reset(1 + static_cast<int>(rng() % 3), 1 + static_cast<int>(rng() % 4));
+    bench.set_split(next_split);
+    bench.clear_requests();
+    failures += bench.compare_storage("after a functional reset") != 0;
+
+    // one request per port waits from the release, to the half it owns in the new mode
+    const int word = static_cast<int>(rng() % (tcm::kWords / 2));
+    bench.load(word, 3, 0);
+    bench.store((1 << 12) | word, 3, 0, rng(), 1);
+    bench.present_at_release = true;
+    const uint64_t before = bench.cover["access in the first cycle after reset"];
+    bench.step();
+    bench.step();
+    if (bench.cover["access in the first cycle after reset"] != before) ++first_cycle;
+    if (bench.data_pending(0) || bench.data_pending(1)) {
+      std::printf("ERROR requests present at the release of round %d still wait\n", round);
+      ++failures;
+    }
+  }
+  bench.set_traffic(Traffic());
+  bench.drain();
+  failures += bench.compare_storage("at the end");
+  if (first_cycle != 40) {
+    std::printf("ERROR only %d of 40 releases took a request in their first open cycle\n", first_cycle);
+    ++failures;
+  }
+  failures += require(bench, "refused data port 1", 10);
+  failures += require(bench, "split data port 1", 10);
+  return failures;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1043,7 +1393,8 @@ int main(int argc, char** argv) {
     static const std::map<std::string, std::function<int(Bench&)>> kTests = {
         {"random", test_random},         {"order", test_order},         {"init", test_init},   {"init_reset", test_init_reset},
         {"reset_traffic", test_reset_traffic}, {"ecc", test_ecc},     {"wrong_address", test_wrong_address}, {"code", test_code},
-        {"starve", test_starve}};
+        {"starve", test_starve},         {"split_random", test_split_random},
+        {"split_bank", test_split_bank}, {"split_reset", test_split_reset}};
     const auto found = kTests.find(test);
     if (found == kTests.end()) {
       std::printf("ERROR unknown test %s\n", test.c_str());
