@@ -25,12 +25,20 @@ module cw_recovery_chk (
     input wire undo_ready,
     input wire stat_rollback,
     input wire stat_replay,
-    input wire rb_replay_active
+    input wire rb_replay_active,
+    input wire late_valid,
+    input wire late_input_read,
+    input wire [1:0] late_trap_kind
 );
 
   // the verified stream never carries an event of an alarm cycle or of a stopped stream
   a_stream_stops :
   assert property (@(posedge clk) disable iff (!rst_n) vfy_valid |-> !cmp_alarm && !stream_stop);
+
+  // the delayed stream keeps the retire port's zero fields of a cycle without an event
+  a_late_kind_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !late_valid && !cfg_split |-> !late_input_read && (late_trap_kind == 2'd0));
 
   // unwind writes and restore words only while the cores are halted
   a_unwind_halted :
@@ -49,10 +57,11 @@ module cw_recovery_chk (
 
   // core holds
   a_input_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_input_hold == replay_full);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_input_hold == (replay_full && !rb_replay_active));
   a_irq_holdoff :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rb_irq_holdoff == (gate_replay_armed || replay_full));
+      rb_irq_holdoff == (gate_replay_armed || (replay_full && !rb_replay_active)));
   a_replay_status :
   assert property (@(posedge clk) disable iff (!rst_n) stat_replay == rb_replay_active);
 
@@ -100,5 +109,8 @@ bind cw_recovery cw_recovery_chk u_recovery_chk (
     .undo_ready(undo_ready),
     .stat_rollback(stat_rollback),
     .stat_replay(stat_replay),
-    .rb_replay_active(rb_replay_active)
+    .rb_replay_active(rb_replay_active),
+    .late_valid(late_valid_q),
+    .late_input_read(late_input_read_q),
+    .late_trap_kind(late_trap_kind_q)
 );

@@ -104,6 +104,8 @@ module cw_replay_log_chk (
   assert property (@(posedge clk) disable iff (!rst_n) record |-> vpos == end_pos);
   a_no_write_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n) !(write && replay_active));
+  a_write_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> $past(record));
 
   // presentation and outcome
   a_present_in_replay :

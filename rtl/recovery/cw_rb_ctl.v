@@ -50,7 +50,7 @@ module cw_rb_ctl (
     gate_replay_mismatch,
     gate_rec_single,
     gate_rec_double,
-    gate_dev_parked,
+    core_parked,
     stat_rollback,
     stat_recovery_valid,
     stat_recovery_cycles,
@@ -88,7 +88,8 @@ module cw_rb_ctl (
   localparam DRAIN_W = 3;
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3'd4;
 
-  // a parked device access keeps the core busy, so the flush goes ahead after this many halted cycles
+  // a parked device access or a store waiting for an undo entry keeps the core busy, so the
+  // flush goes ahead after this many halted cycles
   localparam [DRAIN_W-1:0] PARK_CYCLES = 3'd4;
 
   // restore words are decoded in the top, the checker copy two cycles later through the skew
@@ -170,7 +171,7 @@ module cw_rb_ctl (
   input wire gate_replay_mismatch;
   input wire gate_rec_single;
   input wire gate_rec_double;
-  input wire gate_dev_parked;
+  input wire core_parked;
 
   // status and fault reports
   output wire stat_rollback;
@@ -354,7 +355,7 @@ module cw_rb_ctl (
             if (delay_q != PARK_CYCLES) begin
               delay_q <= delay_q + 1'b1;
             end
-            if (main_stat_idle || (gate_dev_parked && (delay_q == PARK_CYCLES))) begin
+            if (main_stat_idle || (core_parked && (delay_q == PARK_CYCLES))) begin
               rb_flush  <= 1'b1;
               flushed_q <= 1'b1;
               delay_q   <= DRAIN_CYCLES;

@@ -48,7 +48,7 @@ module cw_recovery (
     gate_ckpt_done,
     gate_ckpt_tag,
     gate_ckpt_wait,
-    gate_dev_parked,
+    core_parked,
     gate_rec_retire,
     gate_replay_arm,
     gate_replay_tag,
@@ -156,7 +156,7 @@ module cw_recovery (
   output wire gate_ckpt_done;
   output wire [CW_CKPT_TAG_W-1:0] gate_ckpt_tag;
   input wire gate_ckpt_wait;
-  input wire gate_dev_parked;
+  input wire core_parked;
   output wire gate_rec_retire;
   output wire gate_replay_arm;
   output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
@@ -474,7 +474,7 @@ module cw_recovery (
       .gate_replay_mismatch(gate_replay_mismatch),
       .gate_rec_single     (gate_rec_single),
       .gate_rec_double     (gate_rec_double),
-      .gate_dev_parked     (gate_dev_parked),
+      .core_parked     (core_parked),
       .stat_rollback       (stat_rollback),
       .stat_recovery_valid (stat_recovery_valid),
       .stat_recovery_cycles(stat_recovery_cycles),

@@ -198,7 +198,7 @@ class Bench {
     dut->gate_replay_mismatch = inject_gate_mismatch;
     dut->gate_rec_single = inject_rec_single;
     dut->gate_rec_double = inject_rec_double;
-    dut->gate_dev_parked = setup.parked;
+    dut->core_parked = setup.parked;
   }
 
   void observe() {

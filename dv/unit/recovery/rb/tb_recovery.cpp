@@ -191,7 +191,7 @@ class Bench {
     dut->restore_uncorr_check = 0;
     dut->gate_ckpt_req = gate_req;
     dut->gate_ckpt_wait = 0;
-    dut->gate_dev_parked = 0;
+    dut->core_parked = 0;
     dut->gate_replay_armed = armed;
     dut->gate_replay_wait = 0;
     dut->gate_replay_mismatch = 0;
