@@ -6,7 +6,8 @@ SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
 export SPIKE
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test unit top safety split elab formal synth model mutants clean
+.PHONY: all ci lint test unit top safety split elab formal synth model mutants clean \
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead
 
 all: ci
 
@@ -53,6 +54,24 @@ safety:
 split:
 	bash dv/tb/split/run.sh $(BUILD)/split
 
+# fault campaign and the measured targets, each printing its figure against the target
+CAMPAIGN_JOBS ?= 8
+
+campaign:
+	python3 dv/campaign/run_campaign.py campaign --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
+
+campaign-ci:
+	python3 dv/campaign/run_campaign.py ci --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
+
+campaign-latency:
+	python3 dv/campaign/run_campaign.py latency --build-dir $(BUILD)/campaign
+
+recovery-time:
+	python3 dv/campaign/run_campaign.py recovery --build-dir $(BUILD)/campaign
+
+ckpt-overhead:
+	python3 dv/campaign/run_campaign.py overhead --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
+
 # one mutant per job, four at a time; xargs fails when any of them is not killed
 mutants:
 	cut -f1 dv/mutants/mutants.tsv | tail -n +2 | xargs -P 4 -I{} bash dv/mutants/run.sh $(BUILD)/mutants {}
@@ -67,4 +86,5 @@ model:
 	bash dv/murphi/run_models.sh $(BUILD)/murphi
 
 clean:
-	rm -rf $(BUILD)/elab $(BUILD)/unit $(BUILD)/sim $(BUILD)/synth $(BUILD)/murphi
+	rm -rf $(BUILD)/elab $(BUILD)/unit $(BUILD)/sim $(BUILD)/synth $(BUILD)/murphi $(BUILD)/safety \
+	  $(BUILD)/split $(BUILD)/campaign $(BUILD)/formal $(BUILD)/mutants
