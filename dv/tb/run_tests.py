@@ -27,7 +27,9 @@ SPIKE_FLAGS = ["--isa=rv64imac_zicsr_zifencei_zicntr", "--priv=MU", "--pmpregion
 PLUSARGS = {"seed", "lat", "ready", "slow", "irq_ext", "irq_soft", "debug_req", "mtime_step", "mtime_div",
             "inject", "alarm_signal", "expect_alarm", "expect_status", "timeout", "ckpt_interval", "bus_timeout",
             "verbose", "reset_at", "apb", "expect_safe", "safe_at",
-            "expect_fault_irq", "apb_strict", "expect_reg"}
+            "expect_fault_irq", "apb_strict", "expect_reg", "expect_rollbacks",
+            "pulse", "expect_tap_at", "expect_reuse", "expect_invalid_tap",
+            "expect_quiet_replay"}
 
 EXCEPTIONS = {
     "trap_instruction_address_misaligned": 0, "trap_instruction_access_fault": 1, "trap_illegal_instruction": 2,
@@ -84,7 +86,7 @@ def spike_data():
 def build_harness(build_dir, filelist, with_sva):
     obj = build_dir / "tb" / ("obj_" + Path(filelist).stem)
     sources = sorted(TB_DIR.glob("*.cpp"))
-    command = ["verilator", "--cc", "--exe", "--build", "-j", "8", "--assert", "--x-initial", "unique", "--vpi",
+    command = ["verilator", "--cc", "--exe", "--build", "-j", "2", "--assert", "--x-initial", "unique", "--vpi",
                "--public-flat-rw", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "--top-module",
                "cw_dcls_top", "-f", str(filelist)]
     sva = ROOT / "dv" / "sva" / "cw_sva.f"
@@ -247,7 +249,8 @@ def run_test(test, binaries, build_dir, spike, spike_cache):
         if key in PLUSARGS:
             command.append(f"+{key}={value}")
         elif key == "axi":
-            command.append(f"+axi_expect={CASES / 'top' / value}")
+            # a list named folder/name lives in that folder of the cases, others in cases/top
+            command.append(f"+axi_expect={CASES / value if '/' in value else CASES / 'top' / value}")
         elif key == "compare" and value == "cosim":
             command.append("+cosim")
         elif key not in ("compare", "wall", "filelist"):
@@ -332,7 +335,8 @@ def main():
     for filelist in filelists:
         if not (ROOT / filelist).exists():
             raise SystemExit(f"file list {filelist} not found")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(filelists)) as pool:
+    # one build at a time, each with two compile jobs, to share the machine
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as pool:
         builds = {filelist: pool.submit(build_harness, build_dir, Path(filelist), not args.no_sva)
                   for filelist in filelists}
         binaries = {filelist: build.result() for filelist, build in builds.items()}

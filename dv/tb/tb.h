@@ -7,6 +7,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -34,8 +35,11 @@ constexpr uint32_t kRegDebugAddr = 0x020;
 constexpr uint32_t kRegCkptInterval = 0x024;
 constexpr uint32_t kRegBusTimeout = 0x028;
 constexpr uint32_t kRegFaultStatus = 0x04C;
+constexpr uint32_t kRegFaultAck = 0x050;
 constexpr uint32_t kRegFaultFirst = 0x054;
 constexpr uint32_t kRegAlarmCount = 0x058;
+constexpr uint32_t kRegRollbackCount = 0x05C;
+constexpr uint32_t kRegLastRecovery = 0x078;
 constexpr uint32_t kRegCkptCount = 0x06C;
 constexpr uint32_t kRegEccInject = 0x084;
 constexpr uint32_t kRegCkptHold = 0x070;
@@ -43,15 +47,26 @@ constexpr uint32_t kRegRunCycles = 0x074;
 constexpr uint32_t kRegSelftestStatus = 0x07C;
 
 constexpr int kStatusInitDone = 0;
+constexpr int kStatusRollback = 3;
+constexpr int kStatusReplay = 4;
 constexpr int kBuildRollback = 1;
 
 constexpr int kFaultAlarm = 2;
 constexpr int kFaultRecovered = 3;
+constexpr int kFaultEscalated = 4;
 constexpr int kFaultCmpPair = 5;
 constexpr int kFaultSelftest = 6;
 constexpr int kFaultBusTimeout = 11;
 constexpr int kFaultBusError = 12;
 constexpr int kFaultAlarmFatal = 14;
+constexpr int kFaultRbWindow = 16;
+constexpr int kFaultRbLimit = 17;
+constexpr int kFaultRbMismatch = 18;
+// escalation, comparator, self-test, tcm and log uncorrectable, watchdog, reaction, interrupted rollback,
+// alarm without rollback path, software request and the three rollback failure causes
+constexpr uint32_t kFatalFaults = 0x0007E7F0u;
+
+constexpr uint32_t kRecoveryLimit = 400;
 
 constexpr uint32_t kEndAddr = 0x40000000u;
 constexpr uint32_t kConsoleAddr = 0x40000008u;
@@ -92,6 +107,13 @@ struct Options {
   std::string alarm_signal;
   bool expect_alarm = false;
   uint32_t expect_status = 0;
+  bool expect_status_given = false;
+  int expect_rollbacks = -1;
+  std::string pulse;
+  std::string expect_tap_at;
+  bool expect_reuse = false;
+  bool expect_invalid_tap = false;
+  bool expect_quiet_replay = false;
   uint32_t expect_safe = 0;
   bool expect_fault_irq = false;
   bool apb_strict = false;
@@ -270,6 +292,54 @@ struct RetireEvent {
   int cause;
   uint64_t tval;
   bool input_read;
+  uint64_t cycle;
+  uint64_t minstret;
+  bool device;
+  bool gated;
+  bool device_write;
+  uint64_t device_addr;
+  int device_size;
+  uint64_t device_data;
+};
+
+// memory access of one instruction, decoded from its encoding and the registers before it
+struct MemoryAccess {
+  bool valid = false;
+  bool load = false, store = false, amo = false, lr = false, sc = false;
+  uint64_t addr = 0;
+  int size = 0;
+  uint64_t data = 0;
+  int amo_op = 0;
+};
+MemoryAccess decode_access(uint32_t insn, const uint64_t *gpr);
+uint64_t amo_result(int op, int size, uint64_t old, uint64_t operand);
+
+// dtcm contents read through vpi from the bank arrays
+class TcmView {
+ public:
+  void discover();
+  bool calibrate();
+  bool ready() const { return layout_; }
+  bool read(uint32_t offset, uint64_t &value) const;
+  void list(FILE *out) const;
+  static std::vector<uint32_t> pattern_words();
+  static uint64_t pattern_value(uint32_t word);
+
+ private:
+  struct Array {
+    std::string name;
+    std::vector<vpiHandle> words;
+    int width = 0;
+  };
+  void walk(vpiHandle module);
+  uint64_t field(const Array &array, size_t row, int offset) const;
+  std::vector<Array> arrays_;
+  std::set<std::string> visited_, seen_;
+  bool layout_ = false;
+  bool low_select_ = true;
+  bool reversed_ = false;
+  int offset_ = 0;
+  size_t bank_array_[4] = {};
 };
 
 // replays a finished run on spike, returns the first difference or an empty string
@@ -295,6 +365,20 @@ class Testbench {
   void inject_fault();
   void finish_checks();
   void write_trace();
+
+  // rollback checks, tb_rollback.cpp
+  void calibrate_dtcm();
+  void track_checkpoints();
+  void retire_event(RetireEvent &event);
+  void apply_event(RetireEvent &event);
+  void begin_rollback();
+  void finish_rollback(const RetireEvent &first);
+  void take_snapshot(int core);
+  void check_restore(int core);
+  void check_device_stream();
+  void check_rollback_status();
+  void check_checkpoints();
+  void trigger(const std::string &kind, uint64_t count);
 
   const Options &options_;
   VerilatedContext *context_;
@@ -350,4 +434,93 @@ class Testbench {
   bool alarm_seen_ = false;
   bool injected_ = false;
   uint64_t inject_cycle_ = 0;
+
+  // flips, each armed by a cycle count or by an event of the run
+  struct Injection {
+    std::string core, signal, bit, trigger;
+    uint64_t count = 1, delay = 0, cycle = 0;
+    bool armed = false, done = false;
+  };
+  std::vector<Injection> injections_;
+
+  // interrupt and debug levels raised by an event of the run for a number of cycles
+  struct Pulse {
+    std::string line, trigger;
+    uint64_t count = 1, delay = 0, width = 1, start = 0;
+    bool armed = false;
+  };
+  std::vector<Pulse> pulses_;
+  bool pulse_high(const std::string &line) const;
+  std::map<std::string, uint64_t> trigger_counts_;
+
+  // alarms and the divergences that caused them
+  struct Episode {
+    uint64_t divergence;
+    std::string signal;
+    uint64_t alarm;
+  };
+  std::vector<Episode> episodes_;
+  std::vector<uint64_t> alarm_cycles_;
+  bool alarm_high_ = false;
+
+  // architectural model built from the verified retire stream
+  uint64_t gpr_[32] = {};
+  uint64_t restore_gpr_[32] = {};
+  std::map<uint32_t, uint64_t> dtcm_model_;
+  struct UndoRecord {
+    uint64_t step;
+    uint32_t offset;
+    uint64_t old;
+  };
+  std::vector<UndoRecord> journal_;
+  std::vector<std::pair<uint64_t, uint32_t>> dmem_writes_;
+  TcmView dtcm_;
+
+  // checkpoints seen on the state tap, and rollbacks seen on the retire port
+  struct Checkpoint {
+    uint64_t tap_cycle;
+    std::vector<uint64_t> words;
+    bool device_presented = false;
+  };
+  std::vector<Checkpoint> validated_;
+  uint64_t invalidated_taps_ = 0;
+  uint64_t reused_taps_ = 0;
+  uint64_t replayed_traps_ = 0;
+  uint64_t retired_since_validation_ = 0;
+  uint64_t taps_in_replay_ = 0;
+
+  // status registers read over apb while a rollback runs
+  struct StatusRead {
+    std::shared_ptr<ApbMaster::Op> op;
+    uint32_t offset;
+    bool in_rollback;
+  };
+  std::vector<StatusRead> status_reads_;
+  void check_status_reads();
+  uint64_t hold_start_ = 0, longest_freeze_ = 0, requests_seen_ = 0;
+  bool hold_last_ = false, request_last_ = false;
+  std::vector<Checkpoint> pending_taps_;
+  Checkpoint newest_{};
+  uint64_t taps_seen_ = 0;
+  struct Rollback {
+    uint64_t alarm;
+    Checkpoint target;
+    uint64_t horizon;
+    uint64_t halt_seen = 0, resume = 0, first_retire = 0;
+    bool done = false;
+    bool first_is_device = false;
+    std::set<uint32_t> words;
+  };
+  std::vector<Rollback> rollbacks_;
+  std::map<uint64_t, RetireEvent> replay_expect_;
+  struct Snapshot {
+    uint64_t cycle = 0;
+    std::vector<uint64_t> words;
+    std::map<uint32_t, uint64_t> dtcm;
+    bool valid = false;
+  };
+  Snapshot snapshot_[2];
+  uint64_t checker_check_at_ = 0;
+  bool halted_last_ = false;
+  uint64_t last_fault_ack_ = 0;
 };

@@ -85,7 +85,69 @@ Testbench::Testbench(const Options &options, VerilatedContext *context)
   debug_req_.parse(options.debug_req);
   axi_->on_request = [this](bool write, uint32_t addr, int size, uint64_t prot, uint64_t cycle) {
     check_gate(write, addr, size, prot, cycle);
+    std::string kind = write ? "aw" : "ar";
+    trigger(kind, ++trigger_counts_[kind]);
   };
+
+  // core:signal:bit:when, several separated by commas. When is a cycle count from the run bit, or
+  // an event with an optional .occurrence and +delay in cycles: ar and aw (an AXI request), dev (a
+  // device request of the main core), req (a checkpoint request), tap, resume, since (the count of
+  // instructions retired since the last validation) and @symbol (the retirement of that address)
+  std::stringstream specs(options.inject);
+  for (std::string spec; std::getline(specs, spec, ',');) {
+    std::vector<std::string> fields;
+    std::stringstream parts(spec);
+    for (std::string field; std::getline(parts, field, ':');) fields.push_back(field);
+    if (fields.size() != 4) {
+      fail("inject: cannot parse %s", spec.c_str());
+      continue;
+    }
+    Injection injection;
+    injection.core = fields[0];
+    injection.signal = fields[1];
+    injection.bit = fields[2];
+    std::string when = fields[3];
+    if (!when.empty() && isdigit(when[0])) {
+      injection.cycle = parse_number(when);
+    } else {
+      size_t plus = when.find('+');
+      if (plus != std::string::npos) injection.delay = parse_number(when.substr(plus + 1));
+      when = when.substr(0, plus);
+      size_t dot = when.find('.');
+      if (dot != std::string::npos) injection.count = parse_number(when.substr(dot + 1));
+      injection.trigger = when.substr(0, dot);
+    }
+    injections_.push_back(injection);
+  }
+
+  // line:event[.occurrence][+delay]:width, lines ext, soft, timer and debug
+  std::stringstream pulses(options.pulse);
+  for (std::string spec; std::getline(pulses, spec, ',');) {
+    std::vector<std::string> fields;
+    std::stringstream parts(spec);
+    for (std::string field; std::getline(parts, field, ':');) fields.push_back(field);
+    if (fields.size() != 3) {
+      fail("pulse: cannot parse %s", spec.c_str());
+      continue;
+    }
+    Pulse pulse;
+    pulse.line = fields[0];
+    pulse.width = parse_number(fields[2]);
+    std::string when = fields[1];
+    size_t plus = when.find('+');
+    if (plus != std::string::npos) pulse.delay = parse_number(when.substr(plus + 1));
+    when = when.substr(0, plus);
+    size_t dot = when.find('.');
+    if (dot != std::string::npos) pulse.count = parse_number(when.substr(dot + 1));
+    pulse.trigger = when.substr(0, dot);
+    pulses_.push_back(pulse);
+  }
+}
+
+bool Testbench::pulse_high(const std::string &line) const {
+  for (const Pulse &pulse : pulses_)
+    if (pulse.line == line && pulse.armed && cycle_ >= pulse.start && cycle_ < pulse.start + pulse.width) return true;
+  return false;
 }
 
 Testbench::~Testbench() { top_->final(); }
@@ -99,13 +161,14 @@ void Testbench::tick() {
   axi_->drive();
   uint64_t since_run = running_ ? cycle_ - run_cycle_ : ~0ull;
   bool live = running_ && !in_reset_;
-  t->irq_ext = live && (irq_ext_.contains(since_run) || axi_->line(kExtLineAddr)) ? 1 : 0;
-  t->irq_soft = live && (irq_soft_.contains(since_run) || axi_->line(kSoftLineAddr)) ? 1 : 0;
-  t->debug_req = live && (debug_req_.contains(since_run) || axi_->line(kDebugLineAddr)) ? 1 : 0;
+  t->irq_ext = live && (irq_ext_.contains(since_run) || axi_->line(kExtLineAddr) || pulse_high("ext")) ? 1 : 0;
+  t->irq_soft = live && (irq_soft_.contains(since_run) || axi_->line(kSoftLineAddr) || pulse_high("soft")) ? 1 : 0;
+  t->debug_req =
+      live && (debug_req_.contains(since_run) || axi_->line(kDebugLineAddr) || pulse_high("debug")) ? 1 : 0;
   if (live && dev_valid_last_[0] && (t->irq_ext || t->irq_soft || t->debug_req || t->irq_timer)) device_wait_events_++;
-  t->irq_timer = live && mtime_ >= axi_->mtimecmp() ? 1 : 0;
+  t->irq_timer = live && (mtime_ >= axi_->mtimecmp() || pulse_high("timer")) ? 1 : 0;
   t->mtime = mtime_;
-  if (running_ && !injected_ && !options_.inject.empty()) inject_fault();
+  if (running_ && !injections_.empty()) inject_fault();
   t->eval();
 
   // monitors see the values that the rising edge will capture
@@ -196,6 +259,19 @@ void Testbench::reset_pulse(bool power_on, uint64_t length) {
   axi_->clear_log();
   expected_write_data_.clear();
   trace_.clear();
+  for (uint64_t &value : gpr_) value = 0;
+  journal_.clear();
+  dmem_writes_.clear();
+  pending_taps_.clear();
+  validated_.clear();
+  replay_expect_.clear();
+  status_reads_.clear();
+  newest_ = Checkpoint{0, {}, false};
+  retired_since_validation_ = 0;
+  diverged_ = false;
+
+  // a rollback cut short by the reset never resumes, and RB_INTERRUPTED reports it
+  if (!rollbacks_.empty() && !rollbacks_.back().done) rollbacks_.pop_back();
   presented_[0].clear();
   presented_[1].clear();
   dev_valid_last_[0] = dev_valid_last_[1] = false;
@@ -225,6 +301,8 @@ bool Testbench::boot() {
     }
   }
   note("boot: TCM init done after %lu cycles, BUILD 0x%x", cycle_ - start, build);
+
+  if (!injections_.empty()) calibrate_dtcm();
 
   // register writes of the test, offset:value pairs, ahead of the load so that ECC_INJECT
   // applies to the first window write
@@ -304,8 +382,10 @@ void Testbench::sample_cores() {
   static const Probe *ret[11];
   static bool looked = false;
   static const Probe *dev[2][7];
+  static const Probe *minstret = nullptr;
   if (!looked) {
     looked = true;
+    minstret = probes_.find(0, "u_csr.minstret_q");
     const char *names[11][3] = {{"ret_valid", "", ""},         {"ret_pc", "", ""},
                                 {"ret_insn", "", ""},          {"ret_rd", "ret_rd_idx", "ret_rd_addr"},
                                 {"ret_rd_we", "", ""},         {"ret_rd_data", "ret_rd_value", ""},
@@ -341,13 +421,25 @@ void Testbench::sample_cores() {
     event.tval = ret[9] ? probes_.read(*ret[9]) : 0;
     event.input_read = ret[10] ? probes_.read(*ret[10]) : false;
 
-    // a step count that goes back marks a rollback, so the stretch after the target is dropped
+    event.cycle = cycle_;
+    event.minstret = minstret ? probes_.read(*minstret) : 0;
     if (!end_retired_) {
-      while (!trace_.empty() && trace_.back().step >= event.step) trace_.pop_back();
+      retire_event(event);
+
+      // a step count that goes back without an alarm is a rollback the testbench did not predict
+      if (!trace_.empty() && trace_.back().step >= event.step) {
+        fail("retire: step count goes back from %lu to %lu without an alarm", trace_.back().step, event.step);
+        while (!trace_.empty() && trace_.back().step >= event.step) trace_.pop_back();
+      }
       if (!trace_.empty() && trace_.back().step + 1 != event.step)
         fail("retire: step count jumps from %lu to %lu", trace_.back().step, event.step);
       if (trace_.empty() && event.step != 0) fail("retire: first event has step %lu", event.step);
       trace_.push_back(event);
+    }
+    if ((!injections_.empty() || !pulses_.empty()) && event.trap_kind == 0) {
+      char key[32];
+      snprintf(key, sizeof key, "pc:0x%lx", event.pc);
+      trigger(key, ++trigger_counts_[key]);
     }
     if (options_.verbose)
       note("retire step %lu pc 0x%lx insn 0x%08x rd x%d 0x%lx trap %d/%d", event.step, event.pc, event.insn, event.rd,
@@ -373,6 +465,7 @@ void Testbench::sample_cores() {
                             dev[core][6] ? probes_.read(*dev[core][6]) : 0};
       presented_[core].push_back(request);
       if (presented_[core].size() > 64) presented_[core].pop_front();
+      if (core == 0) trigger("dev", ++trigger_counts_["dev"]);
       if (core == 1) {
         // the checker presents the same request exactly two cycles after the main core
         bool paired = false;
@@ -394,6 +487,7 @@ void Testbench::sample_cores() {
     }
     dev_valid_last_[core] = valid && !response;
   }
+  track_checkpoints();
 }
 
 void Testbench::check_gate(bool write, uint32_t addr, int size, uint64_t prot, uint64_t cycle) {
@@ -450,11 +544,14 @@ void Testbench::sample_safety() {
   }
   last_err_pin_ = t->err_pin;
 
-  if (probes_.alarm.handle && !alarm_seen_ && probes_.read(probes_.alarm)) {
+  bool alarm = probes_.alarm.handle && probes_.read(probes_.alarm);
+  if (alarm && !alarm_high_) {
+    alarm_cycles_.push_back(cycle_);
+    if (!alarm_seen_) alarm_cycle_ = cycle_;
     alarm_seen_ = true;
-    alarm_cycle_ = cycle_;
     note("safety: alarm %s", probes_.alarm.name.c_str());
   }
+  alarm_high_ = alarm;
 
   // own comparison: main outputs of cycle t against checker outputs of cycle t+2
   std::vector<uint32_t> main, checker;
@@ -465,6 +562,7 @@ void Testbench::sample_safety() {
   if (main_history_.size() == 3 && !diverged_ && main_history_.front() != checker) {
     diverged_ = true;
     divergence_cycle_ = cycle_ - 2;
+    divergence_signal_.clear();
     size_t word = 0;
     const std::vector<uint32_t> &old = main_history_.front();
     for (const Probe &probe : probes_.outputs[0]) {
@@ -476,72 +574,70 @@ void Testbench::sample_safety() {
       word += words;
     }
     note("compare: main output %s diverges at cycle %lu", divergence_signal_.c_str(), divergence_cycle_);
+    episodes_.push_back({divergence_cycle_, divergence_signal_, 0});
   }
 }
 
 void Testbench::inject_fault() {
-  // core:signal:bit:cycle, where signal and bit may be "random" and cycle counts from the run bit
-  std::vector<std::string> fields;
-  std::stringstream spec(options_.inject);
-  std::string field;
-  while (std::getline(spec, field, ':')) fields.push_back(field);
-  if (fields.size() != 4) {
-    fail("inject: cannot parse %s", options_.inject.c_str());
+  for (size_t number = 0; number < injections_.size(); number++) {
+    Injection &injection = injections_[number];
+    if (injection.done) continue;
+    if (injection.trigger.empty() ? cycle_ - run_cycle_ < injection.cycle : !injection.armed || cycle_ < injection.cycle)
+      continue;
+    injection.done = true;
     injected_ = true;
-    return;
-  }
-  if (cycle_ - run_cycle_ < parse_number(fields[3])) return;
-  injected_ = true;
-  int core = fields[0] == "checker" ? 1 : 0;
-  std::mt19937_64 random(options_.seed ^ 0xF1A5ull);
-  std::vector<Probe> &state = probes_.state[core];
-  for (int attempt = 0; attempt < 200; attempt++) {
-    size_t index = 0;
-    if (fields[1] == "random") {
-      index = random() % state.size();
-    } else if (fields[1][0] == '~') {
-      std::vector<size_t> matches;
-      for (size_t i = 0; i < state.size(); i++)
-        if (state[i].name.find(fields[1].substr(1), probes_.scope[core].size()) != std::string::npos)
-          matches.push_back(i);
-      if (matches.empty()) {
-        fail("inject: no state signal of core %d matches %s", core, fields[1].c_str());
-        return;
-      }
-      index = matches[random() % matches.size()];
-    } else {
-      bool found = false;
-      for (size_t i = 0; i < state.size(); i++)
-        if (state[i].name == probes_.scope[core] + "." + fields[1]) {
-          index = i;
-          found = true;
+    int core = injection.core == "checker" ? 1 : 0;
+    const std::string &signal = injection.signal;
+    std::mt19937_64 random(options_.seed ^ (0xF1A5ull + number));
+    std::vector<Probe> &state = probes_.state[core];
+    bool flipped = false;
+    for (int attempt = 0; attempt < 200 && !flipped; attempt++) {
+      size_t index = 0;
+      if (signal == "random") {
+        index = random() % state.size();
+      } else if (signal[0] == '~') {
+        std::vector<size_t> matches;
+        for (size_t i = 0; i < state.size(); i++)
+          if (state[i].name.find(signal.substr(1), probes_.scope[core].size()) != std::string::npos)
+            matches.push_back(i);
+        if (matches.empty()) {
+          fail("inject: no state signal of core %d matches %s", core, signal.c_str());
+          return;
         }
-      if (!found) {
-        fail("inject: %s not found in core %d", fields[1].c_str(), core);
+        index = matches[random() % matches.size()];
+      } else {
+        bool found = false;
+        for (size_t i = 0; i < state.size(); i++)
+          if (state[i].name == probes_.scope[core] + "." + signal) {
+            index = i;
+            found = true;
+          }
+        if (!found) {
+          fail("inject: %s not found in core %d", signal.c_str(), core);
+          return;
+        }
+      }
+      int bit = injection.bit == "random" ? int(random() % state[index].width) : int(parse_number(injection.bit));
+      std::vector<uint32_t> before, after;
+      probes_.read_words(state[index], before);
+      probes_.flip(core, index, bit);
+      top_->eval();
+      probes_.read_words(state[index], after);
+
+      // a signal that snaps back is combinational, not a flop, so another one is drawn. The bound
+      // checkers are switched off after a flip, because the flip itself breaks their invariants.
+      if (before != after) {
+        inject_cycle_ = cycle_;
+        context_->assertOn(false);
+        note("inject: flipped %s bit %d", state[index].name.c_str(), bit);
+        flipped = true;
+      } else if (signal != "random" && signal[0] != '~') {
+        fail("inject: %s is not a flop", signal.c_str());
         return;
       }
     }
-    int bit = fields[2] == "random" ? int(random() % state[index].width) : int(parse_number(fields[2]));
-    std::vector<uint32_t> before, after;
-    probes_.read_words(state[index], before);
-    probes_.flip(core, index, bit);
-    top_->eval();
-    probes_.read_words(state[index], after);
-
-    // a signal that snaps back is combinational, not a flop, so another one is drawn. The bound
-    // checkers are switched off after a flip, because the flip itself breaks their invariants.
-    if (before != after) {
-      inject_cycle_ = cycle_;
-      context_->assertOn(false);
-      note("inject: flipped %s bit %d", state[index].name.c_str(), bit);
-      return;
-    }
-    if (fields[1] != "random" && fields[1][0] != '~') {
-      fail("inject: %s is not a flop", fields[1].c_str());
-      return;
-    }
+    if (!flipped) fail("inject: no flop found to flip");
   }
-  fail("inject: no flop found to flip");
 }
 
 void Testbench::write_trace() {
@@ -610,7 +706,8 @@ void Testbench::finish_checks() {
            options_.safe_at);
     if ((status & options_.expect_safe) != options_.expect_safe)
       fail("status: FAULT_STATUS 0x%08x lacks 0x%08x", status, options_.expect_safe);
-    if (diverged_) fail("compare: cores diverged at cycle %lu", divergence_cycle_);
+    if (!episodes_.empty() && !options_.expect_alarm)
+      fail("compare: cores diverged at cycle %lu", episodes_[0].divergence);
     if (err_toggles_after_safe_) fail("safety: err_pin toggled %lu times in safe state", err_toggles_after_safe_);
     printf("outcome: safe state\n");
     return;
@@ -624,44 +721,60 @@ void Testbench::finish_checks() {
   if (err_toggles_) note("safety: first err_pin change %lu cycles after the run bit write", first_toggle_cycle_ - run_cycle_);
 
   if (!options_.expect_alarm) {
-    if (diverged_) fail("compare: cores diverged at cycle %lu on %s without an injected fault", divergence_cycle_,
-                        divergence_signal_.c_str());
+    if (!episodes_.empty())
+      fail("compare: cores diverged at cycle %lu on %s without an injected fault", episodes_[0].divergence,
+           episodes_[0].signal.c_str());
     if (safe_state_seen_) fail("safety: safe_state asserted at cycle %lu", safe_state_cycle_);
     if (alarm_seen_) fail("safety: alarm at cycle %lu", alarm_cycle_);
     if (status != options_.expect_status)
       fail("status: FAULT_STATUS 0x%08x, expected 0x%08x", status, options_.expect_status);
+    if (rollback_build_ && !safe_state_seen_) check_rollback_status();
     return;
   }
 
-  // injected fault: detection exactly 4 cycles after the first divergent output
-  if (!diverged_) {
+  // injected faults: detection exactly 4 cycles after each first divergent output
+  if (episodes_.empty()) {
     note("compare: the injected fault never reached a core output (masked)");
     if (status & (1u << kFaultAlarm)) fail("status: ALARM set although no output diverged");
     return;
   }
-  note("inject: first divergent main output cycle is %ld cycles after the flip", long(divergence_cycle_ - inject_cycle_));
-  if (!probes_.alarm.handle)
-    fail("safety: no alarm signal found, so the detection latency cannot be measured");
-  else if (!alarm_seen_)
-    fail("safety: outputs diverged at cycle %lu but no alarm followed", divergence_cycle_);
-  else if (alarm_cycle_ != divergence_cycle_ + 4)
-    fail("safety: alarm %lu cycles after the divergence of %s, expected exactly 4", alarm_cycle_ - divergence_cycle_,
-         divergence_signal_.c_str());
-  else
-    printf("latency: alarm 4 cycles after divergence of %s\n", divergence_signal_.c_str());
+  note("inject: first divergent main output cycle is %ld cycles after the flip",
+       long(episodes_.back().divergence - inject_cycle_));
+  for (const Episode &episode : episodes_) {
+    bool found = false;
+    for (uint64_t alarm : alarm_cycles_) found |= alarm == episode.divergence + 4;
+    if (!probes_.alarm.handle) {
+      fail("safety: no alarm signal found, so the detection latency cannot be measured");
+    } else if (!found) {
+      uint64_t next = 0;
+      for (uint64_t alarm : alarm_cycles_)
+        if (!next && alarm >= episode.divergence) next = alarm;
+      if (!next)
+        fail("safety: outputs diverged at cycle %lu but no alarm followed", episode.divergence);
+      else
+        fail("safety: alarm %lu cycles after the divergence of %s, expected exactly 4", next - episode.divergence,
+             episode.signal.c_str());
+    } else {
+      printf("latency: alarm 4 cycles after divergence of %s\n", episode.signal.c_str());
+    }
+  }
   if (!(status & (1u << kFaultAlarm))) fail("status: FAULT_STATUS.ALARM not set after an alarm");
   if (status & (1u << kFaultCmpPair | 1u << kFaultSelftest))
     fail("status: FAULT_STATUS 0x%08x reports a comparator fault for a real mismatch", status);
+  if (options_.expect_status_given && status != options_.expect_status)
+    fail("status: FAULT_STATUS 0x%08x, expected 0x%08x", status, options_.expect_status);
 
   if (safe_state_seen_) printf("outcome: safe state\n");
   if (rollback_build_) {
     if (safe_state_seen_) fail("safety: safe_state asserted although the build has the rollback path");
     if (!(status & (1u << kFaultRecovered))) fail("status: FAULT_STATUS.RECOVERED not set after rollback");
+    if (status & kFatalFaults) fail("status: FAULT_STATUS 0x%08x has a fatal fault after rollback", status);
+    if (!safe_state_seen_) check_rollback_status();
   } else {
     if (!safe_state_seen_)
       fail("safety: alarm without rollback path did not assert safe_state");
-    else if (safe_state_cycle_ != divergence_cycle_ + 5)
-      fail("safety: safe_state %lu cycles after the divergence, expected 5", safe_state_cycle_ - divergence_cycle_);
+    else if (safe_state_cycle_ != episodes_[0].divergence + 5)
+      fail("safety: safe_state %lu cycles after the divergence, expected 5", safe_state_cycle_ - episodes_[0].divergence);
     if (!(status & (1u << kFaultAlarmFatal))) fail("status: FAULT_STATUS.ALARM_FATAL not set");
     if (err_toggles_after_safe_) fail("safety: err_pin toggled %lu times in safe state", err_toggles_after_safe_);
   }
@@ -674,6 +787,20 @@ int Testbench::run() {
   }
   Options &options = const_cast<Options &>(options_);
   if (elf_.symbols.count("cw_end_store")) options.end_pc = uint32_t(elf_.symbols["cw_end_store"]);
+  std::vector<std::string *> triggers;
+  for (Injection &injection : injections_) triggers.push_back(&injection.trigger);
+  for (Pulse &pulse : pulses_) triggers.push_back(&pulse.trigger);
+  for (std::string *trigger : triggers) {
+    if (trigger->empty() || (*trigger)[0] != '@') continue;
+    std::string name = trigger->substr(1);
+    if (!elf_.symbols.count(name)) {
+      fail("inject: no symbol %s in the program", name.c_str());
+      return 1;
+    }
+    char key[32];
+    snprintf(key, sizeof key, "pc:0x%lx", elf_.symbols[name]);
+    *trigger = key;
+  }
 
   // a falling edge of both resets clears the random initial state before the first clock edge
   top_->clk = 0;
@@ -745,6 +872,8 @@ int Testbench::run() {
     else
       printf("cosim: %zu retire events equal to spike\n", compared);
   }
+  if (end_retired_ && !safe_state_seen_) check_device_stream();
+  if (rollback_build_ && !safe_state_seen_) check_checkpoints();
   finish_checks();
   note("gate: %lu AXI requests checked", gate_checked_);
   if (device_wait_events_) note("coverage: %lu cycles with an interrupt or debug request during a device wait", device_wait_events_);
@@ -780,7 +909,16 @@ int main(int argc, char **argv) {
   if (plusarg(argc, argv, "inject", value)) options.inject = value;
   if (plusarg(argc, argv, "alarm_signal", value)) options.alarm_signal = value;
   if (plusarg(argc, argv, "expect_alarm", value)) options.expect_alarm = true;
-  if (plusarg(argc, argv, "expect_status", value)) options.expect_status = uint32_t(parse_number(value));
+  if (plusarg(argc, argv, "expect_status", value)) {
+    options.expect_status = uint32_t(parse_number(value));
+    options.expect_status_given = true;
+  }
+  if (plusarg(argc, argv, "expect_rollbacks", value)) options.expect_rollbacks = int(parse_number(value));
+  if (plusarg(argc, argv, "pulse", value)) options.pulse = value;
+  if (plusarg(argc, argv, "expect_tap_at", value)) options.expect_tap_at = value;
+  if (plusarg(argc, argv, "expect_reuse", value)) options.expect_reuse = true;
+  if (plusarg(argc, argv, "expect_invalid_tap", value)) options.expect_invalid_tap = true;
+  if (plusarg(argc, argv, "expect_quiet_replay", value)) options.expect_quiet_replay = true;
   if (plusarg(argc, argv, "verbose", value)) options.verbose = true;
   if (plusarg(argc, argv, "cosim", value)) options.cosim = true;
   if (plusarg(argc, argv, "reset_at", value)) options.reset_at = value;

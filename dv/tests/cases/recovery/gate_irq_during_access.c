@@ -1,0 +1,27 @@
+#include "cw_test.h"
+#include "rb_work.h"
+
+volatile uint64_t ext_count;
+volatile uint64_t result;
+extern volatile uint64_t cw_debug_count;
+
+uint64_t cw_trap(struct cw_frame *frame, uint64_t mcause, uint64_t mepc, uint64_t mtval) {
+  (void)frame;
+  (void)mtval;
+  if (mcause != (MCAUSE_INTERRUPT | 11)) cw_exit(0x200 | (mcause & 0xFF));
+  CSR_CLEAR(mie, 1u << 11);
+  ext_count++;
+  return mepc;
+}
+
+int main(void) {
+  CSR_SET(mie, 1u << 11);
+  CSR_SET(mstatus, 1u << 3);
+  uint64_t value = MMIO64(TB_SLOW_BASE + 0x100);
+  result = rb_work(200);
+  CSR_CLEAR(mstatus, 1u << 3);
+  CHECK(value == 0, 1);
+  CHECK(ext_count == 1, 2);
+  CHECK(cw_debug_count > 0, 3);
+  return 0;
+}
