@@ -1,6 +1,38 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# The clock and the reset trees have no buffers before placement, so a reset
+# synchronizer output with thousands of loads shows tens of nanoseconds of slew.
+# Paths through those nets are left to the placed design, where they are
+# buffered; every other path is timed here. Recovery and removal checks are
+# left out for the same reason.
+set sta_recovery_removal_checks_enabled 0
+set skipped [open $::env(REPORTS_DIR)/synth_skipped_nets.txt w]
+foreach net [get_nets -hierarchical *] {
+  set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  if {$loads < 400} {
+    continue
+  }
+  set drivers [get_pins -quiet -of_objects $net -filter "direction == output"]
+  set driver_name [expr {[llength $drivers] ? [get_full_name [lindex $drivers 0]] : "port"}]
+  set tree [regexp {(^clk$|rst)} "[get_full_name $net] $driver_name"]
+  if {!$tree} {
+    foreach pin $drivers {
+      foreach input [get_pins -quiet -of_objects [get_cells -of_objects $pin] -filter "direction == input"] {
+        set source [get_nets -quiet -of_objects $input]
+        if {$source ne "" && [regexp {rst} [get_full_name $source]]} {
+          set tree 1
+        }
+      }
+    }
+  }
+  puts $skipped "[get_full_name $net] loads $loads driver $driver_name [expr {$tree ? "skipped" : "timed"}]"
+  if {$tree} {
+    set_false_path -through $net
+  }
+}
+close $skipped
+
 # sta reports slack in seconds
 set summary [open $::env(REPORTS_DIR)/synth_slack.txt w]
 foreach corner $::env(CORNERS) {
