@@ -1414,6 +1414,12 @@ with ``rd`` = ``x0`` reports zero there. Because these values depend on
 timing, a comparison with a stand-alone reference run must take them from the
 retire port.
 
+While the replay log is full (see `Recording`_), an input read waits in
+writeback before it samples its value. It then counts as an instruction that
+waits on an outside event, so a checkpoint boundary is placed before it, and no
+live interrupt or debug request is taken. Replayed trap entries are not
+affected.
+
 Pipeline timing
 ~~~~~~~~~~~~~~~
 
@@ -1427,8 +1433,11 @@ compared output changes and is needed to predict the core's traffic.
    * - Case
      - Cost
    * - Load followed by a use of its result
-     - 3 bubbles. Load data reaches the next instruction only through the
-       writeback register.
+     - 2 bubbles when the TCM answers two cycles after accepting the
+       request. The corrected load data is forwarded from the response into
+       execute in the cycle it arrives, and a later response holds the use
+       in execute. The results of ``lr``, ``sc``, AMOs and CSR reads reach
+       a use in the same way.
    * - ``jal`` and backward conditional branches
      - Predicted taken in decode, 4 bubbles.
    * - Mispredicted branch, and every ``jalr``
@@ -1438,8 +1447,9 @@ compared output changes and is needed to predict the core's traffic.
 
 The core drives a registered idle status (``stat_idle``), which is compared
 in the status lane. It is high when no memory access is in flight and no
-instruction past decode can still complete. A ``wfi`` that is waiting, and a
-trap held back by a halt or a checkpoint freeze, count as idle.
+instruction past decode can still complete. A ``wfi`` that is waiting, an
+input read held by the replay log, and a trap held back by a halt or a
+checkpoint freeze, count as idle.
 
 State signature
 ~~~~~~~~~~~~~~~
@@ -1893,7 +1903,8 @@ Fault sources
    * - 4
      - ``ESCALATED``
      - fatal
-     - A recovery that failed (see `Escalation`_).
+     - A recovery that failed (see `Escalation`_). It is set together with
+       the bit of the rule that escalated.
    * - 5
      - ``CMP_PAIR``
      - fatal
@@ -1940,6 +1951,18 @@ Fault sources
      - fatal
      - A write of ``CW_SAFE_REQ_KEY`` to ``SAFE_REQ``. The bit is set two
        cycles after the cycle in which the register write takes effect.
+   * - 16
+     - ``RB_WINDOW``
+     - fatal
+     - An alarm inside the recovery window, escalation rule 1.
+   * - 17
+     - ``RB_LIMIT``
+     - fatal
+     - A rollback that passed its cycle limit, escalation rule 2.
+   * - 18
+     - ``RB_MISMATCH``
+     - fatal
+     - A replay or gate record mismatch, escalation rules 7 to 10.
 
 Fault interrupt
 ~~~~~~~~~~~~~~~
@@ -2070,27 +2093,83 @@ fault.
 Split mode
 ----------
 
-Split mode is selected by ``MODE.SPLIT``, which is locked and can be changed
-only while ``CTRL.RUN`` is clear. It takes effect at the release from boot
-hold, so it changes only with a functional reset. In split mode:
+In split mode the two cores run independent programs. The mode is selected by
+``MODE.SPLIT``, which is locked and can be written only while ``CTRL.RUN`` is
+clear. It takes effect when the cores leave boot hold, so it changes only with
+a functional reset. ``MODE`` is in the power-on domain and keeps its value
+through a functional reset, and ``STATUS.SPLIT`` reads as ``MODE.SPLIT``.
 
-* Core 0 runs from ``BOOT_ADDR`` with ``mhartid`` 0, uses ITCM and DTCM banks
-  0 and 1 (0x8000_0000 to 0x8000_7FFF and 0x8001_0000 to 0x8001_7FFF) and
-  bit 0 of the interrupt and debug inputs.
-* Core 1 runs from ``BOOT_ADDR1`` with ``mhartid`` 1, uses banks 2 and 3
-  (0x8000_8000 to 0x8000_FFFF and 0x8001_8000 to 0x8001_FFFF) and bit 1 of
-  the interrupt and debug inputs.
-* An access by a core to the other core's half of a TCM gives the access
-  fault of the access type.
-* Both cores read the same ``mtime`` and share the register block and the AXI
-  master. Register accesses of the two cores alternate when they meet. Each
-  core has one AXI transaction outstanding at most, with its own id, and the
-  address channels are granted round robin.
-* The comparators, the periodic self-test, checkpoints and rollback are
-  inactive, and no alarm is raised. ECC, the scrubbers, fault collection and
-  the watchdog stay active.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
 
-The boot self-test still runs after every functional reset.
+   * -
+     - Core 0
+     - Core 1
+   * - First PC
+     - ``BOOT_ADDR``
+     - ``BOOT_ADDR1``
+   * - ``mhartid``
+     - 0
+     - 1
+   * - Debug entry
+     - ``DEBUG_ADDR``
+     - ``DEBUG_ADDR`` with bit 15 set
+   * - ITCM
+     - banks 0 and 1, 0x8000_0000 to 0x8000_7FFF
+     - banks 2 and 3, 0x8000_8000 to 0x8000_FFFF
+   * - DTCM
+     - banks 0 and 1, 0x8001_0000 to 0x8001_7FFF
+     - banks 2 and 3, 0x8001_8000 to 0x8001_FFFF
+   * - Interrupt and debug inputs
+     - bit 0
+     - bit 1
+   * - AXI id
+     - 0
+     - 1
+
+Each core has its own fetch and data path into its half of each TCM, so the
+two cores never wait for each other there. Each bank is reached by one core
+only, and the order of `Bank arbitration`_ applies on every bank with that
+core as the core requester. The TCM window and the scrubbers still reach every
+bank. A fetch, load, store, AMO, LR or SC to the other core's half is not
+performed and gives the access fault of its type: instruction access fault
+(cause 1), load access fault (cause 5) for loads and LR, store/AMO access fault
+(cause 7) for stores, AMOs and SC, with the address in ``mtval``. Such an
+access reads no bank and makes no ECC report. When ECC reports of both cores
+arrive in one cycle, ``ECC_ADDR`` takes core 0's before core 1's of the same
+kind, so the order within one TCM is fetch of core 0, fetch of core 1, data of
+core 0, data of core 1, window, scrubber.
+
+Both cores read the same ``mtime``. Each core has its own commit gate, which
+issues a device access without waiting for a compare and with no gate record.
+The two gates share the register block and the AXI master:
+
+* Register accesses of the two cores are served one per cycle. When both wait
+  in the same cycle without an APB access, the grant alternates, and core 0
+  wins the first such cycle after a functional reset. Both writes to one
+  register take effect in that order, so the register ends with the value of
+  the access served last.
+* Each core has at most one AXI transaction outstanding, with its own id, and
+  responses are routed by id. The two cores' responses may return in either
+  order. Each address channel has its own round robin: when both cores want
+  the same channel in one cycle, the core that lost the previous such cycle on
+  that channel is granted, and core 0 wins the first one after a functional
+  reset. The order in which the accesses of the two cores to one device
+  address reach the device is free, and the accesses of one core stay in
+  program order.
+* Bus timeouts and error responses of either core are reported as in
+  lockstep. When both cores time out, or both receive an error response, in
+  the same cycle, ``BUS_ERR_ADDR`` takes core 0's address.
+
+The comparators see core 0's outputs on both sides, so no alarm is raised and
+``ALARM_COUNT`` stays zero. The boot self-test still runs after every
+functional reset and completes as in lockstep. The periodic self-test does not
+run and ``SELFTEST_STATUS.PERIODIC`` reads 0. Checkpoints, the logs and
+rollback are inactive, so ``CKPT_COUNT`` and ``CKPT_HOLD`` stay zero and
+``STATUS.ROLLBACK`` and ``STATUS.REPLAY`` stay clear. ECC, the scrubbers,
+fault collection and the watchdog stay active, and the safe state halts both
+cores.
 
 Build options
 -------------
@@ -2201,19 +2280,3 @@ the outcome is as follows.
      - The window access completes with PSLVERR.
    * - A functional reset and a fault report from the functional domain
      - A report made in the quiesce cycle or later is ignored.
-
-Current implementation
-----------------------
-
-The checkpoint engine, undo log, replay log and rollback controller are
-specified above but not yet built. Every build therefore treats an alarm as
-fatal, with ``FAULT_STATUS.ALARM``, ``ALARM_FATAL`` and ``safe_state`` set in
-cycle t+5, and the commit gate commits a device access as soon as its compare
-has passed. ``BUILD.ROLLBACK`` still reads 1 in every build that includes the
-option. No checkpoint is ever requested, so ``CKPT_COUNT`` and ``CKPT_HOLD``
-read zero.
-
-Split mode is specified but not yet built. In a build with split mode
-``MODE.SPLIT`` can be written, and ``MODE`` and ``STATUS.SPLIT`` then read 1,
-but the island always runs in lockstep. In the ``CW_NO_SPLIT`` build both read
-0.
