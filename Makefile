@@ -7,11 +7,15 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit top safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure
 
 all: ci
 
-ci: lint elab test formal mutants
+# the checks are independent, so ci runs them side by side
+CI_JOBS ?= 4
+
+ci:
+	$(MAKE) --no-print-directory -j$(CI_JOBS) -Otarget lint elab test formal mutants
 
 lint:
 	python3 dv/tests/check_regs_header.py
@@ -32,7 +36,7 @@ elab:
 	    check -assert" ; \
 	done
 
-test: unit top safety split
+test: unit top safety split measure
 
 # each unit is its own target, so make -j runs them side by side
 UNIT_TARGETS := $(addprefix unit-,$(UNITS))
@@ -68,6 +72,12 @@ campaign-latency:
 
 recovery-time:
 	python3 dv/campaign/run_campaign.py recovery --build-dir $(BUILD)/campaign
+
+# the measured targets share one campaign build, so they run one after another
+measure:
+	python3 dv/campaign/run_campaign.py ci --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
+	python3 dv/campaign/run_campaign.py recovery --build-dir $(BUILD)/campaign
+	python3 dv/campaign/run_campaign.py overhead --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
 
 ckpt-overhead:
 	python3 dv/campaign/run_campaign.py overhead --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)

@@ -33,10 +33,9 @@ Review of the architecture
        entry until the access retires or faults, and no trap is entered
        during a checkpoint freeze. The gate commits only a request that the
        core still presents.
-     - Core hold-off: ``dev_irq_window`` top-level test (interrupt and
-       debug request in every cycle of each device load's wait, each
-       access seen once on AXI). ``gate_irq_during_access`` not yet
-       written.
+     - Core hold-off: ``dev_irq_window`` top-level test (interrupt and debug
+       request in every cycle of each device load's wait, each access seen once
+       on AXI), and ``gate_irq_during_access``.
    * - DR-2
      - With the undo position latched at validation, stores performed after
        the boundary are freed as older than the checkpoint, so a DTCM counter
@@ -47,8 +46,7 @@ Review of the architecture
      - The undo position is latched at the boundary while the core is frozen.
        The replay position is latched at validation, when the verified stream
        has reached the boundary.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level test ``rb_undo_after_boundary``.
    * - DR-3
      - The main core's store data flips and the main core loads the word back
        before the alarm. Both cores then retire the same wrong value, which
@@ -58,8 +56,7 @@ Review of the architecture
      - The alarm stops the verified stream. Nothing retired after the first
        failed compare is written, and the restore sets the shadow's current
        view back to the checkpoint view.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level test ``rb_stream_stop``.
    * - DR-4
      - A single untagged gate record is matched against the first device
        access after any rollback. When the target checkpoint's interval has
@@ -71,8 +68,9 @@ Review of the architecture
        retired when a later checkpoint is validated. After a rollback the
        first device access is answered from the record exactly when its tag
        is the rollback target, whether or not replay is active.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level tests ``rb_copy_mismatch``,
+       ``rb_store_outstanding``, ``rb_untagged_record`` and
+       ``rb_stale_record``.
    * - DR-5
      - Exporting the CSRs in six slices made each forced checkpoint cost about
        11 cycles, so a control loop with 14 device accesses per 1,024
@@ -82,7 +80,8 @@ Review of the architecture
      - The CSRs are copied through a one-cycle state tap and verified through
        the state signature. The freeze is the drain plus one cycle, and the
        overhead counter counts each held cycle once.
-     - None yet. The checkpoint engine is not built.
+     - ``make ckpt-overhead`` (``CKPT_HOLD`` over ``RUN_CYCLES`` at a
+       1,024-instruction interval on the team's programs).
    * - DR-6
      - A flipped GPR or CSR that is never read again and not overwritten
        before the end leaves a wrong final state without any alarm, an
@@ -101,7 +100,8 @@ Review of the architecture
        re-execution waits at the gate for the record, and the rollback limit
        does not count that wait. A bus timeout completes the access with a
        recorded error.
-     - None yet. The rollback path is not built.
+     - Top-level tests ``rb_record_irq_holdoff``, ``rb_store_outstanding`` and
+       ``rb_bus_timeout``.
    * - DR-8
      - The TCMs are never initialized. The first partial window write, scrub
        read or store reads a word whose address-folded check bits are
@@ -129,9 +129,10 @@ Review of the architecture
      - Alarms are reported to the power-on domain fault status at detection,
        and a functional reset during a rollback leaves a sticky
        rollback-interrupted fault.
-     - Partly: the ``rst_n`` cases of the lockstep smoke test and
-       ``reset_functional_traffic``. The rollback-interrupted fault needs
-       the rollback path and has no test yet.
+     - The ``rst_n`` cases of the lockstep smoke test and
+       ``reset_functional_traffic``, the top-level test
+       ``rb_reset_interrupted``, and the safety tests ``rb_rst_interrupted``
+       and ``rb_por_interrupted``.
    * - DR-11
      - A periodic boundary falls just before a device access, whose forced
        checkpoint arrives while the periodic one is still unvalidated, and
@@ -139,15 +140,14 @@ Review of the architecture
      - minor
      - A new boundary waits for the previous validation. A forced checkpoint
        with no step since the last validated one reuses it.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level test ``ckpt_request_while_tapped``.
    * - DR-12
      - ``minstret`` does not count ``ecall`` and can be inhibited, so an
        interrupt taken after a trap entry is replayed before the trap.
      - minor
      - A private step count of retirements plus trap entries drives the
        replay, the horizon and the retire port.
-     - None yet. The step count drives replay, which is not built.
+     - Top-level test ``rb_ecall_irq_inhibit``.
    * - DR-13
      - ``mcycle`` restored to its checkpoint value makes cycle reads go
        backwards after the horizon.
@@ -156,16 +156,15 @@ Review of the architecture
        replayed input reads, and each replayed read of ``cycle`` or
        ``mcycle`` loads the counter with the recorded value, so it counts on
        from the last replayed read and never goes backwards.
-     - ``make model``, message model with ``mcountinhibit.CY`` set only. RTL
-       tests not yet written, because the rollback path is not built.
+     - ``make model``, and the top-level tests ``rb_cycle_monotonic`` and
+       ``rb_mcycle_inhibit``.
    * - DR-14
      - The recorder keeps appending during replay, doubling the log occupancy,
        and a high-water checkpoint frees entries not yet replayed.
      - minor
      - The recorder is off during replay and resumes after the last replayed
        entry.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level test ``rb_replay_high_water``.
    * - DR-15
      - A freeze waits behind a memory-stage WFI, a store waiting for an undo
        entry or a committed access awaiting its response. The 8-cycle freeze
@@ -173,28 +172,29 @@ Review of the architecture
      - minor
      - The boundary is placed before any memory-stage instruction that waits
        on an outside event.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level tests ``ckpt_freeze_wfi``,
+       ``ckpt_freeze_undo`` and ``ckpt_freeze_device`` (no freeze over 8
+       cycles).
    * - DR-16
      - An alarm before the first checkpoint has no valid target.
      - minor
      - After reset one checkpoint buffer holds the reset image and is valid.
-     - None yet. The rollback path is not built.
+     - Top-level test ``fault_early``.
    * - DR-17
      - The watchdog expires during a functional reset followed by a long TCM
        reload.
      - minor
      - The first watchdog window opens when the cores leave boot hold.
-     - None yet. No test runs the watchdog across a functional reset and
-       a TCM reload.
+     - Top-level test ``wdg_reset_reload``.
    * - DR-18
      - Gate record and restore data reach both cores through one decoded
        path, so a flip after decoding goes undetected.
      - minor
      - SECDED on the record, and restore data decoded separately for each
        core.
-     - Gate record SECDED in the bus unit tests. The per-core restore
-       decode needs the rollback path and has no test yet.
+     - Gate record SECDED in the bus unit tests. Restore words decoded once per
+       core: ``tb_recovery`` in the rollback unit tests, and the safety test
+       ``rb_buffer_uncorrectable``.
    * - DR-19
      - Load-use through SECDED correction (about 3.45 ns), PMP on the
        execute-stage address (about 3.05 ns) and the store merge from read to
@@ -202,8 +202,8 @@ Review of the architecture
      - minor
      - Correction before the bypass, PMP in the memory stage, and the merge
        write two cycles after the read.
-     - ``make synth`` on the core: worst setup slack +247 ps at the slow
-       corner after synthesis, before placement.
+     - ``make synth TOP=cw_core`` and ``make synth`` on the island (figures in
+       the README).
    * - DR-20
      - A program that stores absolute time values ends with a different final
        state after any rollback, whatever the design does.
@@ -211,7 +211,8 @@ Review of the architecture
      - None in the design. The fault campaign compares the final state only
        for programs whose results do not depend on absolute time, and its
        report says so.
-     - None yet. The fault campaign needs the rollback path.
+     - ``make campaign`` leaves out the programs whose results depend on
+       absolute time, and its README lists them.
 
 Second review of the plan
 -------------------------
@@ -236,8 +237,7 @@ Second review of the plan
        live interrupt and no debug entry. The hold-off ends when the recorded
        access retires or faults, so it is re-executed first and answered from
        the record.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level test ``rb_record_irq_holdoff``.
    * - DR-22
      - A device access times out and the next AXI access is issued. The late
        response of the first transaction arrives and is taken as the
@@ -267,8 +267,7 @@ Second review of the plan
      - A checkpoint is reused only when the step count is unchanged. A trap
        entry advances the step count, so the second access gets its own
        checkpoint.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level test ``rb_error_then_store``.
    * - DR-25
      - A functional reset during the TCM initialization sweep clears the
        controller, and the init-done flag was never set, so the remaining
@@ -286,8 +285,7 @@ Second review of the plan
      - ``mcycle`` is restored exactly to its checkpoint value and otherwise
        moves only by counting or by replayed reads, so it stays still while
        ``mcountinhibit.CY`` is set.
-     - ``make model``. RTL tests not yet written, because the rollback
-       path is not built.
+     - ``make model``, and the top-level test ``rb_mcycle_inhibit``.
 
 Review of the RTL
 -----------------

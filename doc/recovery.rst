@@ -657,8 +657,8 @@ has no fetch or decode stage and no multiply or divide timing.
 Directed tests
 ~~~~~~~~~~~~~~
 
-Each counterexample above becomes a directed top-level test. None of these
-tests has been written yet.
+Each counterexample above is a directed top-level test of the same name in
+the top-level test list.
 
 .. list-table::
    :header-rows: 1
