@@ -135,7 +135,9 @@ is served by that one boundary, and a cause that arrives while a checkpoint
 awaits validation is served by the next boundary.
 
 A request whose boundary falls at the step count of the newest validated
-checkpoint reuses that checkpoint. No tap is taken and nothing is validated.
+checkpoint reuses that checkpoint. The core still presents its state tap,
+which the engine discards, so nothing is copied or validated and
+``CKPT_COUNT`` does not change.
 The core is released in the cycle after the boundary, and a device access that
 waits for its checkpoint may then be committed. Because a trap entry advances
 the step count, a device access that follows a faulted device access or an
@@ -368,9 +370,10 @@ validated checkpoint.
    * - 7
      - F
      - The first retirement after the resume completes the rollback.
-       ``FAULT_STATUS.RECOVERED`` is set, ``ROLLBACK_COUNT`` increments,
-       ``LAST_RECOVERY`` is loaded and ``STATUS.ROLLBACK`` clears.
-       ``STATUS.REPLAY`` is set while replay is active.
+       ``STATUS.ROLLBACK`` clears in cycle F+1, and the controller reports
+       the recovered fault in cycle F+1, so ``FAULT_STATUS.RECOVERED`` is set,
+       ``ROLLBACK_COUNT`` increments and ``LAST_RECOVERY`` is loaded in cycle
+       F+2. ``STATUS.REPLAY`` is set while replay is active.
 
 A committed device access whose response is still outstanding at the alarm is
 not waited for. It completes into the record, and its re-execution waits at
