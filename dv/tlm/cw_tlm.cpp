@@ -7,33 +7,35 @@ namespace cw_tlm {
 
 namespace {
 
-const char *kFaultNames[16] = {"TCM_CORR",    "LOG_CORR",   "ALARM",     "RECOVERED", "ESCALATED",      "CMP_PAIR",
-                               "SELFTEST",    "TCM_UNCORR", "LOG_UNCORR", "WATCHDOG", "REACTION",       "BUS_TIMEOUT",
-                               "BUS_ERROR",   "RB_INTERRUPTED", "ALARM_FATAL", "SAFE_REQ"};
+const char *kFaultNames[kFaultSources] = {
+    "TCM_CORR",   "LOG_CORR",   "ALARM",    "RECOVERED",   "ESCALATED",      "CMP_PAIR",    "SELFTEST",
+    "TCM_UNCORR", "LOG_UNCORR", "WATCHDOG", "REACTION",    "BUS_TIMEOUT",    "BUS_ERROR",   "RB_INTERRUPTED",
+    "ALARM_FATAL", "SAFE_REQ",  "RB_WINDOW", "RB_LIMIT",   "RB_MISMATCH"};
 
-const FaultClass kClasses[16] = {kClassCorrected, kClassCorrected, kClassNone,      kClassRecovered,
-                                 kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,
-                                 kClassFatal,     kClassFatal,     kClassFatal,     kClassCorrected,
-                                 kClassCorrected, kClassFatal,     kClassFatal,     kClassFatal};
+const FaultClass kClasses[kFaultSources] = {
+    kClassCorrected, kClassCorrected, kClassNone,      kClassRecovered, kClassFatal, kClassFatal, kClassFatal,
+    kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassCorrected, kClassCorrected, kClassFatal,
+    kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal};
 
 // sources that report from the functional domain and are ignored while it is in reset
 constexpr uint32_t kFunctionalSources = (1u << kFaultTcmCorr) | (1u << kFaultLogCorr) | (1u << kFaultAlarm) | (1u << kFaultRecovered) |
                                         (1u << kFaultEscalated) | (1u << kFaultCmpPair) | (1u << kFaultSelftest) |
                                         (1u << kFaultTcmUncorr) | (1u << kFaultLogUncorr) | (1u << kFaultBusTimeout) |
-                                        (1u << kFaultBusError) | (1u << kFaultAlarmFatal);
+                                        (1u << kFaultBusError) | (1u << kFaultAlarmFatal) | (1u << kFaultRbWindow) |
+                                        (1u << kFaultRbLimit) | (1u << kFaultRbMismatch);
 
 }  // namespace
 
-FaultClass fault_class(int source) { return source >= 0 && source < 16 ? kClasses[source] : kClassNone; }
+FaultClass fault_class(int source) { return source >= 0 && source < kFaultSources ? kClasses[source] : kClassNone; }
 
 uint32_t class_mask(FaultClass which) {
   uint32_t mask = 0;
-  for (int i = 0; i < 16; i++)
+  for (int i = 0; i < kFaultSources; i++)
     if (kClasses[i] == which) mask |= 1u << i;
   return mask;
 }
 
-const char *fault_name(int source) { return source >= 0 && source < 16 ? kFaultNames[source] : "?"; }
+const char *fault_name(int source) { return source >= 0 && source < kFaultSources ? kFaultNames[source] : "?"; }
 
 const std::vector<RegisterInfo> &register_table() {
   static const std::vector<RegisterInfo> table = {
@@ -56,9 +58,9 @@ const std::vector<RegisterInfo> &register_table() {
       {kReactTimeout, "REACT_TIMEOUT", kPowerOn, true, kRW, 0x10000, 0xFFFFFFFF},
       {kErrpinPeriod, "ERRPIN_PERIOD", kPowerOn, true, kRW, 0x400, 0xFFFFFFFF},
       {kFaultIrqEn, "FAULT_IRQ_EN", kPowerOn, true, kRW, 0, 0x3},
-      {kFaultStatus, "FAULT_STATUS", kPowerOn, false, kW1C, 0, 0xFFFF},
+      {kFaultStatus, "FAULT_STATUS", kPowerOn, false, kW1C, 0, kFaultMask},
       {kFaultAck, "FAULT_ACK", kPowerOn, false, kWO, 0, 0},
-      {kFaultFirst, "FAULT_FIRST", kPowerOn, false, kRO, 0, 0xFFFF},
+      {kFaultFirst, "FAULT_FIRST", kPowerOn, false, kRO, 0, kFaultMask},
       {kAlarmCount, "ALARM_COUNT", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
       {kRollbackCount, "ROLLBACK_COUNT", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
       {kCorrCount, "CORR_COUNT", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
@@ -89,6 +91,19 @@ Island::Island(const BuildConfig &build) : build_(build) {
   functional_reset_ = false;
 }
 
+Island::~Island() = default;
+
+void Island::configure(const BuildConfig &build) {
+  build_ = build;
+  config_[kBuild / 4] = build_.build_value();
+  restart_recovery();
+}
+
+void Island::restart_recovery() {
+  recovery_.reset();
+  if (!build_.alarm_fatal()) recovery_.reset(new Recovery(config_[kCkptInterval / 4]));
+}
+
 void Island::power_on_reset() {
   for (const RegisterInfo &info : register_table()) config_[info.offset / 4] = info.reset;
   config_[kBuild / 4] = build_.build_value();
@@ -97,6 +112,7 @@ void Island::power_on_reset() {
   reports_ = fault_status_ = clear_mask_ = fault_first_ = 0;
   safe_aggregator_ = safe_watchdog_ = false;
   alarm_count_ = rollback_count_ = corr_count_ = run_cycles_ = 0;
+  last_recovery_ = 0;
   ecc_addr_ = bus_err_addr_ = 0;
   ecc_rank_ = 99;
   safe_req_delay_ = 0;
@@ -111,11 +127,17 @@ void Island::power_on_reset() {
   init_done_ = false;
   selftest_busy_ = true;
   functional_reset_ = true;
+  restart_recovery();
 }
 
 void Island::functional_reset(bool asserted) {
+  bool was = functional_reset_;
   functional_reset_ = asserted;
   if (!asserted) return;
+
+  // a rollback cut short leaves its mark in the power-on domain
+  if (!was && recovery_ && recovery_->in_rollback()) reports_ |= 1u << kFaultRbInterrupted;
+  restart_recovery();
   ctrl_ = 0;
   deferred_.clear();
   config_[kScrubInterval / 4] = 0x400;
@@ -132,9 +154,15 @@ uint32_t Island::value(uint32_t offset) const {
       return locked_ ? 1 : 0;
     case kCtrl:
       return ctrl_;
-    case kStatus:
-      return (init_done_ ? 1u : 0u) | (run() ? 2u : 0u) | ((config_[kMode / 4] & 1) << 2) |
-             (safe_state() ? 0x20u : 0u) | (selftest_busy_ ? 0x40u : 0u) | (locked_ ? 0x80u : 0u);
+    case kStatus: {
+      uint32_t status = (init_done_ ? 1u : 0u) | (run() ? 2u : 0u) | ((config_[kMode / 4] & 1) << 2) |
+                        (safe_state() ? 0x20u : 0u) | (selftest_busy_ ? 0x40u : 0u) | (locked_ ? 0x80u : 0u);
+      if (recovery_ && !functional_reset_) {
+        if (recovery_->in_rollback()) status |= 0x8u;
+        if (recovery_->replay_active() && recovery_->phase() == Recovery::kRunning) status |= 0x10u;
+      }
+      return status;
+    }
     case kWdgKick:
     case kFaultAck:
     case kSafeReq:
@@ -156,9 +184,11 @@ uint32_t Island::value(uint32_t offset) const {
     case kRunCycles:
       return run_cycles_;
     case kCkptCount:
+      return recovery_ ? recovery_->checkpoint_count() : 0;
     case kCkptHold:
+      return recovery_ ? recovery_->hold_cycles() : 0;
     case kLastRecovery:
-      return 0;
+      return last_recovery_;
     case kSelftestStatus:
       if (selftest_busy_) return 0x4;
       return 0x00010001u | (build_.periodic_selftest && config_[kSelftestPeriod / 4] ? 0x8u : 0u);
@@ -219,7 +249,7 @@ bool Island::write_common(uint32_t offset, uint32_t data, bool apb) {
       if (!locked_ && armed && data == kLockKey2) deferred_.push_back({kLock, 1});
       return true;
     case kFaultStatus:
-      clear_mask_ |= data & 0xFFFF;
+      clear_mask_ |= data & kFaultMask;
       return true;
     case kFaultAck:
       ack_now_ = true;
@@ -266,7 +296,10 @@ void Island::ecc_report(uint32_t address, int source) {
   }
 }
 
-void Island::divergence(unsigned age) { alarm_pipe_ |= 1u << (4 - age); }
+void Island::divergence(unsigned age) {
+  alarm_pipe_ |= 1u << (4 - age);
+  if (recovery_) recovery_->divergence(cycle_ - age);
+}
 
 bool Island::fault_irq() const {
   uint32_t enable = config_[kFaultIrqEn / 4];
@@ -287,6 +320,15 @@ void Island::tick() {
     if (build_.alarm_fatal()) reports |= 1u << kFaultAlarmFatal;
   }
   alarm_last_ = alarm_now_;
+
+  // rollback path
+  if (recovery_ && !functional_reset_) {
+    recovery_->set_interval(config_[kCkptInterval / 4]);
+    recovery_->advance(cycle_);
+    uint32_t recovery_reports = recovery_->take_reports(cycle_);
+    if (recovery_reports & (1u << kFaultRecovered)) last_recovery_ = uint32_t(recovery_->last_recovery());
+    reports |= recovery_reports;
+  }
 
   // safe state request, two cycles after the write
   if (safe_req_delay_ == 1) reports |= 1u << kFaultSafeReq;
@@ -399,22 +441,53 @@ void Recovery::violation(uint64_t cycle, const std::string &text) {
   violations_.push_back(prefix + text);
 }
 
+void Recovery::report(uint64_t cycle, int source) {
+  fault_status_ |= 1u << source;
+  reports_.push_back({cycle, 1u << source});
+}
+
+uint32_t Recovery::take_reports(uint64_t cycle) {
+  uint32_t bits = 0;
+  size_t kept = 0;
+  for (size_t i = 0; i < reports_.size(); i++) {
+    if (reports_[i].first <= cycle)
+      bits |= reports_[i].second;
+    else
+      reports_[kept++] = reports_[i];
+  }
+  reports_.resize(kept);
+  return bits;
+}
+
+// rule 1 window, rule 2 limit, rules 3 to 6 storage, rules 7 to 10 mismatch
 void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
   if (!escalations_.empty()) return;
   escalations_.push_back({rule, cycle, reason});
-  fault_status_ |= 1u << kFaultEscalated;
-  if (rule >= 3 && rule <= 6) fault_status_ |= 1u << kFaultLogUncorr;
+  report(cycle, kFaultEscalated);
+  if (rule == 1) report(cycle, kFaultRbWindow);
+  if (rule == 2) report(cycle, kFaultRbLimit);
+  if (rule >= 3 && rule <= 6) report(cycle, kFaultLogUncorr);
+  if (rule >= 7) report(cycle, kFaultRbMismatch);
   replay_ = false;
-  in_rollback_ = false;
+  phase_ = kFailed;
 }
 
 bool Recovery::recordable(const Event &event) const {
   return event.kind == kInterrupt || (event.kind == kDebug && event.cause == 3) || event.input_read;
 }
 
+// the first instruction after the resume waits at the gate for a response committed before the alarm
+bool Recovery::record_wait() const { return answered_ && record_.outstanding; }
+
+bool Recovery::device_waiting(uint64_t cycle) const {
+  if (!presented_ || committed_ || !rollback_build_ || cycle < present_cycle_ + 4) return false;
+  return tap_pending_ || buffers_[newest_].step != next_step_;
+}
+
 void Recovery::advance(uint64_t cycle) {
   while (now_ < cycle) {
     now_++;
+    if (phase_ == kFailed) continue;
 
     // compared events reach the shadow and the recorder four cycles after retirement
     while (!pending_.empty() && pending_.front().cycle + 4 <= now_) {
@@ -424,10 +497,25 @@ void Recovery::advance(uint64_t cycle) {
     }
 
     if (alarm_at_ == now_) alarm(now_);
+    if (phase_ == kFailed) continue;
 
     if (tap_pending_ && tap_cycle_ + 4 == now_ && alarm_at_ > now_) validate(now_);
 
-    if (in_rollback_ && !first_after_resume_wait_exempt() && now_ > rollback_start_ + 400 + gate_wait_)
+    // a request reaches its boundary within the freeze limit, counted from a validation it waits for
+    uint64_t since = std::max(cause_cycle_, tap_pending_ ? now_ : last_validation_);
+    if (phase_ == kRunning && causes_ && !tap_pending_ && now_ > since + kServeSlack) {
+      violation(now_, "checkpoint request not served by a boundary");
+      causes_ = 0;
+    }
+
+    if (device_waiting(now_) && last_hold_cycle_ != now_) {
+      last_hold_cycle_ = now_;
+      hold_cycles_++;
+    }
+
+    // the controller counts the cycles of the rollback except a wait for a committed response
+    if (record_wait()) gate_wait_++;
+    if (in_rollback() && now_ - rollback_start_ - gate_wait_ > 400)
       escalate(now_, 2, "rollback not complete after 400 counted cycles");
 
     if (!cy_inhibit_) mcycle_++;
@@ -440,7 +528,6 @@ void Recovery::verify(uint64_t cycle, const Pending &pending) {
   const Event &event = pending.event;
   verified_next_ = event.step + 1;
   if (!pending.recordable) return;
-  if (reserved_) reserved_--;
   ReplayEntry entry;
   entry.step = event.step;
   entry.kind = event.input_read ? kRetire : event.kind;
@@ -450,18 +537,32 @@ void Recovery::verify(uint64_t cycle, const Pending &pending) {
   replay_log_.push_back(entry);
 }
 
+// the replayer reads the entry it presents next
+void Recovery::read_replay_entry(uint64_t cycle) {
+  if (!replay_ || replay_cursor_ >= replay_end_ || replay_read_ == replay_cursor_) return;
+  replay_read_ = replay_cursor_;
+  int flipped = replay_log_[replay_cursor_].flipped;
+  if (flipped == 1) report(cycle, kFaultLogCorr);
+  if (flipped >= 2) escalate(cycle, 4, "uncorrectable replay entry");
+}
+
 void Recovery::retire(uint64_t cycle, const Event &event) {
   advance(cycle);
-  if (safe_state()) return;
-  if (in_rollback_ && cycle < resume_cycle_) violation(cycle, "retirement while the cores are halted");
+  if (phase_ == kFailed || fatal_) return;
+
+  // events of the halted core before its flush are discarded with it
+  if (phase_ == kHalting) return;
 
   // the first retirement after the resume completes the rollback
-  if (first_after_resume_) {
-    first_after_resume_ = false;
-    in_rollback_ = false;
-    fault_status_ |= 1u << kFaultRecovered;
+  if (phase_ == kRestoring) {
+    phase_ = kRunning;
+    if (causes_) cause_cycle_ = cycle;
     rollback_count_++;
-    rollbacks_.back().recovery_cycles = cycle - rollbacks_.back().alarm_cycle - gate_wait_;
+    RollbackResult &rollback = rollbacks_.back();
+    rollback.first_retire_cycle = cycle;
+    rollback.recovery_cycles = cycle - rollback.alarm_cycle - gate_wait_;
+    last_recovery_ = rollback.recovery_cycles;
+    report(cycle, kFaultRecovered);
     if (record_armed_ && !(event.device && answered_)) {
       escalate(cycle, 10, "first event after the resume is not the recorded device access");
       return;
@@ -475,22 +576,23 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
 
   if (event.step != next_step_) violation(cycle, "step count out of order");
   next_step_ = event.step + 1;
-  if (presented_ && !event.device) {
-    violation(cycle, event.kind == kRetire ? "retirement past a presented device access"
-                                           : "trap entry while a device access is presented");
-  }
+  // older instructions may still retire after the access is presented, but no trap is entered
+  if (presented_ && !event.device && (event.kind == kInterrupt || event.kind == kDebug))
+    violation(cycle, "trap entry while a device access is presented");
   if (event.device) {
     presented_ = false;
     committed_ = false;
+    answered_ = false;
   }
   if (held_ && event.kind != kRetire) violation(cycle, "trap entry during a checkpoint freeze");
+  if (event.store) store(cycle, 0, 0);
 
   bool record = false;
   if (replay_) {
     ReplayEntry entry;
     bool have = replay_next(entry);
     if (have && entry.step < event.step) {
-      escalate(cycle, 8, "recorded event passed without being taken");
+      escalate(cycle, entry.kind == kRetire ? 7 : 8, "recorded event passed without being taken");
       return;
     }
     if (event.input_read) {
@@ -501,62 +603,74 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
       if (entry.value != event.value) violation(cycle, "replayed input read returned a value other than the record");
       if (entry.csr == 0xC00 || entry.csr == 0xB00) mcycle_ = entry.value;
       replay_cursor_++;
+      read_replay_entry(cycle);
     } else if (event.kind == kInterrupt || event.kind == kDebug) {
-      bool wanted = event.kind == kDebug && event.cause != 3;
-      if (!wanted) {
+      bool synchronous = event.kind == kDebug && event.cause != 3;
+      if (!synchronous) {
         if (!have || entry.kind != event.kind || entry.step != event.step || entry.cause != event.cause) {
           escalate(cycle, 8, "trap entry that replay did not present");
           return;
         }
         replay_cursor_++;
+        read_replay_entry(cycle);
       }
     } else if (have && entry.step == event.step) {
-      escalate(cycle, 8, "core retired past a recorded event at its step count");
+      escalate(cycle, entry.kind == kRetire ? 7 : 8, "core retired past a recorded event at its step count");
       return;
     }
+    if (phase_ == kFailed) return;
     if (event.step + 1 >= horizon_) {
       replay_ = false;
       if (replay_cursor_ != replay_end_) {
         escalate(cycle, 9, "replay reached the horizon with entries left");
         return;
       }
-      causes_ |= 1u << kCauseHorizon;
+      raise(cycle, kCauseHorizon);
     }
   } else {
     record = recordable(event);
     if (record) {
       if (reserved_ >= 64) violation(cycle, "recordable event with a full replay log");
       reserved_++;
-      if (reserved_ >= 62) causes_ |= 1u << kCauseReplay;
+      if (reserved_ >= 62) raise(cycle, kCauseReplay);
     }
     if (event.input_read && (event.csr == 0xC00 || event.csr == 0xB00)) mcycle_ = event.value;
   }
 
-  if (event.kind == kRetire && ++retired_since_validation_ >= interval_) causes_ |= 1u << kCauseInterval;
+  if (event.kind == kRetire && ++retired_since_validation_ >= interval_) raise(cycle, kCauseInterval);
   pending_.push_back({cycle, event, record});
+}
+
+void Recovery::raise(uint64_t cycle, Cause cause) {
+  if (!causes_) cause_cycle_ = cycle;
+  causes_ |= 1u << cause;
 }
 
 void Recovery::store(uint64_t cycle, uint32_t address, uint64_t old_data) {
   advance(cycle);
   if (undo_live() >= 256) violation(cycle, "store performed with a full undo log");
-  undo_.push_back({address, old_data});
-  if (undo_live() >= 254) causes_ |= 1u << kCauseUndo;
+  undo_.push_back({address, old_data, 0});
+  if (undo_live() >= 254) raise(cycle, kCauseUndo);
 }
 
 void Recovery::request(uint64_t cycle, Cause cause) {
   advance(cycle);
-  if (!causes_) cause_cycle_ = cycle;
-  causes_ |= 1u << cause;
+  raise(cycle, cause);
 }
 
 void Recovery::hold(uint64_t cycle) {
   advance(cycle);
   if (!held_) held_from_ = cycle;
   held_ = true;
+  if (last_hold_cycle_ != cycle) {
+    last_hold_cycle_ = cycle;
+    hold_cycles_++;
+  }
 }
 
 void Recovery::tap(uint64_t cycle, uint64_t step, uint64_t mcycle) {
   advance(cycle);
+  if (phase_ == kHalting) violation(cycle, "checkpoint tap during a rollback");
   if (tap_pending_) violation(cycle, "boundary while a tapped checkpoint awaits validation");
   if (step == buffers_[newest_].step && buffers_[newest_].valid)
     violation(cycle, "tap at the step count of the newest checkpoint, which must be reused");
@@ -600,15 +714,17 @@ void Recovery::validate(uint64_t cycle) {
   replay_freed_ = buffer.replay_position;
   reserved_ = reserved_ >= freed ? reserved_ - freed : 0;
   retired_since_validation_ = 0;
+  causes_ &= ~(1u << kCauseInterval);
   checkpoint_count_++;
+  last_validation_ = cycle;
   if (record_.exists && record_.tag != buffer.serial && !record_.outstanding) record_.exists = false;
   if (record_.exists && record_.tag != buffer.serial && record_.outstanding) record_retire_on_response_ = true;
   if (window_ && buffer.step >= horizon_) window_ = false;
-  (void)cycle;
 }
 
 void Recovery::present(uint64_t cycle, const Request &request) {
   advance(cycle);
+  if (phase_ == kHalting || phase_ == kFailed) return;
   if (record_armed_) {
     answered_ = false;
     if (!(request == record_.request)) {
@@ -616,7 +732,11 @@ void Recovery::present(uint64_t cycle, const Request &request) {
       return;
     }
     answered_ = true;
-    if (record_.outstanding) gate_wait_start_ = cycle;
+    presented_ = true;
+    committed_ = true;
+    present_cycle_ = cycle;
+    present_request_ = request;
+    present_step_ = next_step_;
     return;
   }
   presented_ = true;
@@ -624,20 +744,16 @@ void Recovery::present(uint64_t cycle, const Request &request) {
   present_cycle_ = cycle;
   present_request_ = request;
   present_step_ = next_step_;
-  if (rollback_build_) {
-    if (buffers_[newest_].step == present_step_ && !tap_pending_)
-      ;  // its checkpoint exists already
-    else
-      causes_ |= 1u << kCauseDevice;
-  }
+  if (rollback_build_ && !(buffers_[newest_].step == present_step_ && !tap_pending_)) raise(cycle, kCauseDevice);
 }
 
 bool Recovery::can_commit(uint64_t cycle) const {
-  if (!presented_ || committed_ || safe_state()) return false;
+  if (!presented_ || committed_ || safe_state() || phase_ == kHalting) return false;
   if (cycle < present_cycle_ + 4 || alarm_at_ <= cycle) return false;
   if (record_.exists && record_.outstanding && record_.before_rollback) return false;
   if (!rollback_build_) return true;
-  return !tap_pending_ && buffers_[newest_].step == present_step_;
+  // the access blocks every later retirement, so the next step count is its own once older ones retired
+  return !tap_pending_ && buffers_[newest_].step == next_step_;
 }
 
 bool Recovery::commit(uint64_t cycle) {
@@ -662,10 +778,6 @@ void Recovery::respond(uint64_t cycle, const Response &response) {
   record_.response = response;
   record_.outstanding = false;
   record_.before_rollback = false;
-  if (answered_ && gate_wait_start_) {
-    gate_wait_ += cycle - gate_wait_start_;
-    gate_wait_start_ = 0;
-  }
   if (record_retire_on_response_) {
     record_.exists = false;
     record_retire_on_response_ = false;
@@ -697,7 +809,7 @@ void Recovery::alarm(uint64_t cycle) {
     fatal_ = true;
     return;
   }
-  if (window_ || in_rollback_) {
+  if (window_ || in_rollback()) {
     escalate(cycle, 1, "alarm inside the recovery window");
     return;
   }
@@ -708,7 +820,10 @@ void Recovery::alarm(uint64_t cycle) {
     pending_.pop_back();
   }
   tap_pending_ = false;
+  held_ = false;
+  causes_ = 0;
   presented_ = false;
+  committed_ = false;
 
   const Buffer &target = buffers_[newest_];
   RollbackResult result;
@@ -720,37 +835,86 @@ void Recovery::alarm(uint64_t cycle) {
   undo_.resize(target.undo_position);
   for (size_t i = target.replay_position; i < replay_log_.size(); i++) result.to_replay.push_back(replay_log_[i]);
 
+  // the unwind reads one entry a cycle from T+1, the restore reads the target buffer
+  for (size_t i = 0; i < result.unwound.size(); i++) {
+    if (result.unwound[i].flipped == 1) report(cycle + 1 + i, kFaultLogCorr);
+    if (result.unwound[i].flipped >= 2) {
+      escalate(cycle + 1 + i, 3, "uncorrectable undo entry read by the unwind");
+      break;
+    }
+  }
+  if (target.flipped == 1) report(cycle + 1, kFaultLogCorr);
+  if (target.flipped >= 2) escalate(cycle + 1, 6, "uncorrectable checkpoint buffer word read by the restore");
+
   horizon_ = result.horizon;
   replay_cursor_ = target.replay_position;
   replay_end_ = replay_log_.size();
+  replay_read_ = ~size_t(0);
   replay_ = target.step < horizon_;
   result.replay = replay_;
-  causes_ = replay_ ? 0 : 1u << kCauseHorizon;
   record_armed_ = record_.exists && record_.tag == target.serial;
   if (record_.outstanding) record_.before_rollback = true;
+
+  // an armed record is read before the resume, so its error is seen then
+  if (record_armed_ && record_.flipped == 1) report(cycle + 1, kFaultLogCorr);
+  if (record_armed_ && record_.flipped >= 2) escalate(cycle + 1, 5, "uncorrectable gate record word of the armed record");
   result.record_armed = record_armed_;
   answered_ = false;
   gate_wait_ = 0;
-  gate_wait_start_ = 0;
   mcycle_ = target.mcycle;
   next_step_ = target.step;
   verified_next_ = target.step;
   retired_since_validation_ = 0;
   first_fail_ = ~0ull;
   alarm_at_ = ~0ull;
-  in_rollback_ = true;
   rollback_start_ = cycle;
-  resume_cycle_ = cycle + 1;
   window_ = true;
-  first_after_resume_ = true;
   rollbacks_.push_back(result);
+  if (phase_ != kFailed) phase_ = kHalting;
 }
 
-void Recovery::resume(uint64_t cycle) {
+void Recovery::flush(uint64_t cycle) {
   advance(cycle);
-  resume_cycle_ = cycle;
+  if (phase_ != kHalting) return;
+  phase_ = kRestoring;
+  rollbacks_.back().flush_cycle = cycle;
+
+  // the past-horizon cause is raised when there is nothing to replay
+  if (!replay_) raise(cycle, kCauseHorizon);
+  read_replay_entry(cycle);
 }
 
-bool Recovery::first_after_resume_wait_exempt() const { return answered_ && record_.outstanding; }
+std::string Recovery::gate_state() const {
+  char text[200];
+  snprintf(text, sizeof text,
+           "presented %d in cycle %lu, committed %d, alarm due %ld, record %d tag %u outstanding %d armed %d, "
+           "newest step %lu, next step %lu, tap pending %d",
+           presented_, (unsigned long)present_cycle_, committed_, alarm_at_ == ~0ull ? -1l : long(alarm_at_),
+           record_.exists, record_.tag, record_.outstanding, record_armed_, (unsigned long)buffers_[newest_].step,
+           (unsigned long)next_step_, tap_pending_);
+  return text;
+}
+
+void Recovery::flip_undo(size_t age, int bits) {
+  if (age < undo_live()) undo_[undo_.size() - 1 - age].flipped = bits;
+}
+
+void Recovery::flip_replay(size_t age, int bits) {
+  if (age < replay_log_.size()) replay_log_[replay_log_.size() - 1 - age].flipped = bits;
+}
+
+void Recovery::flip_buffer(bool target, int bits) { buffers_[target ? newest_ : 1 - newest_].flipped = bits; }
+
+void Recovery::flip_record(int bits) {
+  if (record_.exists) record_.flipped = bits;
+}
+
+void Recovery::replace_replay(size_t age, const ReplayEntry &entry) {
+  if (age < replay_log_.size()) replay_log_[replay_log_.size() - 1 - age] = entry;
+}
+
+void Recovery::replace_record(const Request &request) {
+  if (record_.exists) record_.request = request;
+}
 
 }  // namespace cw_tlm

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -25,7 +26,13 @@ enum FaultSource {
   kFaultRbInterrupted = 13,
   kFaultAlarmFatal = 14,
   kFaultSafeReq = 15,
+  kFaultRbWindow = 16,
+  kFaultRbLimit = 17,
+  kFaultRbMismatch = 18,
 };
+
+constexpr int kFaultSources = 19;
+constexpr uint32_t kFaultMask = (1u << kFaultSources) - 1;
 
 enum FaultClass { kClassNone, kClassCorrected, kClassRecovered, kClassFatal };
 
@@ -98,18 +105,22 @@ struct BuildConfig {
   bool split = true;
   bool rollback = true;
   bool periodic_selftest = true;
-  // the recovery units are specified but not yet built, so every build treats an alarm as fatal
+  // set when the recovery units are present in the design under test
   bool recovery_built = false;
   bool alarm_fatal() const { return !rollback || !recovery_built; }
   uint32_t build_value() const { return (split ? 1u : 0u) | (rollback ? 2u : 0u) | (periodic_selftest ? 4u : 0u); }
 };
 
-// Island-level model of the register block, fault collection, watchdog and error pin,
-// stepped one clock cycle at a time. Requests are given for the current cycle and take
-// effect at its end; tick() moves to the next cycle.
+class Recovery;
+
+// Island-level model of the register block, fault collection, watchdog, error pin and, when the
+// recovery units are built, the rollback path, stepped one clock cycle at a time. Requests are
+// given for the current cycle and take effect at its end; tick() moves to the next cycle.
 class Island {
  public:
   explicit Island(const BuildConfig &build);
+  ~Island();
+  void configure(const BuildConfig &build);
 
   void power_on_reset();
   void functional_reset(bool asserted);
@@ -134,6 +145,9 @@ class Island {
 
   void tick();
 
+  const BuildConfig &build() const { return build_; }
+  Recovery *recovery() { return recovery_.get(); }
+  const Recovery *recovery() const { return recovery_.get(); }
   uint64_t cycle() const { return cycle_; }
   uint32_t value(uint32_t offset) const;
   uint32_t fault_status() const { return fault_status_; }
@@ -146,13 +160,16 @@ class Island {
   bool cores_halted() const { return !run() || safe_state(); }
   uint64_t alarm_cycle() const { return alarm_cycle_; }
   uint64_t safe_state_cycle() const { return safe_state_cycle_; }
+  bool reaction_running() const { return react_running_; }
 
  private:
   bool write_common(uint32_t offset, uint32_t data, bool apb);
   bool read_common(uint32_t offset, uint32_t &data) const;
   void apply(uint32_t offset, uint32_t data);
+  void restart_recovery();
 
   BuildConfig build_;
+  std::unique_ptr<Recovery> recovery_;
   uint64_t cycle_ = 0;
   bool functional_reset_ = false;
   bool init_done_ = false;
@@ -173,6 +190,7 @@ class Island {
   uint64_t safe_state_cycle_ = 0;
   uint32_t alarm_count_ = 0, rollback_count_ = 0, corr_count_ = 0;
   uint32_t run_cycles_ = 0;
+  uint32_t last_recovery_ = 0;
   uint32_t ecc_addr_ = 0, bus_err_addr_ = 0;
   int ecc_rank_ = 99;
   int safe_req_delay_ = 0;
@@ -207,6 +225,7 @@ class Recovery {
  public:
   enum Kind { kRetire, kException, kInterrupt, kDebug };
   enum Cause { kCauseInterval = 1, kCauseDevice, kCauseUndo, kCauseReplay, kCauseHorizon };
+  enum Phase { kRunning, kHalting, kRestoring, kFailed };
 
   struct Event {
     uint64_t step = 0;
@@ -216,6 +235,7 @@ class Recovery {
     int csr = 0;             // input read: 0xC01 time, 0xC00 cycle, 0xB00 mcycle, 0x344 mip
     uint64_t value = 0;
     bool device = false;     // a device access that retires or faults
+    bool store = false;      // a dtcm store or amo that retires
   };
 
   struct Request {
@@ -236,15 +256,17 @@ class Recovery {
 
   struct ReplayEntry {
     uint64_t step = 0;
-    Kind kind = kInterrupt;
+    Kind kind = kInterrupt;  // kRetire for an input read
     int cause = 0;
     int csr = 0;
     uint64_t value = 0;
+    int flipped = 0;         // bits in error in the stored word
   };
 
   struct UndoEntry {
     uint32_t address = 0;
     uint64_t old_data = 0;
+    int flipped = 0;
   };
 
   struct Escalation {
@@ -262,16 +284,20 @@ class Recovery {
     bool record_armed = false;
     std::vector<UndoEntry> unwound;   // newest first
     std::vector<ReplayEntry> to_replay;
+    uint64_t flush_cycle = 0;
+    uint64_t first_retire_cycle = 0;
     uint64_t recovery_cycles = 0;
   };
 
-  explicit Recovery(uint32_t interval = 1024, bool rollback = true, uint32_t serial_bits = 2);
+  explicit Recovery(uint32_t interval = 1024, bool rollback = true, uint32_t serial_bits = 8);
+
+  void set_interval(uint32_t interval) { interval_ = interval; }
 
   // inputs, each in the cycle given; cycles must not go backwards
   void retire(uint64_t cycle, const Event &event);
   void store(uint64_t cycle, uint32_t address, uint64_t old_data);
   void request(uint64_t cycle, Cause cause);
-  void hold(uint64_t cycle);  // first held cycle of a freeze
+  void hold(uint64_t cycle);  // a cycle in which the main core is held for a checkpoint
   void tap(uint64_t cycle, uint64_t step, uint64_t mcycle = 0);
   void reuse(uint64_t cycle, uint64_t step);
   void present(uint64_t cycle, const Request &request);
@@ -279,8 +305,18 @@ class Recovery {
   bool commit(uint64_t cycle);
   void respond(uint64_t cycle, const Response &response);
   void divergence(uint64_t cycle);
-  void resume(uint64_t cycle);
+  void flush(uint64_t cycle);  // main core flushed by the rollback
   void advance(uint64_t cycle);
+
+  // stored words with bits in error, one bit corrected and two uncorrectable
+  void flip_undo(size_t age, int bits);    // age 0 is the newest live entry
+  void flip_replay(size_t age, int bits);  // age 0 is the newest entry
+  void flip_buffer(bool target, int bits);
+  void flip_record(int bits);
+
+  // stored words changed together with their check bits
+  void replace_replay(size_t age, const ReplayEntry &entry);
+  void replace_record(const Request &request);
 
   // during re-execution: what the replayer presents and the gate answers
   bool replay_active() const { return replay_; }
@@ -288,7 +324,12 @@ class Recovery {
   bool record_armed() const { return record_armed_; }
   bool answered_from_record(const Request &request, Response &response);
 
+  // fault reports of cycles up to the one given, FAULT_STATUS bit positions
+  uint32_t take_reports(uint64_t cycle);
+
   // outcome
+  Phase phase() const { return phase_; }
+  bool in_rollback() const { return phase_ == kHalting || phase_ == kRestoring; }
   const std::vector<RollbackResult> &rollbacks() const { return rollbacks_; }
   const std::vector<Escalation> &escalations() const { return escalations_; }
   const std::vector<std::string> &violations() const { return violations_; }
@@ -296,14 +337,22 @@ class Recovery {
   uint32_t fault_status() const { return fault_status_; }
   uint64_t bus_transactions() const { return bus_transactions_; }
   uint32_t checkpoint_count() const { return checkpoint_count_; }
+  uint32_t hold_cycles() const { return hold_cycles_; }
   uint32_t rollback_count() const { return rollback_count_; }
+  uint64_t last_recovery() const { return last_recovery_; }
   uint64_t newest_step() const { return buffers_[newest_].step; }
+  uint32_t newest_serial() const { return buffers_[newest_].serial; }
+  uint64_t next_step() const { return next_step_; }
+  uint64_t horizon() const { return horizon_; }
   uint64_t pending_causes() const { return causes_; }
   bool tap_pending() const { return tap_pending_; }
+  uint64_t last_validation() const { return last_validation_; }
   size_t undo_live() const { return undo_.size() - undo_freed_; }
   size_t replay_reserved() const { return reserved_; }
   size_t replay_log_size() const { return replay_log_.size() - replay_freed_; }
+  size_t replay_appended() const { return replay_log_.size(); }
   bool window_open() const { return window_; }
+  std::string gate_state() const;
   uint64_t mcycle() const { return mcycle_; }
   void set_mcycle(uint64_t value, bool inhibit) { mcycle_ = value; cy_inhibit_ = inhibit; }
 
@@ -315,6 +364,7 @@ class Recovery {
     size_t undo_position = 0;
     size_t replay_position = 0;
     uint64_t mcycle = 0;
+    int flipped = 0;
   };
   struct Pending {
     uint64_t cycle;
@@ -328,15 +378,23 @@ class Recovery {
     Response response;
     bool outstanding = false;
     bool before_rollback = false;
+    int flipped = 0;
   };
 
+  // cycles from a cause to its boundary: the freeze limit, the compare pipeline and the verified stream
+  static constexpr uint64_t kServeSlack = 24;
+
+  void raise(uint64_t cycle, Cause cause);
   void escalate(uint64_t cycle, int rule, const std::string &reason);
+  void report(uint64_t cycle, int source);
   void alarm(uint64_t cycle);
   void validate(uint64_t cycle);
   void verify(uint64_t cycle, const Pending &pending);
+  void read_replay_entry(uint64_t cycle);
   void violation(uint64_t cycle, const std::string &text);
   bool recordable(const Event &event) const;
-  bool first_after_resume_wait_exempt() const;
+  bool device_waiting(uint64_t cycle) const;
+  bool record_wait() const;
 
   uint32_t interval_;
   bool rollback_build_;
@@ -355,6 +413,9 @@ class Recovery {
   uint64_t cause_cycle_ = 0;
   bool held_ = false;
   uint64_t held_from_ = 0;
+  uint64_t last_hold_cycle_ = ~0ull;
+  uint32_t hold_cycles_ = 0;
+  uint64_t last_validation_ = 0;
   uint64_t retired_since_validation_ = 0;
   uint32_t checkpoint_count_ = 0;
   uint32_t rollback_count_ = 0;
@@ -366,27 +427,25 @@ class Recovery {
   size_t replay_freed_ = 0;
   size_t reserved_ = 0;
   std::deque<Pending> pending_;
-  uint64_t last_verified_step_ = 0;
-  bool any_verified_ = false;
   bool stream_stopped_ = false;
 
-  // alarm
+  // alarm and rollback
+  Phase phase_ = kRunning;
   uint64_t alarm_at_ = ~0ull;
   uint64_t first_fail_ = ~0ull;
-  bool in_rollback_ = false;
   bool fatal_ = false;
   uint64_t rollback_start_ = 0;
-  uint64_t resume_cycle_ = 0;
   uint64_t gate_wait_ = 0;
   uint64_t gate_wait_start_ = 0;
+  uint64_t last_recovery_ = 0;
 
   // replay and recovery window
   bool replay_ = false;
   size_t replay_cursor_ = 0;
   size_t replay_end_ = 0;
+  size_t replay_read_ = ~size_t(0);
   uint64_t horizon_ = 0;
   bool window_ = false;
-  bool first_after_resume_ = false;
   uint64_t mcycle_ = 0;
   bool cy_inhibit_ = false;
 
@@ -403,6 +462,7 @@ class Recovery {
   uint64_t bus_transactions_ = 0;
 
   uint32_t fault_status_ = 0;
+  std::vector<std::pair<uint64_t, uint32_t>> reports_;
   std::vector<RollbackResult> rollbacks_;
   std::vector<Escalation> escalations_;
   std::vector<std::string> violations_;

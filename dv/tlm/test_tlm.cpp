@@ -21,7 +21,7 @@ struct Player {
   uint64_t cycle = 10;
   uint64_t step = 0;
 
-  explicit Player(uint32_t interval = 1024) : model(interval) {}
+  explicit Player(uint32_t interval = 1024) : model(interval, true, 2) {}
 
   void idle(int cycles = 1) {
     cycle += cycles;
@@ -101,7 +101,7 @@ struct Player {
   // restart after the rollback at the target step count
   void resume(int cycles = 40) {
     idle(cycles);
-    model.resume(cycle);
+    model.flush(cycle);
     step = model.rollbacks().back().target_step;
   }
 
@@ -452,6 +452,435 @@ void rb_replay_missed() {
   expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 8, "missed replayed interrupt");
 }
 
+
+// island with the recovery units, driven one cycle at a time
+struct Rig {
+  Island island;
+  uint64_t step = 0;
+
+  static BuildConfig recovery_build() {
+    BuildConfig build;
+    build.recovery_built = true;
+    return build;
+  }
+
+  Rig() : island(recovery_build()) {
+    island.set_init_done(true);
+    island.set_selftest_busy(false);
+    write(kFaultIrqEn, 2);
+    write(kReactTimeout, 50);
+    write(kCtrl, 1);
+  }
+
+  Recovery &model() { return *island.recovery(); }
+  uint64_t cycle() const { return island.cycle(); }
+  void tick(int count = 1) {
+    for (int i = 0; i < count; i++) island.tick();
+  }
+  void write(uint32_t offset, uint32_t data) {
+    island.apb_write(offset, data);
+    tick();
+  }
+  void retire(int count = 1, bool store = false) {
+    for (int i = 0; i < count; i++) {
+      Recovery::Event event;
+      event.step = step++;
+      event.store = store;
+      model().retire(cycle(), event);
+      tick();
+    }
+  }
+  void event(Recovery::Kind kind, int cause, bool input_read = false, uint64_t value = 0) {
+    Recovery::Event event;
+    event.step = step++;
+    event.kind = kind;
+    event.cause = cause;
+    event.input_read = input_read;
+    event.csr = input_read ? 0xC01 : 0;
+    event.value = value;
+    model().retire(cycle(), event);
+    tick();
+  }
+  // boundary with one held cycle, then validation four cycles after the tap
+  void checkpoint() {
+    model().hold(cycle());
+    tick();
+    model().tap(cycle(), step);
+    tick(6);
+  }
+  // main output diverges in this cycle, alarm four cycles later; returns in the cycle after the alarm
+  uint64_t flip() {
+    uint64_t t = cycle();
+    island.divergence(0);
+    while (!island.alarm() && cycle() < t + 10) tick();
+    tick();
+    return cycle() - 1;
+  }
+  void resume(int halted = 30) {
+    tick(halted);
+    model().flush(cycle());
+    tick(3);
+    step = model().rollbacks().back().target_step;
+  }
+  bool bits(uint32_t expected) const { return island.fault_status() == expected; }
+};
+
+constexpr uint32_t bit(int source) { return 1u << source; }
+
+void rb_recovered_timing() {
+  Rig rig;
+  rig.retire(40);
+  rig.checkpoint();
+  rig.retire(30, true);
+  uint64_t t = rig.cycle();
+  rig.island.divergence(0);
+  rig.tick(4);
+  uint64_t alarm = rig.cycle();
+  expect(rig.island.alarm(), "alarm not four cycles after the divergent output");
+  expect(!(rig.island.value(kStatus) & 0x8) && !rig.island.fault_status(), "rollback visible in the alarm cycle");
+  rig.tick();
+  expect(alarm == t + 4, "alarm cycle");
+  expect(rig.bits(bit(kFaultAlarm)) && (rig.island.value(kStatus) & 0x8), "ALARM and STATUS.ROLLBACK not set at T+1");
+  expect(rig.model().rollbacks().at(0).unwound.size() == 30, "thirty undo entries not unwound");
+  rig.resume(300);
+  expect(rig.model().replay_active(), "replay not active before the horizon");
+  uint64_t first = rig.cycle();
+  rig.retire();
+  expect(rig.bits(bit(kFaultAlarm) | bit(kFaultRecovered)), "RECOVERED not set in the cycle after the first retirement");
+  expect(rig.island.fault_irq(), "fault_irq not raised by RECOVERED");
+  expect(!(rig.island.value(kStatus) & 0x8) && (rig.island.value(kStatus) & 0x10), "STATUS after the first retirement");
+  expect(rig.island.value(kRollbackCount) == 1, "ROLLBACK_COUNT");
+  expect(rig.island.value(kLastRecovery) == first - alarm, "LAST_RECOVERY is not F - T");
+  expect(!rig.island.safe_state(), "safe state after a recovered rollback");
+
+  // the reaction timer expires REACT_TIMEOUT + 2 cycles after the report
+  while (!rig.island.safe_state() && rig.cycle() < first + 100) rig.retire();
+  expect(rig.island.safe_state_cycle() == first + 50 + 2, "reaction timer did not expire at F + REACT_TIMEOUT + 2");
+  expect(rig.island.fault_first() == bit(kFaultReaction), "FAULT_FIRST after the reaction timeout");
+
+  // an acknowledge stops it
+  Rig ack;
+  ack.retire(40);
+  ack.flip();
+  ack.resume();
+  ack.retire(5);
+  ack.write(kFaultAck, 1);
+  ack.retire(200);
+  expect(!ack.island.safe_state() && !ack.island.reaction_running(), "FAULT_ACK did not stop the reaction timer");
+}
+
+void rb_limit_and_gate_wait() {
+  Rig rig;
+  rig.retire(20);
+  rig.flip();
+  rig.tick(400);
+  expect(rig.model().escalations().empty(), "escalation before 400 counted cycles");
+  rig.tick(2);
+  expect(!rig.model().escalations().empty() && rig.model().escalations()[0].rule == 2, "no escalation past 400 cycles");
+  rig.tick();
+  expect(rig.bits(bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultRbLimit)), "RB_LIMIT and ESCALATED");
+  expect(rig.island.fault_first() == (bit(kFaultEscalated) | bit(kFaultRbLimit)), "FAULT_FIRST of the rollback limit");
+
+  // a committed response still outstanding is not counted
+  Player p;
+  p.retire(20);
+  p.checkpoint();
+  p.settle();
+  p.retire(3);
+  p.model.present(p.cycle, kLoad);
+  p.model.hold(p.cycle + 1);
+  p.model.tap(p.cycle + 1, p.step);
+  p.cycle += 2;
+  while (!p.model.can_commit(p.cycle) && p.cycle < 1000) p.idle();
+  p.model.commit(p.cycle);
+  p.flip();
+  p.resume(30);
+  p.model.present(p.cycle, kLoad);
+  p.idle(800);
+  p.model.respond(p.cycle, {7, false});
+  Recovery::Event event;
+  event.step = p.step++;
+  event.device = true;
+  p.model.retire(p.cycle + 2, event);
+  expect(p.clean(), "gate wait counted against the rollback limit");
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(rollback.recovery_cycles + 800 == p.cycle + 2 - rollback.alarm_cycle, "recovery time includes the gate wait");
+}
+
+void rb_window() {
+  // during the rollback
+  Rig during;
+  during.retire(20);
+  during.flip();
+  during.tick(10);
+  uint64_t second = during.flip();
+  expect(during.island.safe_state_cycle() == second + 1, "second alarm during the rollback not fatal at T2 + 1");
+  expect(during.bits(bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultRbWindow)), "RB_WINDOW bits");
+
+  // during replay
+  Rig replay;
+  replay.retire(10);
+  replay.checkpoint();
+  replay.retire(40);
+  replay.flip();
+  replay.resume();
+  replay.retire(10);
+  expect(replay.model().replay_active(), "replay not active");
+  replay.flip();
+  expect(!replay.model().escalations().empty() && replay.model().escalations()[0].rule == 1, "alarm in replay");
+
+  // after replay, before the past-horizon checkpoint is validated
+  Rig after;
+  after.retire(10);
+  after.checkpoint();
+  after.retire(40);
+  after.flip();
+  after.resume();
+  while (after.model().replay_active()) after.retire();
+  expect(after.model().pending_causes() & (1u << Recovery::kCauseHorizon), "past-horizon cause not raised");
+  expect(after.model().window_open(), "window closed before the past-horizon checkpoint");
+  after.island.divergence(0);
+  after.model().hold(after.cycle());
+  after.tick();
+  after.model().tap(after.cycle(), after.step);
+  after.tick(8);
+  expect(after.model().checkpoint_count() == 1, "past-horizon tap validated despite the alarm");
+  expect(!after.model().escalations().empty() && after.model().escalations()[0].rule == 1, "alarm after replay");
+
+  // once that checkpoint is validated the next alarm rolls back again
+  Rig closed;
+  closed.retire(10);
+  closed.checkpoint();
+  closed.retire(40);
+  closed.flip();
+  closed.resume();
+  while (closed.model().replay_active()) closed.retire();
+  closed.checkpoint();
+  expect(!closed.model().window_open(), "window open after the past-horizon checkpoint");
+  closed.retire(20);
+  closed.flip();
+  expect(closed.model().escalations().empty() && closed.model().rollbacks().size() == 2, "second rollback refused");
+}
+
+// storage words with two bits in error, and one that is corrected
+void rb_storage_errors() {
+  struct Case {
+    const char *name;
+    std::function<void(Rig &)> corrupt;
+    int rule;
+  };
+  const Case cases[] = {
+      {"undo", [](Rig &rig) { rig.model().flip_undo(0, 2); }, 3},
+      {"replay", [](Rig &rig) { rig.model().flip_replay(0, 2); }, 4},
+      {"buffer", [](Rig &rig) { rig.model().flip_buffer(true, 2); }, 6},
+  };
+  for (const Case &c : cases) {
+    Rig rig;
+    rig.retire(10);
+    rig.checkpoint();
+    rig.retire(5, true);
+    rig.event(Recovery::kRetire, 0, true, 1234);
+    rig.retire(20);
+    c.corrupt(rig);
+    rig.flip();
+    rig.resume();
+    rig.retire(3);
+    bool ok = !rig.model().escalations().empty() && rig.model().escalations()[0].rule == c.rule;
+    ok = ok && rig.bits(bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultLogUncorr)) && rig.island.safe_state();
+    if (!ok) problems.push_back(std::string("uncorrectable ") + c.name + " word");
+  }
+
+  // the older buffer is not read, so its error goes unseen
+  Rig other;
+  other.retire(10);
+  other.checkpoint();
+  other.model().flip_buffer(false, 2);
+  other.retire(20);
+  other.flip();
+  other.resume();
+  other.retire(40);
+  expect(other.model().escalations().empty(), "error in the buffer that is not the target escalated");
+
+  // a single bit is corrected and reported
+  Rig single;
+  single.retire(10);
+  single.checkpoint();
+  single.retire(5, true);
+  single.model().flip_undo(2, 1);
+  single.retire(5);
+  single.flip();
+  single.resume();
+  single.retire(30);
+  expect(single.model().escalations().empty() && (single.island.fault_status() & bit(kFaultLogCorr)),
+         "single-bit undo error not corrected and reported");
+  expect(single.island.value(kCorrCount) == 1, "CORR_COUNT after a corrected log word");
+
+  // gate record
+  Player p;
+  p.retire(20);
+  p.checkpoint();
+  p.settle();
+  p.device(kLoad, 300, false, false);
+  p.model.flip_record(2);
+  p.flip();
+  p.resume();
+  p.model.present(p.cycle, kLoad);
+  expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 5, "uncorrectable record word");
+  expect(p.model.fault_status() & bit(kFaultLogUncorr), "LOG_UNCORR for the record");
+}
+
+void rb_mismatch() {
+  // replay entry changed with its check bits
+  Rig rig;
+  rig.retire(10);
+  rig.checkpoint();
+  rig.retire(5);
+  rig.event(Recovery::kRetire, 0, true, 99);
+  rig.retire(20);
+  Recovery::ReplayEntry stale;
+  stale.step = 3;
+  stale.kind = Recovery::kRetire;
+  stale.csr = 0xC01;
+  stale.value = 5;
+  rig.model().replace_replay(0, stale);
+  rig.flip();
+  rig.resume();
+  rig.retire(5);
+  expect(!rig.model().escalations().empty() && rig.model().escalations()[0].rule == 7, "replay mismatch rule");
+  rig.tick();
+  expect(rig.bits(bit(kFaultAlarm) | bit(kFaultRecovered) | bit(kFaultEscalated) | bit(kFaultRbMismatch)),
+         "RB_MISMATCH bits");
+
+  // gate record changed with its check bits
+  Player p;
+  p.retire(20);
+  p.checkpoint();
+  p.settle();
+  p.device(kLoad, 300, false, false);
+  p.model.replace_record(kLoad2);
+  p.flip();
+  p.resume();
+  p.model.present(p.cycle, kLoad);
+  expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 10, "record mismatch rule");
+  expect(p.model.fault_status() & bit(kFaultRbMismatch), "RB_MISMATCH for the record");
+
+  // an unconsumed entry at the horizon
+  Player q;
+  q.retire(10);
+  q.checkpoint();
+  q.settle();
+  q.trap(Recovery::kInterrupt, 7);
+  q.retire(20);
+  q.flip();
+  q.resume();
+  q.retire(25);
+  expect(!q.model.escalations().empty(), "skipped interrupt did not escalate");
+}
+
+void rb_interrupted() {
+  for (int when = 0; when < 4; when++) {
+    Rig rig;
+    rig.retire(20);
+    if (when == 0) rig.tick(10);
+    if (when >= 1) rig.flip();
+    if (when >= 2) rig.resume(when == 3 ? 30 : 10);
+    if (when == 3) rig.retire(2);
+    rig.island.functional_reset(true);
+    rig.tick(3);
+    rig.island.functional_reset(false);
+    rig.tick(3);
+    bool interrupted = rig.island.fault_status() & bit(kFaultRbInterrupted);
+    bool expected = when == 1 || when == 2;
+    if (interrupted != expected || rig.island.safe_state() != expected)
+      problems.push_back("RB_INTERRUPTED case " + std::to_string(when));
+    if (expected && rig.island.fault_first() != bit(kFaultRbInterrupted))
+      problems.push_back("FAULT_FIRST of an interrupted rollback");
+    if (expected) {
+      rig.island.apb_write(kFaultStatus, bit(kFaultRbInterrupted));
+      rig.tick(2);
+      expect(!(rig.island.fault_status() & bit(kFaultRbInterrupted)) && rig.island.safe_state(),
+             "RB_INTERRUPTED not cleared by software, or safe_state left");
+    }
+  }
+
+  // a power-on reset clears everything
+  Rig rig;
+  rig.retire(20);
+  rig.flip();
+  rig.tick(10);
+  rig.island.power_on_reset();
+  rig.tick();
+  rig.island.functional_reset(false);
+  rig.tick(2);
+  expect(!rig.island.fault_status() && !rig.island.safe_state() && !rig.island.value(kRollbackCount),
+         "power-on reset during a rollback left a fault");
+}
+
+void ckpt_counters() {
+  Rig rig;
+  rig.retire(10);
+  rig.model().hold(rig.cycle());
+  rig.tick();
+  rig.model().hold(rig.cycle());
+  rig.tick();
+  uint64_t b = rig.cycle();
+  rig.model().tap(b, rig.step);
+  while (rig.cycle() < b + 4) {
+    expect(rig.island.value(kCkptCount) == 0, "CKPT_COUNT before b + 4");
+    rig.tick();
+  }
+  rig.tick();
+  expect(rig.island.value(kCkptCount) == 1 && rig.island.value(kCkptHold) == 2, "CKPT_COUNT and CKPT_HOLD at b + 5");
+
+  // an alarm in b + 4 leaves the tap invalid
+  Rig late;
+  late.retire(10);
+  late.model().tap(late.cycle(), late.step);
+  late.island.divergence(0);
+  late.tick(8);
+  expect(late.island.value(kCkptCount) == 0 && late.model().rollbacks().at(0).target_step == 0,
+         "tap validated despite an alarm in b + 4");
+
+  // serial numbers wrap after 256 taps and a stale record is never armed
+  Player p(256);
+  p.model = Recovery(256, true, 8);
+  p.retire(10);
+  p.device(kStore, 4);
+  for (int k = 0; k < 256; k++) {
+    p.retire(256);
+    p.checkpoint();
+    p.settle();
+  }
+  p.retire(10);
+  p.flip();
+  expect(!p.model.rollbacks().at(0).record_armed, "record armed after the serial wrapped");
+
+  // a device access waiting for its validation beyond its compare counts as held
+  Player q;
+  q.retire(10);
+  q.model.present(q.cycle, kLoad);
+  q.model.hold(q.cycle + 1);
+  q.model.hold(q.cycle + 2);
+  q.model.tap(q.cycle + 3, q.step);
+  q.idle(10);
+  expect(q.model.hold_cycles() == 2 + 3, "CKPT_HOLD with a device access waiting for validation");
+}
+
+void fault_sources() {
+  expect(class_mask(kClassFatal) == 0x7E7F0u, "fatal class mask of the nineteen sources");
+  expect(class_mask(kClassCorrected) == 0x1803u, "corrected class mask");
+  expect(std::string(fault_name(kFaultRbMismatch)) == "RB_MISMATCH", "name of bit 18");
+  BuildConfig build;
+  Island island(build);
+  island.report(kFaultRbWindow);
+  island.tick();
+  expect(island.value(kFaultStatus) == bit(kFaultRbWindow) && island.value(kFaultFirst) == bit(kFaultRbWindow),
+         "bit 16 in FAULT_STATUS and FAULT_FIRST");
+  island.apb_write(kFaultStatus, kFaultMask);
+  island.tick();
+  expect(island.value(kFaultStatus) == 0 && island.safe_state(), "bit 16 not cleared by W1C");
+}
+
 // fault collection of the current build
 
 void alarm_fatal_timing() {
@@ -552,6 +981,14 @@ int main() {
       {"gate_irq_during_access", gate_irq_during_access},
       {"rb_second_alarm", rb_second_alarm},
       {"rb_replay_missed", rb_replay_missed},
+      {"rb_recovered_timing", rb_recovered_timing},
+      {"rb_limit_and_gate_wait", rb_limit_and_gate_wait},
+      {"rb_window", rb_window},
+      {"rb_storage_errors", rb_storage_errors},
+      {"rb_mismatch", rb_mismatch},
+      {"rb_interrupted", rb_interrupted},
+      {"ckpt_counters", ckpt_counters},
+      {"fault_sources", fault_sources},
       {"alarm_fatal_timing", alarm_fatal_timing},
       {"watchdog_window", watchdog_window},
       {"fault_clear_race", fault_clear_race},
@@ -566,6 +1003,7 @@ int main() {
       passed++;
     } else {
       printf("FAIL tlm_%s: %s\n", test.first, problems[0].c_str());
+      for (size_t i = 1; i < problems.size(); i++) printf("  also: %s\n", problems[i].c_str());
       failed++;
     }
   }

@@ -59,7 +59,7 @@ fi
 sva=()
 [ -f dv/sva/cw_sva.f ] && sva=(-f dv/sva/cw_sva.f)
 bench="$build/obj/cw_safety"
-if ! verilator --cc --exe --build -j 8 --assert --x-assign unique --x-initial unique --vpi --public-flat-rw \
+if ! verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique --vpi --public-flat-rw \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top \
   -f rtl/cw_default.f "${sva[@]}" \
   -CFLAGS "-std=c++17 -O1 -I$root/dv/tb -I$root/dv/tb/safety -I$root/dv/tlm" \

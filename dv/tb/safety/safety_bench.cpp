@@ -1,6 +1,8 @@
 #include "safety_bench.h"
 
 #include <cstdarg>
+
+#include "recovery_watch.h"
 #include <cstring>
 
 namespace {
@@ -63,6 +65,13 @@ Bench::Bench(VerilatedContext *context, uint64_t seed)
   probes_.discover("");
   if (probes_.outputs[0].empty() || probes_.outputs[0].size() != probes_.outputs[1].size())
     fail("vpi: core outputs not found (%zu main, %zu checker)", probes_.outputs[0].size(), probes_.outputs[1].size());
+
+  // the model follows the design in treating an alarm as fatal until the recovery units are present
+  DesignState state;
+  state.collect();
+  cw_tlm::BuildConfig build;
+  build.recovery_built = plusarg_number("recovery", recovery_units_present(state) ? 1 : 0) != 0;
+  model_.configure(build);
 }
 
 Bench::~Bench() { top_->final(); }
@@ -360,7 +369,8 @@ uint64_t Bench::axi_valid_rises_after(uint64_t cycle) const {
 
 void Bench::sample_outputs() {
   Vcw_dcls_top *t = top_.get();
-  if (t->safe_state && !safe_state_seen_) {
+  // outputs are random until the power-on reset has reached every flop
+  if (t->safe_state && !safe_state_seen_ && !power_on_reset_) {
     safe_state_seen_ = true;
     safe_state_cycle_ = cycle_;
   }

@@ -160,6 +160,7 @@ enum ProgramMode : uint32_t {
   kModeSlowLoads = 2,
   kModeLoadWord = 3,
   kModeIdle = 4,
+  kModeRecover = 5,
 };
 
 bool boot_program(Bench &bench, ProgramMode mode, const std::function<void()> &before_run = nullptr);

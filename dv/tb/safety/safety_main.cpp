@@ -1,6 +1,6 @@
 #include <cstring>
 
-#include "safety_bench.h"
+#include "recovery_watch.h"
 #include "verilated_vpi.h"
 
 const std::string &first_failure_text();
@@ -63,6 +63,21 @@ int main(int argc, char **argv) {
     for (const TestCase &test : test_registry()) printf("%s\n", test.name);
     return 0;
   }
+
+  // the names found by vpi, for choosing what a test flips
+  if (plusarg(argc, argv, "probes", value)) {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    Bench bench(context.get(), 1);
+    bench.probes().list(stdout);
+    DesignState state;
+    state.collect();
+    std::map<std::string, std::pair<int, int>> storage;
+    for (const StorageWord &word : state.words) storage[word.name] = {word.width, word.depth};
+    for (const auto &item : storage)
+      printf("storage %s [%d] x %d\n", item.first.c_str(), item.second.first, item.second.second);
+    return 0;
+  }
   std::string name;
   if (!plusarg(argc, argv, "test", name) || !plusarg(argc, argv, "program", program_file)) {
     fprintf(stderr, "usage: cw_safety +test=<name> +program=<elf> [+seed=<n>] [+list]\n");
@@ -81,6 +96,7 @@ int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->debug(0);
+
   try {
     Bench bench(context.get(), seed);
     bench.set_cycle_limit(test->cycle_limit);

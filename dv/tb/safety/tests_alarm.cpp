@@ -1,6 +1,6 @@
 #include <random>
 
-#include "safety_bench.h"
+#include "recovery_watch.h"
 
 using namespace cw_tlm;
 
@@ -23,7 +23,19 @@ struct Outcome {
   std::string signal;
   std::string flop;
   bool flipped = false;
+  uint64_t recovered = 0;  // first retirement after the rollback
 };
+
+// with the rollback path the model also needs the main core's events
+std::unique_ptr<RecoveryWatch> attach_watch(Bench &bench) {
+  if (!bench.model().recovery()) return nullptr;
+  return std::unique_ptr<RecoveryWatch>(new RecoveryWatch(bench));
+}
+
+bool rollback_done(Bench &bench) {
+  Recovery *model = bench.model().recovery();
+  return model && !model->rollbacks().empty() && model->rollbacks().back().first_retire_cycle;
+}
 
 // feeds the first divergence to the model in the cycle the checker shows it
 void feed_divergence(Bench &bench) {
@@ -91,17 +103,23 @@ Outcome flip_run(Bench &bench, Flip &flip, std::mt19937_64 &random, const std::f
   }
   if (!outcome.flipped) return outcome;
 
+  // the first divergence is kept, because the rollback restarts the comparison
+  bool rollback = bench.model().recovery() != nullptr;
   uint64_t limit = bench.cycle() + 2500;
   while (bench.cycle() < limit) {
     if (irq_at && bench.cycle() >= irq_at) bench.irq_ext = 1;
     bench.tick();
-    if (bench.diverged() && bench.cycle() > bench.divergence_cycle() + 40) break;
+    if (bench.diverged() && !outcome.diverged) {
+      outcome.diverged = true;
+      outcome.divergence = bench.divergence_cycle();
+      outcome.signal = bench.divergence_signal();
+    }
+    if (rollback && rollback_done(bench) && !outcome.recovered)
+      outcome.recovered = bench.model().recovery()->rollbacks().back().first_retire_cycle;
+    if (outcome.diverged && bench.cycle() > outcome.divergence + 40 && (!rollback || outcome.recovered)) break;
     if (bench.safe_state_seen() && bench.cycle() > bench.safe_state_cycle() + 40) break;
   }
   bench.irq_ext = 0;
-  outcome.diverged = bench.diverged();
-  outcome.divergence = bench.divergence_cycle();
-  outcome.signal = bench.divergence_signal();
   outcome.safe = bench.safe_state_seen();
   outcome.safe_state = bench.safe_state_cycle();
 
@@ -112,8 +130,34 @@ Outcome flip_run(Bench &bench, Flip &flip, std::mt19937_64 &random, const std::f
   return outcome;
 }
 
-// reaction of a build without the rollback path, against the model
+// a rollback that completed, against the model
+void check_rollback(Bench &bench, const Outcome &outcome, const char *what) {
+  if (outcome.safe) {
+    fail("%s: %s diverges in cycle %lu, safe_state in cycle %lu instead of a rollback", what, outcome.signal.c_str(),
+         outcome.divergence, outcome.safe_state);
+    return;
+  }
+  if (!outcome.recovered) {
+    fail("%s: %s diverges in cycle %lu, no retirement after the rollback", what, outcome.signal.c_str(),
+         outcome.divergence);
+    return;
+  }
+  bench.check_read(reg(kFaultStatus), what);
+  bench.check_read(reg(kFaultFirst), what);
+  bench.check_read(reg(kRollbackCount), what);
+  bench.check_read(reg(kLastRecovery), what);
+  if (bench.read(reg(kLastRecovery)) > 400) fail("%s: recovery time above 400 cycles", what);
+  if (bench.read(reg(kAlarmCount)) == 0) fail("%s: ALARM_COUNT is zero after an alarm", what);
+  if (bench.top()->safe_state)
+    fail("%s: safe_state after a recovered rollback, FAULT_FIRST 0x%05x", what, bench.read(reg(kFaultFirst)));
+}
+
+// reaction to an alarm against the model, fatal without the rollback path
 void check_reaction(Bench &bench, const Outcome &outcome, const char *what) {
+  if (bench.model().recovery()) {
+    check_rollback(bench, outcome, what);
+    return;
+  }
   if (!outcome.safe) {
     fail("%s: %s diverges in cycle %lu, no safe_state", what, outcome.signal.c_str(), outcome.divergence);
     return;
@@ -150,6 +194,7 @@ Flip draw(Bench &bench, std::mt19937_64 &random, int core) {
 void campaign(Bench &bench) {
   std::mt19937_64 random(bench.options().seed * 0x9E3779B97F4A7C15ull + 11);
   feed_divergence(bench);
+  auto watch = attach_watch(bench);
   const int wanted = int(plusarg_number("flips", 240));
   std::map<int64_t, int> histogram;
   int masked[2] = {0, 0}, detected[2] = {0, 0}, attempts = 0, done = 0;
@@ -168,6 +213,12 @@ void campaign(Bench &bench) {
       continue;
     }
     detected[core]++;
+    if (watch) {
+      check_reaction(bench, outcome, outcome.flop.c_str());
+      int64_t recovery = outcome.recovered ? int64_t(bench.read(reg(kLastRecovery))) : -1;
+      histogram[recovery / 50 * 50]++;
+      continue;
+    }
     int64_t latency = outcome.safe ? int64_t(outcome.safe_state) - 1 - int64_t(outcome.divergence) : -1;
     histogram[latency]++;
     if (latency != 4)
@@ -178,7 +229,7 @@ void campaign(Bench &bench) {
   printf("campaign: %d flips, main %d detected %d masked, checker %d detected %d masked\n", done, detected[0],
          masked[0], detected[1], masked[1]);
   for (const auto &bin : histogram)
-    printf("histogram: latency %ld: %d\n", long(bin.first), bin.second);
+    printf("histogram: %s %ld: %d\n", watch ? "recovery time from" : "latency", long(bin.first), bin.second);
   if (done < wanted) fail("only %d of %d flips landed on state", done, wanted);
 }
 
@@ -198,6 +249,7 @@ void reaction(Bench &bench) {
   std::mt19937_64 random(bench.options().seed + 3);
   feed_divergence(bench);
   compare_safety_outputs(bench);
+  auto watch = attach_watch(bench);
   const Probe *retire = bench.core_signal(0, "ret_valid");
   uint64_t last_retire = 0;
   bench.monitors.push_back([&] {
@@ -208,6 +260,7 @@ void reaction(Bench &bench) {
     Outcome outcome;
     if (!find_detected(bench, random, core, flip, outcome, [&] { bench.write(reg(kErrpinPeriod), 5); })) return;
     check_reaction(bench, outcome, core ? "checker flip" : "main flip");
+    if (watch) continue;
     const auto &edges = bench.err_pin_edges();
     uint64_t expected = bench.run_cycle() + 5;
     for (uint64_t edge : edges) {
@@ -231,6 +284,7 @@ void reaction(Bench &bench) {
 void irq_with_alarm(Bench &bench) {
   std::mt19937_64 random(bench.options().seed + 5);
   feed_divergence(bench);
+  auto watch = attach_watch(bench);
   const Probe *valid = bench.core_signal(0, "ret_valid");
   const Probe *kind = bench.core_signal(0, "ret_trap_kind");
   std::vector<uint64_t> interrupts;
@@ -246,7 +300,7 @@ void irq_with_alarm(Bench &bench) {
     if (!find_detected(bench, random, delay, flip, outcome)) return;
     uint64_t alarm = outcome.divergence + 4;
     for (uint64_t cycle : interrupts)
-      if (cycle >= alarm)
+      if (cycle >= alarm && (!outcome.recovered || cycle < outcome.recovered))
         fail("interrupt raised in cycle %lu: trap entry retired in cycle %lu, alarm in cycle %lu",
              outcome.divergence + 3 + delay, cycle, alarm);
     check_reaction(bench, outcome, "interrupt with the alarm");

@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "safety_bench.h"
 
 using namespace cw_tlm;
@@ -164,7 +166,8 @@ void lock_sequence(Bench &bench) {
 void core_same_cycle(Bench &bench) {
   const Probe *valid = bench.core_signal(0, "dev_req_valid");
   const Probe *write = bench.core_signal(0, "dev_req_write");
-  if (!valid || !write) return;
+  const Probe *tap = bench.core_signal(0, "ckpt_tap_valid");
+  if (!valid || !write || !tap) return;
 
   struct Case {
     int access;      // 0 the core store, 1 the first core load, 2 the second core load
@@ -173,7 +176,9 @@ void core_same_cycle(Bench &bench) {
     uint32_t first, second;
   };
 
-  // the core access reaches the register block in cycle t+5 in this build
+  // The core access is committed in cycle t+4, or with the rollback path in the cycle its forced
+  // checkpoint is validated (tap b, validation b+4), and reaches the register block one cycle later.
+  // The offsets below are for a commit in t+4 and move with a later one.
   const Case cases[] = {
       {0, 4, 0x1234, 0x1234, 0x1234}, {0, 5, 0x1234, 0x1234, 0x1234}, {0, 6, 0x0777, 0x0777, 0x0777},
       {2, 5, 0x0777, 0x1234, 0x0777}, {2, 6, 0x0777, 0x1234, 0x1234},
@@ -195,7 +200,12 @@ void core_same_cycle(Bench &bench) {
         },
         20000, "the core register access");
     if (!presented) return;
-    Bench::Result apb = bench.access(true, reg(kScrubInterval), 0x0777, 0xF, presented + test.offset);
+    uint64_t commit = presented + 4;
+    while (bench.cycle() <= presented + 3) {
+      if (bench.value(tap)) commit = std::max(commit, bench.cycle() + 4);
+      bench.tick();
+    }
+    Bench::Result apb = bench.access(true, reg(kScrubInterval), 0x0777, 0xF, commit + test.offset - 4);
     if (apb.error) fail("APB write to SCRUB_INTERVAL answered PSLVERR");
     bench.run_until([&] { return bench.axi().end_seen(); }, 20000, "end of the register program");
     uint32_t final = bench.read(reg(kScrubInterval));

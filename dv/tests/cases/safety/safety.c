@@ -31,6 +31,27 @@ static void delay(unsigned count) {
   }
 }
 
+// dtcm amo and store, an input read and a device store every 32 iterations
+static void recover_loop(void) {
+  uint64_t last = 0, monotonic = 1;
+  for (unsigned i = 0; i < 64; i++) keep[i] = i;
+  for (unsigned i = 0; i < 16; i++) counter[i] = 0;
+  CSR_SET(mie, 1u << 11);
+  CSR_SET(mstatus, 1u << 3);
+  for (uint32_t n = 0; n < iterations; n++) {
+    __atomic_fetch_add(&counter[n & 15], n + 1, __ATOMIC_RELAXED);
+    keep[n & 63] = keep[n & 63] * 3 + n;
+    uint64_t now = CSR_READ(time);
+    if (now < last) monotonic = 0;
+    last = now;
+    if ((n & 31) == 31) MMIO64(TB_RAM_BASE + 8 * ((n >> 5) & 63)) = keep[n & 63];
+  }
+  CSR_CLEAR(mstatus, 1u << 3);
+  result[0] = monotonic;
+  result[1] = iterations;
+  result[2] = MMIO64(TB_RAM_BASE + 8);
+}
+
 static uint64_t traffic(void) {
   uint64_t sum = 1;
   for (unsigned i = 0; i < 64; i++) keep[i] = 0x5A5A000000000000ull ^ (i * 0x0101010101ull);
@@ -69,6 +90,9 @@ int main(void) {
     case 3:
       trap_count = 0;
       result[0] = *(volatile uint64_t *)(uintptr_t)argument;
+      break;
+    case 5:
+      recover_loop();
       break;
     default:
       for (;;) counter[0]++;

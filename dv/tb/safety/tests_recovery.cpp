@@ -1,0 +1,680 @@
+#include <algorithm>
+
+#include "recovery_watch.h"
+
+using namespace cw_tlm;
+
+void compare_safety_outputs(Bench &bench);
+uint32_t read_dtcm(Bench &bench, const char *name, int index = 0);
+
+namespace {
+
+constexpr uint32_t kIterations = 600;
+constexpr uint32_t kReactTimeout = 3000;
+constexpr uint32_t kStatusRollback = 1u << 3;
+constexpr uint32_t kStatusReplay = 1u << 4;
+constexpr uint32_t kStatusSelftestBusy = 1u << 6;
+
+uint32_t bit(int source) { return 1u << source; }
+
+// reads of one register with setup cycles from the model's point of view
+bool check_at(Bench &bench, uint32_t offset, uint64_t setup, uint32_t ignore, const char *what) {
+  Bench::Result result = bench.access(false, reg(offset), 0, 0xF, setup);
+  bool ok = result.error == result.expected_error && (result.data & ~ignore) == (result.expected_data & ~ignore);
+  if (!ok)
+    fail("%s: read of offset 0x%03x in cycle %lu gave 0x%08x, the model expects 0x%08x", what, offset, result.setup,
+         result.data, result.expected_data);
+  return ok;
+}
+
+// a rollback run of the recovery program with the model fed from the main core
+struct Run {
+  Bench &bench;
+  std::unique_ptr<RecoveryWatch> watch;
+  DesignState state;
+  std::vector<size_t> tcm_words;
+  std::map<uint64_t, DesignState::Snapshot> dtcm_at_step;
+  uint64_t snapshot_at = 0, snapshot_step = 0;
+  bool check_dtcm = false;
+  int dtcm_checks = 0;
+
+  explicit Run(Bench &bench) : bench(bench) {}
+
+  Recovery &model() { return *bench.model().recovery(); }
+
+  // power-on, program load and RUN, with the model and the divergence feed attached
+  bool start(ProgramMode mode, uint32_t iterations = kIterations, const std::function<void()> &before_run = nullptr) {
+    bench.track_divergence(false);
+    bench.power_on();
+    bench.clear_divergence();
+    if (!bench.model().recovery()) {
+      fail("the design has no rollback path, so an alarm cannot roll back");
+      return false;
+    }
+    watch.reset(new RecoveryWatch(bench));
+    if (!watch->ready()) return false;
+    auto fed = std::make_shared<bool>(false);
+    bench.monitors.push_back([this, fed] {
+      if (!bench.diverged()) {
+        *fed = false;
+        return;
+      }
+      if (*fed) return;
+      *fed = true;
+      bench.model().divergence(unsigned(bench.cycle() - bench.divergence_cycle()));
+    });
+    if (check_dtcm) watch_dtcm();
+    bool ok = boot_program(bench, mode, [&] {
+      bench.set_word(program(), "iterations", iterations);
+      bench.check_write(reg(kFaultIrqEn), 2, "setup");
+      bench.check_write(reg(kReactTimeout), kReactTimeout, "setup");
+      bench.check_write(reg(kCkptInterval), 256, "setup");
+      if (before_run) before_run();
+    });
+    if (check_dtcm) dtcm_at_step[0] = state.snapshot(tcm_words);
+    bench.track_divergence(true);
+    return ok;
+  }
+
+  // DTCM storage at every tap, compared with the storage at the resume after each rollback
+  void watch_dtcm() {
+    state.collect();
+    for (size_t i = 0; i < state.words.size(); i++)
+      if (state.words[i].depth >= 1024) tcm_words.push_back(i);
+    if (tcm_words.empty()) fail("vpi: no TCM storage found for the DTCM check");
+    watch->on_tap = [this](uint64_t cycle) {
+      snapshot_at = cycle + 2;
+      snapshot_step = model().next_step();
+    };
+    bench.monitors.push_back([this] {
+      if (snapshot_at && bench.cycle() == snapshot_at) {
+        dtcm_at_step[snapshot_step] = state.snapshot(tcm_words);
+        snapshot_at = 0;
+        while (dtcm_at_step.size() > 4) dtcm_at_step.erase(dtcm_at_step.begin());
+      }
+    });
+    watch->on_resume = [this](uint64_t cycle) {
+      if (model().rollbacks().empty()) return;
+      uint64_t target = model().rollbacks().back().target_step;
+      auto it = dtcm_at_step.find(target);
+      if (it == dtcm_at_step.end()) {
+        fail("DTCM check: no storage snapshot for the target at step %lu", target);
+        return;
+      }
+      DesignState::Snapshot now = state.snapshot(tcm_words);
+      std::vector<size_t> differ = changed_words(it->second, now, tcm_words);
+      dtcm_checks++;
+      if (!differ.empty())
+        fail("DTCM at the resume in cycle %lu differs from the checkpoint at step %lu in %zu words, first %s[%zu]",
+             cycle, target, differ.size(), state.words[differ[0]].name.c_str(), state.words[differ[0]].row);
+    };
+  }
+
+  bool run_until(const std::function<bool()> &done, uint64_t limit, const char *what) {
+    return bench.run_until(done, limit, what);
+  }
+
+  // one bit of a main core register, which the state signature shows in the next cycle
+  bool flip_core(int core = 0, int pick = 5) {
+    std::vector<Probe> &state = bench.probes().state[core];
+    int seen = 0;
+    for (size_t i = 0; i < state.size(); i++) {
+      if (state[i].name.find("regfile") == std::string::npos || state[i].width != 64) continue;
+      if (seen++ < pick) continue;
+      bench.set_flipped();
+      bench.probes().flip(core, i, 3);
+      bench.top()->eval();
+      return true;
+    }
+    fail("vpi: no 64-bit register file word found in core %d", core);
+    return false;
+  }
+
+  // flip, read FAULT_STATUS in the cycle after the alarm, then wait for the model to take the alarm
+  bool alarm(int pick = 5) {
+    size_t before = model().rollbacks().size();
+    if (!flip_core(0, pick)) return false;
+    if (!run_until([&] { return bench.diverged(); }, 20, "a divergent output after the flip")) return false;
+    check_at(bench, kFaultStatus, bench.divergence_cycle() + 5, 0, "FAULT_STATUS in the cycle after the alarm");
+    return run_until([&] { return model().rollbacks().size() > before || model().phase() == Recovery::kFailed; }, 40,
+                     "the alarm after the flip");
+  }
+
+  uint64_t alarm_cycle() { return model().rollbacks().back().alarm_cycle; }
+  bool wait_first_retirement() {
+    if (model().rollbacks().empty()) return false;
+    return run_until([&] { return model().rollbacks().back().first_retire_cycle || model().phase() == Recovery::kFailed; },
+                     2000, "the first retirement after the rollback");
+  }
+
+  // FAULT_STATUS must hold the wanted bits and equal the model
+  void expect_escalation(uint32_t wanted, const char *what, uint64_t earliest, uint64_t latest) {
+    bench.run(20);
+    if (!bench.safe_state_seen()) {
+      fail("%s: no safe_state", what);
+    } else if (bench.safe_state_cycle() < earliest || bench.safe_state_cycle() > latest) {
+      fail("%s: safe_state in cycle %lu, expected in cycles %lu to %lu", what, bench.safe_state_cycle(), earliest,
+           latest);
+    }
+    uint32_t status = bench.read(reg(kFaultStatus));
+    if ((status & wanted) != wanted)
+      fail("%s: FAULT_STATUS 0x%05x lacks 0x%05x", what, status, wanted & ~status);
+    bench.check_read(reg(kFaultStatus), what);
+    bench.check_read(reg(kFaultFirst), what);
+    if (!(bench.read(reg(kStatus)) & (1u << 5))) fail("%s: STATUS.SAFE_STATE clear", what);
+    uint64_t retired = watch->last_retire;
+    bench.run(200);
+    if (watch->last_retire > std::max(retired, bench.safe_state_cycle() + 10))
+      fail("%s: main core retired in cycle %lu, safe_state since %lu", what, watch->last_retire,
+           bench.safe_state_cycle());
+    watch->finish(what);
+  }
+};
+
+// final DTCM of the recovery program, computed from its source
+void expect_program_results(Bench &bench, uint32_t iterations) {
+  uint64_t keep[64], counter[16] = {};
+  for (int i = 0; i < 64; i++) keep[i] = i;
+  uint64_t stored = 0;
+  for (uint32_t n = 0; n < iterations; n++) {
+    counter[n & 15] += n + 1;
+    keep[n & 63] = keep[n & 63] * 3 + n;
+    if (n == 63) stored = keep[63];
+  }
+  auto word = [&](const char *name, int index) {
+    return uint64_t(read_dtcm(bench, name, 2 * index)) | uint64_t(read_dtcm(bench, name, 2 * index + 1)) << 32;
+  };
+  for (int i = 0; i < 16; i++)
+    if (word("counter", i) != counter[i]) fail("counter[%d] is 0x%lx, expected 0x%lx", i, word("counter", i), counter[i]);
+  for (int i = 0; i < 64; i++)
+    if (word("keep", i) != keep[i]) {
+      fail("keep[%d] is 0x%lx, expected 0x%lx", i, word("keep", i), keep[i]);
+      break;
+    }
+  if (word("result", 0) != 1) fail("time reads went backwards");
+  if (word("result", 1) != iterations || word("result", 2) != stored)
+    fail("result is %lu and 0x%lx, expected %u and 0x%lx", word("result", 1), word("result", 2), iterations, stored);
+}
+
+// a recovered rollback, checked step by step against the model, then a second one
+void recovered(Bench &bench) {
+  compare_safety_outputs(bench);
+  Run run(bench);
+  run.check_dtcm = true;
+  if (!run.start(kModeRecover)) return;
+  run.run_until([&] { return run.watch->taps.size() >= 3; }, 50000, "three checkpoints");
+  bench.run(150);
+  if (plusarg_number("debug_hold", 0)) {
+    while (bench.cycle() < 12000 && bench.check_read(reg(kCkptHold), "CKPT_HOLD")) {
+    }
+    return;
+  }
+
+  for (int round = 0; round < 2; round++) {
+    if (!run.alarm(5 + round)) return;
+    uint64_t alarm = run.alarm_cycle();
+    note("alarm in cycle %lu, target step %lu, horizon %lu, %zu undo entries, %zu replay entries", alarm,
+         run.model().rollbacks().back().target_step, run.model().rollbacks().back().horizon,
+         run.model().rollbacks().back().unwound.size(), run.model().rollbacks().back().to_replay.size());
+
+    // rollback status every other cycle until the first retirement
+    while (!run.model().rollbacks().back().first_retire_cycle && bench.cycle() < alarm + 2000 && !bench.safe_state_seen())
+      check_at(bench, kStatus, 0, kStatusReplay | kStatusSelftestBusy, "STATUS during the rollback");
+    if (!run.model().rollbacks().back().first_retire_cycle) {
+      fail("no retirement within 2000 cycles of the alarm in cycle %lu", alarm);
+      return;
+    }
+    uint64_t first = run.model().rollbacks().back().first_retire_cycle;
+    check_at(bench, kStatus, 0, kStatusSelftestBusy, "STATUS after the first retirement");
+    bench.check_read(reg(kFaultStatus), "FAULT_STATUS after the rollback");
+    bench.check_read(reg(kRollbackCount), "ROLLBACK_COUNT");
+    bench.check_read(reg(kAlarmCount), "ALARM_COUNT");
+    if (bench.check_read(reg(kLastRecovery), "LAST_RECOVERY")) {
+      uint32_t recovery = bench.read(reg(kLastRecovery));
+      if (recovery > 400) fail("recovery time %u cycles, above 400", recovery);
+      note("recovery time %u cycles, first retirement in cycle %lu", recovery, first);
+    }
+
+    // the acknowledge stops the reaction timer
+    bench.run(50);
+    bench.check_write(reg(kFaultAck), 1, "FAULT_ACK");
+    bench.check_write(reg(kFaultStatus), bit(cw_tlm::kFaultRecovered), "clear RECOVERED");
+    run.run_until([&] { return !run.model().window_open(); }, 20000, "the end of the recovery window");
+    bench.run(kReactTimeout + 100);
+    if (bench.safe_state_seen()) fail("safe_state in cycle %lu after an acknowledged recovery", bench.safe_state_cycle());
+  }
+
+  run.run_until([&] { return bench.axi().end_seen(); }, 400000, "the end of the program");
+  bench.check_read(reg(kCkptCount), "CKPT_COUNT");
+  bench.check_read(reg(kCkptHold), "CKPT_HOLD");
+  bench.check_read(reg(kFaultStatus), "FAULT_STATUS at the end");
+  if (bench.axi().end_code()) fail("program ended with code 0x%lx", bench.axi().end_code());
+  expect_program_results(bench, kIterations);
+  if (run.dtcm_checks != 2) fail("%d DTCM checks at the resume, expected 2", run.dtcm_checks);
+  run.watch->finish("recovered rollback");
+}
+
+// without an acknowledge the reaction timer expires
+void reaction_expiry(Bench &bench) {
+  compare_safety_outputs(bench);
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
+  if (!run.alarm() || !run.wait_first_retirement()) return;
+  uint64_t first = run.model().rollbacks().back().first_retire_cycle;
+  run.run_until([&] { return bench.safe_state_seen(); }, kReactTimeout + 100, "the reaction timeout");
+  if (bench.safe_state_cycle() != first + kReactTimeout + 2)
+    fail("safe_state in cycle %lu, expected %lu (REACTION two cycles after the timeout)", bench.safe_state_cycle(),
+         first + kReactTimeout + 2);
+  bench.run(4);
+  bench.check_read(reg(kFaultStatus), "FAULT_STATUS after the reaction timeout");
+  bench.check_read(reg(kFaultFirst), "FAULT_FIRST after the reaction timeout");
+  run.watch->finish("reaction expiry");
+}
+
+// a second alarm in the recovery window: during the rollback, during replay, after replay
+void window_rollback(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
+  bench.run(200);
+
+  // the comparators are masked until the resume, so the flip lands there, before the first retirement
+  bool flipped = false;
+  run.watch->on_resume = [&](uint64_t) { flipped = run.flip_core(0, 9); };
+  if (!run.alarm()) return;
+  run.run_until([&] { return flipped; }, 2000, "the resume");
+  run.run_until([&] { return bench.safe_state_seen(); }, 100, "the escalation");
+  uint64_t second = bench.model().alarm_cycle();
+  uint64_t first = run.model().rollbacks().back().first_retire_cycle;
+  if (first && first <= second) note("first retirement in cycle %lu, before the second alarm in %lu", first, second);
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbWindow), "alarm during the rollback",
+                        second + 1, second + 2);
+}
+
+void window_replay(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
+  bench.run(300);
+  if (!run.alarm() || !run.wait_first_retirement()) return;
+  bench.run(20);
+  if (!run.model().replay_active()) {
+    fail("replay over 20 cycles after the resume, horizon %lu", run.model().horizon());
+    return;
+  }
+  run.flip_core(0, 9);
+  run.run_until([&] { return bench.safe_state_seen(); }, 100, "the escalation");
+  uint64_t second = bench.model().alarm_cycle();
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbWindow), "alarm during replay", second + 1, second + 2);
+}
+
+void window_after_replay(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
+  bench.run(200);
+  if (!run.alarm() || !run.wait_first_retirement()) return;
+  run.run_until([&] { return !run.model().replay_active(); }, 5000, "the horizon");
+  if (!run.model().window_open()) {
+    fail("recovery window closed in the cycle replay ended");
+    return;
+  }
+  run.flip_core(0, 9);
+  run.run_until([&] { return bench.safe_state_seen(); }, 100, "the escalation");
+  uint64_t second = bench.model().alarm_cycle();
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbWindow), "alarm after replay", second + 1, second + 2);
+}
+
+// storage of one log, found as the words that change after a validation
+std::vector<size_t> fresh_words(Run &run, const std::vector<size_t> &candidates, uint64_t cycles) {
+  uint64_t taps = run.watch->taps.size();
+  run.run_until([&] { return run.watch->taps.size() > taps; }, 50000, "a checkpoint");
+  run.bench.run(6);
+  DesignState::Snapshot before = run.state.snapshot(candidates);
+  taps = run.watch->taps.size();
+  run.bench.run(cycles);
+  if (run.watch->taps.size() != taps) {
+    fail("a checkpoint was taken while the log storage was identified");
+    return {};
+  }
+  return changed_words(before, run.state.snapshot(candidates), candidates);
+}
+
+void uncorrectable(Bench &bench, int depth, const char *what) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.state.collect();
+  std::vector<size_t> candidates = run.state.arrays_of_depth(depth);
+  if (candidates.empty()) {
+    fail("vpi: no array of %d words found for the %s", depth, what);
+    return;
+  }
+  run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
+  std::vector<size_t> fresh = fresh_words(run, candidates, 60);
+  if (fresh.empty()) {
+    fail("vpi: no %s word changed after the checkpoint", what);
+    return;
+  }
+  const StorageWord &word = run.state.words[fresh[0]];
+  note("two bits flipped in %s[%zu] of %d bits, %zu words changed", word.name.c_str(), word.row, word.width,
+       fresh.size());
+  run.state.flip(fresh[0], 0);
+  run.state.flip(fresh[0], 1);
+  if (depth == 256)
+    run.model().flip_undo(0, 2);
+  else
+    run.model().flip_replay(0, 2);
+  if (!run.alarm()) return;
+  uint64_t alarm = run.alarm_cycle();
+  run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), what, alarm + 2, alarm + 400);
+}
+
+void undo_uncorrectable(Bench &bench) { uncorrectable(bench, 256, "undo log"); }
+void replay_uncorrectable(Bench &bench) { uncorrectable(bench, 64, "replay log"); }
+
+// words written by the tap and left alone until the next one are the new checkpoint buffer
+void buffer_uncorrectable(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.state.collect();
+  std::vector<size_t> candidates;
+  for (size_t i = 0; i < run.state.words.size(); i++) {
+    const StorageWord &word = run.state.words[i];
+    if (word.width >= 39 && word.depth != 64 && word.depth != 256 && word.depth < 1024) candidates.push_back(i);
+  }
+  DesignState::Snapshot before, after;
+  uint64_t tap = 0;
+  run.run_until([&] { return run.watch->taps.size() >= 3; }, 50000, "three checkpoints");
+  run.watch->on_tap = [&](uint64_t cycle) {
+    if (tap) return;
+    tap = cycle;
+    before = run.state.snapshot(candidates);
+  };
+  run.run_until([&] { return tap != 0; }, 50000, "a checkpoint after the setup");
+  bench.run(2);
+  after = run.state.snapshot(candidates);
+  bench.run(60);
+  DesignState::Snapshot later = run.state.snapshot(candidates);
+  std::vector<size_t> written = changed_words(before, after, candidates), picked;
+  std::vector<size_t> moving = changed_words(after, later, candidates);
+  for (size_t i : written)
+    if (std::find(moving.begin(), moving.end(), i) == moving.end()) picked.push_back(i);
+  std::stable_sort(picked.begin(), picked.end(), [&](size_t a, size_t b) {
+    return (run.state.words[a].width == 72) > (run.state.words[b].width == 72);
+  });
+  if (picked.empty() || run.watch->taps.back() != tap) {
+    fail("vpi: no checkpoint buffer word found (%zu written at the tap, %zu moving after it)", written.size(),
+         moving.size());
+    return;
+  }
+  const StorageWord &word = run.state.words[picked[0]];
+  note("two bits flipped in %s[%zu] of %d bits, %zu candidates", word.name.c_str(), word.row, word.width,
+       picked.size());
+  run.state.flip(picked[0], 0);
+  run.state.flip(picked[0], 1);
+  run.model().flip_buffer(true, 2);
+  if (!run.alarm()) return;
+  uint64_t alarm = run.alarm_cycle();
+  run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "checkpoint buffer", alarm + 2, alarm + 400);
+}
+
+// gate record words: written by the commit, holding the access address and steady while it waits
+std::vector<size_t> record_words(Run &run, const std::vector<size_t> &candidates, const DesignState::Snapshot &before,
+                                 uint32_t address) {
+  DesignState::Snapshot after = run.state.snapshot(candidates);
+  run.bench.run(10);
+  std::vector<size_t> moving = changed_words(after, run.state.snapshot(candidates), candidates);
+  std::vector<size_t> found;
+  for (size_t i : changed_words(before, after, candidates)) {
+    if (std::find(moving.begin(), moving.end(), i) != moving.end()) continue;
+    const std::vector<uint32_t> &data = after[i];
+    bool holds = false;
+    int width = run.state.words[i].width;
+    for (int shift = 0; shift + 32 <= width && !holds; shift++) {
+      uint64_t low = data[shift / 32] >> (shift % 32);
+      if (shift % 32 && shift / 32 + 1 < int(data.size())) low |= uint64_t(data[shift / 32 + 1]) << (32 - shift % 32);
+      holds = uint32_t(low) == address;
+    }
+    if (holds) found.push_back(i);
+  }
+
+  // the record by the name its storage has in the hierarchy, then by its codeword width
+  std::stable_sort(found.begin(), found.end(), [&](size_t a, size_t b) {
+    auto rank = [&](size_t i) {
+      const StorageWord &word = run.state.words[i];
+      return (word.name.find("rec") != std::string::npos ? 2 : 0) + (word.width == 72 ? 1 : 0);
+    };
+    return rank(a) > rank(b);
+  });
+  return found;
+}
+
+void record_case(Bench &bench, bool mismatch) {
+  Run run(bench);
+  if (!run.start(kModeSlowLoads)) return;
+  run.state.collect();
+  std::vector<size_t> candidates;
+  for (size_t i = 0; i < run.state.words.size(); i++) {
+    const StorageWord &word = run.state.words[i];
+    if (word.width >= 39 && word.depth < 1024 && word.depth != 64 && word.depth != 256) candidates.push_back(i);
+  }
+  DesignState::Snapshot before = run.state.snapshot(candidates);
+
+  // first slow load: committed, then its record words are known
+  size_t axi = run.watch->axi_requests;
+  run.run_until([&] { return run.watch->axi_requests > axi; }, 20000, "the first slow load on AXI");
+  bench.run(2);
+  std::vector<size_t> first = record_words(run, candidates, before, kSlowBase);
+  if (first.empty()) {
+    fail("vpi: no gate record word holding 0x%08x found", kSlowBase);
+    return;
+  }
+  std::map<size_t, std::vector<uint32_t>> saved;
+  for (size_t i : first) saved[i] = run.state.read(i);
+
+  // second slow load, changed or flipped while it waits for its response
+  if (mismatch) {
+    before = run.state.snapshot(candidates);
+    axi = run.watch->axi_requests;
+    run.run_until([&] { return run.watch->axi_requests > axi; }, 20000, "the second slow load on AXI");
+    bench.run(2);
+    std::vector<size_t> second = record_words(run, candidates, before, kSlowBase + 8);
+    size_t copied = 0;
+    for (size_t i : second)
+      if (saved.count(i)) {
+        run.state.write(i, saved[i]);
+        copied++;
+      }
+    if (!copied) {
+      fail("vpi: the second record does not reuse the words of the first");
+      return;
+    }
+    note("%zu record words of the first load written over the second, first %s", copied,
+         run.state.words[second[0]].name.c_str());
+    Recovery::Request stale;
+    stale.address = kSlowBase;
+    stale.size = 3;
+    run.model().replace_record(stale);
+  } else {
+    // a net that follows the storage snaps back at once, so the first word that keeps the flip is stored
+    size_t stored = run.state.words.size();
+    for (size_t i : first) {
+      std::vector<uint32_t> old = run.state.read(i);
+      run.state.flip(i, 0);
+      run.state.flip(i, 1);
+      bench.top()->eval();
+      if (run.state.read(i) != old) {
+        stored = i;
+        break;
+      }
+    }
+    if (stored == run.state.words.size()) {
+      fail("vpi: none of the %zu words holding the address keeps a flip", first.size());
+      return;
+    }
+    const StorageWord &word = run.state.words[stored];
+    note("two bits flipped in %s of %d bits, %zu words hold the address", word.name.c_str(), word.width, first.size());
+    run.model().flip_record(2);
+  }
+  bench.run(10);
+  if (!run.alarm()) return;
+  uint64_t alarm = run.alarm_cycle();
+  if (!run.model().rollbacks().back().record_armed) fail("the model did not arm the record for the rollback target");
+  run.run_until([&] { return bench.safe_state_seen(); }, 2000, "the escalation");
+  if (mismatch)
+    run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbMismatch), "changed gate record", alarm + 2, alarm + 1200);
+  else
+    run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "uncorrectable gate record", alarm + 2,
+                          alarm + 1200);
+}
+
+void record_uncorrectable(Bench &bench) { record_case(bench, false); }
+void record_mismatch(Bench &bench) { record_case(bench, true); }
+
+// A replay entry overwritten by the codeword its row held two turns of the log earlier. Log
+// positions count modulo twice the depth, so that codeword is valid for the row and position.
+void replay_mismatch(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover, 1200)) return;
+  run.state.collect();
+  std::vector<size_t> rows = run.state.arrays_of_depth(64);
+  if (rows.empty()) {
+    fail("vpi: no array of 64 words found for the replay log");
+    return;
+  }
+  std::map<size_t, std::vector<std::vector<uint32_t>>> history;
+  for (size_t i : rows) history[i].push_back(run.state.read(i));
+  size_t turned = 0;
+  bench.monitors.push_back([&] {
+    for (size_t i : rows) {
+      std::vector<uint32_t> now = run.state.read(i);
+      if (now == history[i].back()) continue;
+      history[i].push_back(now);
+      if (history[i].size() > 4) history[i].erase(history[i].begin());
+      if (history[i].size() == 4) turned++;
+    }
+  });
+  run.run_until([&] { return turned >= 64; }, 400000, "two full turns of the replay log");
+  std::vector<size_t> fresh = fresh_words(run, rows, 60);
+  size_t pick = rows.size();
+  for (size_t i : fresh)
+    if (history[i].size() >= 3 && history[i][history[i].size() - 3] != history[i].back()) {
+      pick = i;
+      break;
+    }
+  if (pick == rows.size()) {
+    fail("vpi: no replay row with an entry of two turns earlier found (%zu rows changed)", fresh.size());
+    return;
+  }
+  note("replay row %s[%zu] set back to its entry of two turns earlier", run.state.words[pick].name.c_str(),
+       run.state.words[pick].row);
+  run.state.write(pick, history[pick][history[pick].size() - 3]);
+  Recovery::ReplayEntry stale;
+  stale.kind = Recovery::kRetire;
+  stale.csr = 0xC01;
+  run.model().replace_replay(0, stale);
+  if (!run.alarm()) return;
+  uint64_t alarm = run.alarm_cycle();
+  run.run_until([&] { return bench.safe_state_seen(); }, 2000, "the escalation");
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbMismatch), "replay entry of two turns earlier",
+                        alarm + 2, alarm + 2000);
+}
+
+// a functional reset in the middle of a rollback
+void rst_in_rollback(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
+  bench.run(200);
+  if (!run.alarm()) return;
+  run.run_until([&] { return !run.watch->flushes.empty(); }, 2000, "the flush");
+  bench.run(3);
+  if (!run.model().in_rollback()) fail("rollback over before the reset");
+  note("rst_n asserted in cycle %lu, alarm in cycle %lu, flush in cycle %lu", bench.cycle(), run.alarm_cycle(),
+       run.watch->flushes.back());
+  bench.rst_assert();
+  bench.run(6);
+  bench.rst_release();
+  uint64_t release = bench.cycle();
+  auto edge = bench.burst({{false, reg(kStatus), 0, 0xF}, {false, reg(kStatus), 0, 0xF}}, release + 1);
+  if (!edge[0].error) fail("STATUS read in cycle %lu, before the functional domain leaves reset, was served", release + 1);
+  if (edge[1].error || !(edge[1].data & (1u << 5)))
+    fail("STATUS in the first cycle after the functional reset is 0x%08x%s, expected served with SAFE_STATE",
+         edge[1].data, edge[1].error ? " PSLVERR" : "");
+  uint32_t status = bench.read(reg(kFaultStatus));
+  if (!(status & bit(cw_tlm::kFaultRbInterrupted))) fail("FAULT_STATUS 0x%05x without RB_INTERRUPTED", status);
+  bench.check_read(reg(kFaultStatus), "FAULT_STATUS after the interrupted rollback");
+  bench.check_read(reg(kFaultFirst), "FAULT_FIRST after the interrupted rollback");
+  if (!bench.top()->safe_state) fail("safe_state low after an interrupted rollback");
+
+  // sticky through a second functional reset, cleared by software alone
+  bench.rst_assert();
+  bench.run(6);
+  bench.rst_release();
+  bench.run(6);
+  if (!(bench.read(reg(kFaultStatus)) & bit(cw_tlm::kFaultRbInterrupted))) fail("RB_INTERRUPTED lost in a functional reset");
+  bench.check_write(reg(kFaultStatus), bit(cw_tlm::kFaultRbInterrupted), "clear RB_INTERRUPTED");
+  bench.run(2);
+  if (bench.read(reg(kFaultStatus)) & bit(cw_tlm::kFaultRbInterrupted)) fail("RB_INTERRUPTED not cleared by software");
+  if (!bench.top()->safe_state) fail("safe_state left with RB_INTERRUPTED cleared");
+
+  // the cores stay halted after RUN
+  uint64_t retired = run.watch->retirements, axi = bench.axi().log().size();
+  bench.start();
+  bench.run(1000);
+  if (run.watch->retirements != retired || bench.axi().log().size() != axi)
+    fail("cores ran in the safe state after the functional reset");
+}
+
+// a power-on reset in the middle of a rollback leaves nothing behind
+void por_in_rollback(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
+  bench.run(200);
+  if (!run.alarm()) return;
+  run.run_until([&] { return !run.watch->flushes.empty(); }, 2000, "the flush");
+  bench.run(3);
+  bench.por_assert();
+  bench.run(6);
+  bench.por_release();
+  uint64_t release = bench.cycle();
+  Bench::Result early = bench.access(false, reg(kFaultStatus), 0, 0xF, release + 2);
+  if (early.error || early.data) fail("FAULT_STATUS in the first cycle of the power-on domain is 0x%08x%s", early.data,
+                                      early.error ? " PSLVERR" : "");
+  for (uint32_t offset : {kFaultStatus, kFaultFirst, kLastRecovery, kRollbackCount, kAlarmCount, kStatus})
+    bench.check_read(reg(offset), "after power-on reset in a rollback");
+  if (bench.top()->safe_state) fail("safe_state after power-on reset");
+
+  // the program runs again, its core register access included
+  bench.wait_init();
+  bench.axi().clear_end();
+  bench.clear_divergence();
+  if (!boot_program(bench, kModeRegister)) return;
+  run.run_until([&] { return bench.axi().end_seen(); }, 100000, "the end of the program after the reset");
+  if (read_dtcm(bench, "result", 0) != 0x1234) fail("core register access after the reset read 0x%08x",
+                                                    read_dtcm(bench, "result", 0));
+  if (bench.safe_state_seen()) fail("safe_state after the rerun");
+}
+
+// Escalation rule 2 has no test. The unwind of a full undo log at one entry a cycle with the restore
+// beside it takes about 270 cycles, a divide in flight delays the flush by at most about 66, and a
+// wait for a committed response is not counted, so no sequence at the ports passes the 400-cycle limit.
+Register rb_recovered("rb_recovered", recovered, 2000000);
+Register rb_reaction_expiry("rb_reaction_expiry", reaction_expiry, 400000);
+Register rb_window_rollback("rb_window_rollback", window_rollback, 400000);
+Register rb_window_replay("rb_window_replay", window_replay, 400000);
+Register rb_window_after_replay("rb_window_after_replay", window_after_replay, 400000);
+Register rb_undo_uncorrectable("rb_undo_uncorrectable", undo_uncorrectable, 400000);
+Register rb_replay_uncorrectable("rb_replay_uncorrectable", replay_uncorrectable, 400000);
+Register rb_buffer_uncorrectable("rb_buffer_uncorrectable", buffer_uncorrectable, 400000);
+Register rb_record_uncorrectable("rb_record_uncorrectable", record_uncorrectable, 400000);
+Register rb_replay_mismatch("rb_replay_mismatch", replay_mismatch, 1000000);
+Register rb_record_mismatch("rb_record_mismatch", record_mismatch, 400000);
+Register rb_rst_interrupted("rb_rst_interrupted", rst_in_rollback, 400000);
+Register rb_por_interrupted("rb_por_interrupted", por_in_rollback, 400000);
+
+}  // namespace
