@@ -15,7 +15,7 @@ all: ci
 CI_JOBS ?= 4
 
 ci:
-	$(MAKE) --no-print-directory -j$(CI_JOBS) -Otarget lint elab test formal mutants
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget lint elab test formal mutants
 
 lint:
 	python3 dv/tests/check_regs_header.py

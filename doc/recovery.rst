@@ -334,7 +334,9 @@ validated checkpoint.
    * - 1
      - T
      - The alarm is high. The gate drops every access that has not been
-       committed. The shadow and the recorder stop. A tapped checkpoint that
+       committed, and every access presented until the resume, because the
+       halted core still drains into the gate. The shadow and the recorder
+       stop. A tapped checkpoint that
        awaits validation becomes invalid, and reserved replay entries of
        unverified events are released. The main core is halted, and the
        controller pulses its flush (``ctl_flush``) once the core reports

@@ -241,6 +241,7 @@ module cw_dcls_top (
   wire cmp_alarm;
   wire gate_cmp_armed;
   wire gate_cmp_alarm;
+  wire gate_drop_alarm;
   wire cmp_pair_fault;
   wire cmp_selftest_fault;
   wire cmp_selftest_busy;
@@ -477,6 +478,11 @@ module cw_dcls_top (
   assign cmp_alarm_event = cmp_alarm & ~cmp_alarm_q;
 
   assign core_parked = gate_dev_parked | (main_dmem_req_valid & ~main_dmem_req_ready);
+
+  // the alarm drop lasts while the rollback holds the cores. a device access that reaches the
+  // gate after the alarm cycle could never be compared, because the comparators stay masked
+  // until the resume, so it must be dropped and parked for the flush instead of left waiting.
+  assign gate_drop_alarm = gate_cmp_alarm | rb_halt;
 
   // both tcms and their routing
   cw_tcm_pair u_mem (
@@ -759,7 +765,7 @@ module cw_dcls_top (
       .core1_dev_rsp_rdata (core1_dev_rsp_rdata),
       .core1_dev_rsp_err   (core1_dev_rsp_err),
       .cmp_armed           (gate_cmp_armed),
-      .cmp_alarm           (gate_cmp_alarm),
+      .cmp_alarm           (gate_drop_alarm),
       .gate_ckpt_req       (gate_ckpt_req),
       .gate_ckpt_done      (gate_ckpt_done),
       .gate_ckpt_tag       (gate_ckpt_tag),

@@ -10,6 +10,8 @@ module cw_top_chk (
     main_dmem_req_region,
     main_ctl_halt,
     rb_halt,
+    stat_rollback,
+    core_parked,
     flt_rb_interrupted,
     itcm_data_req_valid,
     dtcm_data_req_valid,
@@ -52,6 +54,8 @@ module cw_top_chk (
   input wire [CW_ADDR_W-CW_TCM_OFFSET_W-1:0] main_dmem_req_region;
   input wire main_ctl_halt;
   input wire rb_halt;
+  input wire stat_rollback;
+  input wire core_parked;
   input wire flt_rb_interrupted;
   input wire itcm_data_req_valid;
   input wire dtcm_data_req_valid;
@@ -181,6 +185,14 @@ module cw_top_chk (
   a_rollback_halts :
   assert property (@(posedge clk) disable iff (!func_rst_n) rb_halt |-> main_ctl_halt);
 
+  // nothing is compared before the resume, so a device access held by the halted core must be
+  // parked for the flush rather than left waiting at the gate
+  a_rollback_access_parked :
+  assert property (@(posedge clk) disable iff (!func_rst_n)
+      stat_rollback && rb_halt && main_dev_req_valid && !main_dev_rsp_valid && $past(
+      main_dev_req_valid && !main_dev_rsp_valid
+  ) |-> core_parked);
+
   // an interrupted rollback is recorded even while the functional domain is in reset
   a_interrupted_recorded :
   assert property (@(posedge clk) disable iff (!por_rst_n)
@@ -215,6 +227,8 @@ bind cw_dcls_top cw_top_chk u_top_chk (
     .main_dmem_req_region(main_dmem_req_addr[CW_ADDR_W-1:CW_TCM_OFFSET_W]),
     .main_ctl_halt       (main_ctl_halt),
     .rb_halt             (rb_halt),
+    .stat_rollback       (stat_rollback),
+    .core_parked         (core_parked),
     .flt_rb_interrupted  (flt_rb_interrupted),
     .itcm_data_req_valid (u_mem.itcm_data_req_valid),
     .dtcm_data_req_valid (u_mem.dtcm_data_req_valid),
