@@ -477,7 +477,11 @@ bool Recovery::recordable(const Event &event) const {
 }
 
 // the first instruction after the resume waits at the gate for a response committed before the alarm
-bool Recovery::record_wait() const { return answered_ && record_.outstanding; }
+bool Recovery::record_wait() const {
+  if (answered_) return record_.outstanding;
+  return presented_ && !committed_ && record_.exists && record_.outstanding && record_.before_rollback &&
+         !device_waiting(now_);
+}
 
 bool Recovery::device_waiting(uint64_t cycle) const {
   if (!presented_ || committed_ || !rollback_build_ || cycle < present_cycle_ + 4) return false;
@@ -562,11 +566,11 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
     rollback.first_retire_cycle = cycle;
     rollback.recovery_cycles = cycle - rollback.alarm_cycle - gate_wait_;
     last_recovery_ = rollback.recovery_cycles;
-    report(cycle, kFaultRecovered);
     if (record_armed_ && !(event.device && answered_)) {
       escalate(cycle, 10, "first event after the resume is not the recorded device access");
       return;
     }
+    report(cycle + 1, kFaultRecovered);
   }
   if (record_armed_ && event.device) record_armed_ = false;
   if (record_armed_ && event.kind != kRetire) {
@@ -672,8 +676,13 @@ void Recovery::tap(uint64_t cycle, uint64_t step, uint64_t mcycle) {
   advance(cycle);
   if (phase_ == kHalting) violation(cycle, "checkpoint tap during a rollback");
   if (tap_pending_) violation(cycle, "boundary while a tapped checkpoint awaits validation");
-  if (step == buffers_[newest_].step && buffers_[newest_].valid)
-    violation(cycle, "tap at the step count of the newest checkpoint, which must be reused");
+
+  // a boundary at the newest checkpoint still presents its tap, which is discarded
+  if (!tap_pending_ && step == buffers_[newest_].step && buffers_[newest_].valid) {
+    if (held_ && cycle - held_from_ + 1 > 8) violation(cycle, "checkpoint freeze longer than 8 cycles");
+    reuse(cycle, step);
+    return;
+  }
   if (step != next_step_) violation(cycle, "tap away from the next step count");
   tapped_ = Buffer();
   tapped_.step = step;

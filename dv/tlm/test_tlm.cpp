@@ -546,16 +546,18 @@ void rb_recovered_timing() {
   expect(rig.model().replay_active(), "replay not active before the horizon");
   uint64_t first = rig.cycle();
   rig.retire();
-  expect(rig.bits(bit(kFaultAlarm) | bit(kFaultRecovered)), "RECOVERED not set in the cycle after the first retirement");
-  expect(rig.island.fault_irq(), "fault_irq not raised by RECOVERED");
   expect(!(rig.island.value(kStatus) & 0x8) && (rig.island.value(kStatus) & 0x10), "STATUS after the first retirement");
+  expect(!(rig.island.fault_status() & bit(kFaultRecovered)), "RECOVERED set in F + 1, before its report");
+  rig.retire();
+  expect(rig.bits(bit(kFaultAlarm) | bit(kFaultRecovered)), "RECOVERED not set in F + 2");
+  expect(rig.island.fault_irq(), "fault_irq not raised by RECOVERED");
   expect(rig.island.value(kRollbackCount) == 1, "ROLLBACK_COUNT");
   expect(rig.island.value(kLastRecovery) == first - alarm, "LAST_RECOVERY is not F - T");
   expect(!rig.island.safe_state(), "safe state after a recovered rollback");
 
-  // the reaction timer expires REACT_TIMEOUT + 2 cycles after the report
+  // reported in F + 1, so REACTION is set REACT_TIMEOUT + 2 cycles later
   while (!rig.island.safe_state() && rig.cycle() < first + 100) rig.retire();
-  expect(rig.island.safe_state_cycle() == first + 50 + 2, "reaction timer did not expire at F + REACT_TIMEOUT + 2");
+  expect(rig.island.safe_state_cycle() == first + 1 + 50 + 2, "reaction timer did not expire at F + REACT_TIMEOUT + 3");
   expect(rig.island.fault_first() == bit(kFaultReaction), "FAULT_FIRST after the reaction timeout");
 
   // an acknowledge stops it

@@ -72,11 +72,34 @@ bool apply_flip(Bench &bench, const Flip &flip, Outcome &outcome) {
   return outcome.flipped;
 }
 
+// the flip of the previous run, undone before the next power-on
+struct PendingFlip {
+  bool active = false;
+  int core = 0;
+  size_t index = 0;
+  int bit = 0;
+};
+
+PendingFlip &pending_flip() {
+  static PendingFlip pending;
+  return pending;
+}
+
 // one run from power-on with the traffic program, one flip, and observation until the safe state
 Outcome flip_run(Bench &bench, Flip &flip, std::mt19937_64 &random, const std::function<void()> &before_run = nullptr,
                  uint64_t irq_at = 0) {
   Outcome outcome;
   bench.track_divergence(false);
+
+  // A net with a constant driver keeps a flipped value through por_n, so the bit is flipped
+  // back here. Doing it at the end of the run would flip a live flop of the recovered pair again
+  // while the caller still reads its registers.
+  PendingFlip &pending = pending_flip();
+  if (pending.active) {
+    bench.probes().flip(pending.core, pending.index, pending.bit);
+    bench.top()->eval();
+    pending.active = false;
+  }
   bench.power_on();
   bench.clear_divergence();
   boot_program(bench, kModeTraffic, [&] {
@@ -123,10 +146,8 @@ Outcome flip_run(Bench &bench, Flip &flip, std::mt19937_64 &random, const std::f
   outcome.safe = bench.safe_state_seen();
   outcome.safe_state = bench.safe_state_cycle();
 
-  // A net with a constant driver keeps a flipped value through por_n, so the bit is flipped
-  // back before the next run. Flops are reset by the next power-on anyway.
   const Probe &probe = bench.probes().state[flip.core][flip.index];
-  bench.probes().flip(flip.core, flip.index, flip.bit % probe.width);
+  pending = {true, flip.core, flip.index, flip.bit % probe.width};
   return outcome;
 }
 

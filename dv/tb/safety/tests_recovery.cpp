@@ -10,7 +10,7 @@ uint32_t read_dtcm(Bench &bench, const char *name, int index = 0);
 namespace {
 
 constexpr uint32_t kIterations = 600;
-constexpr uint32_t kReactTimeout = 3000;
+constexpr uint32_t kReactCycles = 3000;
 constexpr uint32_t kStatusRollback = 1u << 3;
 constexpr uint32_t kStatusReplay = 1u << 4;
 constexpr uint32_t kStatusSelftestBusy = 1u << 6;
@@ -67,7 +67,7 @@ struct Run {
     bool ok = boot_program(bench, mode, [&] {
       bench.set_word(program(), "iterations", iterations);
       bench.check_write(reg(kFaultIrqEn), 2, "setup");
-      bench.check_write(reg(kReactTimeout), kReactTimeout, "setup");
+      bench.check_write(reg(cw_tlm::kReactTimeout), kReactCycles, "setup");
       bench.check_write(reg(kCkptInterval), 256, "setup");
       if (before_run) before_run();
     });
@@ -240,7 +240,7 @@ void recovered(Bench &bench) {
     bench.check_write(reg(kFaultAck), 1, "FAULT_ACK");
     bench.check_write(reg(kFaultStatus), bit(cw_tlm::kFaultRecovered), "clear RECOVERED");
     run.run_until([&] { return !run.model().window_open(); }, 20000, "the end of the recovery window");
-    bench.run(kReactTimeout + 100);
+    bench.run(kReactCycles + 100);
     if (bench.safe_state_seen()) fail("safe_state in cycle %lu after an acknowledged recovery", bench.safe_state_cycle());
   }
 
@@ -262,10 +262,11 @@ void reaction_expiry(Bench &bench) {
   run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
   if (!run.alarm() || !run.wait_first_retirement()) return;
   uint64_t first = run.model().rollbacks().back().first_retire_cycle;
-  run.run_until([&] { return bench.safe_state_seen(); }, kReactTimeout + 100, "the reaction timeout");
-  if (bench.safe_state_cycle() != first + kReactTimeout + 2)
+  run.run_until([&] { return bench.safe_state_seen(); }, kReactCycles + 100, "the reaction timeout");
+  // RECOVERED is reported in the cycle after the first retirement
+  if (bench.safe_state_cycle() != first + 1 + kReactCycles + 2)
     fail("safe_state in cycle %lu, expected %lu (REACTION two cycles after the timeout)", bench.safe_state_cycle(),
-         first + kReactTimeout + 2);
+         first + 1 + kReactCycles + 2);
   bench.run(4);
   bench.check_read(reg(kFaultStatus), "FAULT_STATUS after the reaction timeout");
   bench.check_read(reg(kFaultFirst), "FAULT_FIRST after the reaction timeout");
@@ -452,6 +453,49 @@ std::vector<size_t> record_words(Run &run, const std::vector<size_t> &candidates
   return found;
 }
 
+// Column of data bit i in the SECDED code of the record words: the weight-3 check patterns in
+// ascending order, then a rotating 0x1f. The code is linear, so changing data bits flips the
+// check byte by the XOR of their columns and the codeword stays valid with its own tag.
+uint32_t secded_column(int bit) {
+  int index = 0;
+  for (uint32_t value = 0; value < 256; value++)
+    if (__builtin_popcount(value) == 3 && index++ == bit) return value;
+  uint32_t pattern = 0x1F;
+  for (int i = index; i < bit; i++) pattern = ((pattern << 1) | (pattern >> 7)) & 0xFF;
+  return pattern;
+}
+
+// moves the address field of a stored record request word from one address to another
+bool retarget_record_word(Run &run, size_t word, uint32_t from, uint32_t to) {
+  const StorageWord &storage = run.state.words[word];
+  if (storage.name.size() < 2 || storage.name.compare(storage.name.size() - 2, 2, "_q") != 0) return false;
+  std::string check_name = storage.name.substr(0, storage.name.size() - 2) + "_check_q";
+  size_t check = run.state.words.size();
+  for (size_t i = 0; i < run.state.words.size(); i++)
+    if (run.state.words[i].name == check_name && run.state.words[i].width == 8) check = i;
+  if (check == run.state.words.size()) return false;
+  std::vector<uint32_t> data = run.state.read(word);
+  int shift = -1;
+  for (int at = 0; at + 32 <= storage.width && at + 32 <= 64 && shift < 0; at++) {
+    uint64_t low = data[at / 32] >> (at % 32);
+    if (at % 32 && at / 32 + 1 < int(data.size())) low |= uint64_t(data[at / 32 + 1]) << (32 - at % 32);
+    if (uint32_t(low) == from) shift = at;
+  }
+  if (shift < 0) return false;
+  std::vector<uint32_t> code = run.state.read(check);
+  uint32_t delta = from ^ to;
+  for (int i = 0; i < 32; i++) {
+    if (!(delta >> i & 1)) continue;
+    int bit = shift + i;
+    data[bit / 32] ^= 1u << (bit % 32);
+    code[0] ^= secded_column(bit);
+  }
+  run.state.write(word, data);
+  run.state.write(check, code);
+  run.bench.top()->eval();
+  return true;
+}
+
 void record_case(Bench &bench, bool mismatch) {
   Run run(bench);
   if (!run.start(kModeSlowLoads)) return;
@@ -482,18 +526,18 @@ void record_case(Bench &bench, bool mismatch) {
     run.run_until([&] { return run.watch->axi_requests > axi; }, 20000, "the second slow load on AXI");
     bench.run(2);
     std::vector<size_t> second = record_words(run, candidates, before, kSlowBase + 8);
-    size_t copied = 0;
+    size_t changed = run.state.words.size();
     for (size_t i : second)
-      if (saved.count(i)) {
-        run.state.write(i, saved[i]);
-        copied++;
+      if (saved.count(i) && retarget_record_word(run, i, kSlowBase + 8, kSlowBase)) {
+        changed = i;
+        break;
       }
-    if (!copied) {
-      fail("vpi: the second record does not reuse the words of the first");
+    if (changed == run.state.words.size()) {
+      fail("vpi: no record word of the second load with a separate check word found");
       return;
     }
-    note("%zu record words of the first load written over the second, first %s", copied,
-         run.state.words[second[0]].name.c_str());
+    note("address of the second record set to that of the first, tag and check bits kept consistent, in %s",
+         run.state.words[changed].name.c_str());
     Recovery::Request stale;
     stale.address = kSlowBase;
     stale.size = 3;
