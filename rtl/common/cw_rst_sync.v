@@ -19,6 +19,9 @@ module cw_rst_sync (
   output reg func_rst_n;
 
   wire func_request_n;
+  // the reset state as seen by the next-state logic; func_rst_n drives the whole functional
+  // reset tree and feeds no logic here, so its fanout never reaches this flop's input
+  reg func_run_q;
 
   // por_n clears both synchronizers at once, so it also asserts the functional reset
   // without waiting for the clock
@@ -47,10 +50,12 @@ module cw_rst_sync (
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       func_quiesce <= 1'b1;
+      func_run_q   <= 1'b0;
       func_rst_n   <= 1'b0;
     end else begin
       func_quiesce <= ~func_request_n;
-      func_rst_n   <= func_rst_n ? ~func_quiesce : func_request_n;
+      func_run_q   <= func_run_q ? ~func_quiesce : func_request_n;
+      func_rst_n   <= func_run_q ? ~func_quiesce : func_request_n;
     end
   end
 

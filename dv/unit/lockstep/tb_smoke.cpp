@@ -29,6 +29,7 @@ constexpr uint32_t kRegFaultFirst = 0x054;
 constexpr int kFaultAlarm = 2;
 constexpr int kFaultRecovered = 3;
 constexpr int kFaultAlarmFatal = 14;
+constexpr uint32_t kBuildSplit = 1u << 0;
 constexpr uint32_t kBuildRollback = 1u << 1;
 constexpr uint32_t kIdValue = 0x43570100;
 constexpr uint32_t kStatusInitDone = 1u << 0;
@@ -55,6 +56,7 @@ uint64_t cycle = 0;
 
 // set from the BUILD register: an alarm rolls back instead of entering the safe state
 bool rollback_build = false;
+bool split_build = false;
 
 void fail(const std::string &what) {
   if (failures < 30) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
@@ -362,7 +364,8 @@ void inject_alarm(Bench &bench, const std::string &label = "alarm run", std::fun
     if (root->cw_dcls_top__DOT__cmp_alarm && !alarm_cycle) alarm_cycle = cycle;
     if (top.safe_state && !safe_cycle) safe_cycle = cycle;
     bench.tick();
-    if (i == 4) bench.context().assertOn(true);
+    // a forced net breaks the invariants of the checkers for the rest of the run
+    if (i == 4 && !force) bench.context().assertOn(true);
   }
   if (force) force(false);
   if (rollback_build)
@@ -504,8 +507,9 @@ void watchdog_safe_state(Bench &bench) {
               checked);
 }
 
-// split mode is not built, so a set MODE.SPLIT must leave the island in lockstep
-void split_ignored(Bench &bench) {
+// with split mode built, MODE.SPLIT takes effect at RUN and the comparators stay quiet; the
+// build without it reads MODE as 0 and stays in lockstep
+void split_mode(Bench &bench) {
   power_on(bench);
   bool slverr = false;
   bench.apb(true, kApbRegs + kRegMode, 1, &slverr);
@@ -513,8 +517,16 @@ void split_ignored(Bench &bench) {
   uint32_t status = bench.apb(false, kApbRegs + kRegStatus, 0);
   std::printf("split: MODE write %s, MODE reads %u, STATUS.SPLIT reads %u\n", slverr ? "refused" : "taken", mode,
               (status & kStatusSplit) ? 1u : 0u);
-  run_program(bench, "run with MODE.SPLIT written");
-  inject_alarm(bench, "alarm with MODE.SPLIT written");
+  if (!split_build) {
+    if (mode != 0) fail("MODE reads " + std::to_string(mode) + " in the build without split mode");
+    run_program(bench, "run with MODE.SPLIT written");
+    inject_alarm(bench, "alarm with MODE.SPLIT written");
+    return;
+  }
+  if (mode != 1 || !(status & kStatusSplit)) fail("MODE.SPLIT not taken in a build with split mode");
+  run_program(bench, "core 0 run in split mode");
+  uint32_t faults = bench.apb(false, kApbRegs + kRegFaultStatus, 0);
+  if (faults & (1u << kFaultAlarm)) fail("alarm raised in split mode, FAULT_STATUS " + std::to_string(faults));
 }
 
 }  // namespace
@@ -551,6 +563,7 @@ int main(int argc, char **argv) {
   if (id != kIdValue) fail("ID reads " + std::to_string(id));
   if (build != expected_build) fail("BUILD reads " + std::to_string(build));
   rollback_build = (expected_build & kBuildRollback) != 0;
+  split_build = (expected_build & kBuildSplit) != 0;
 
   uint32_t selftest = bench.apb(false, kApbRegs + kRegSelftestStatus, 0);
   if (!(selftest & kSelftestBootDone) || (selftest & kSelftestFail)) fail("boot self-test not passed");
@@ -596,7 +609,7 @@ int main(int argc, char **argv) {
   // later checks start from their own power-on reset
   stuck_compare_nets(bench);
   watchdog_safe_state(bench);
-  split_ignored(bench);
+  split_mode(bench);
   std::printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
