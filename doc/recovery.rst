@@ -343,8 +343,9 @@ validated checkpoint.
        idle (``stat_idle``, see `Pipeline timing`_), or after four halted
        cycles while the core presents a device access that the gate will not
        answer before the flush (one dropped by the alarm, or a committed one
-       whose response is still outstanding). The horizon and the target are
-       latched.
+       whose response is still outstanding), and after seven halted cycles
+       in any case, because a flipped pipeline flop can keep the core from
+       ever reporting idle. The horizon and the target are latched.
    * - 2
      - T+1
      - ``FAULT_STATUS.ALARM`` and ``STATUS.ROLLBACK`` are set.

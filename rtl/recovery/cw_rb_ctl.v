@@ -92,6 +92,10 @@ module cw_rb_ctl (
   // flush goes ahead after this many halted cycles
   localparam [DRAIN_W-1:0] PARK_CYCLES = 3'd4;
 
+  // a flipped pipeline flop can keep the core from ever reporting idle; every accepted tcm
+  // access has completed by then, so the flush goes ahead regardless
+  localparam [DRAIN_W-1:0] FLUSH_LIMIT = 3'd7;
+
   // restore words are decoded in the top, the checker copy two cycles later through the skew
   localparam [DRAIN_W-1:0] DECODE_CYCLES = 3'd4;
 
@@ -352,10 +356,11 @@ module cw_rb_ctl (
         end
         ST_HALT: begin
           if (!flushed_q) begin
-            if (delay_q != PARK_CYCLES) begin
+            if (delay_q != FLUSH_LIMIT) begin
               delay_q <= delay_q + 1'b1;
             end
-            if (main_stat_idle || (core_parked && (delay_q == PARK_CYCLES))) begin
+            if (main_stat_idle || (core_parked && (delay_q >= PARK_CYCLES)) ||
+                (delay_q == FLUSH_LIMIT)) begin
               rb_flush  <= 1'b1;
               flushed_q <= 1'b1;
               delay_q   <= DRAIN_CYCLES;
