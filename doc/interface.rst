@@ -1450,6 +1450,8 @@ in the status lane. It is high when no memory access is in flight and no
 instruction past decode can still complete. A ``wfi`` that is waiting, an
 input read held by the replay log, and a trap held back by a halt or a
 checkpoint freeze, count as idle.
+The WFI status (``stat_wfi``) is high in every cycle in which a ``wfi`` is
+in the memory stage, which is where it waits.
 
 State signature
 ~~~~~~~~~~~~~~~

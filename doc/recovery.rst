@@ -386,9 +386,20 @@ Recovery time
 ~~~~~~~~~~~~~
 
 The recovery time is the number of cycles from the alarm cycle T to the first
-retirement after the resume F, not counting the cycles in which that first
-instruction waits at the gate for the response of an access committed before
-the alarm. That wait is bounded by ``BUS_TIMEOUT``. ``LAST_RECOVERY`` holds
+retirement after the resume F, not counting the cycles in which the main core
+waits after the resume for an event outside the island. These are the cycles
+in which
+
+* a device access has passed its compare and checkpoint wait and waits for a
+  bus response, whether it is answered from the record, has been issued, or is
+  held because the bus is still busy with an access committed before the
+  alarm, up to the cycle in which the response is returned to the core, and
+* a ``wfi`` waits for an interrupt or debug request after replay has ended
+  (the main core's WFI status ``stat_wfi`` is high).
+
+A device wait is bounded by ``BUS_TIMEOUT``. A ``wfi`` wait lasts as long as
+the program's own interrupt sources leave it, as it would without the fault,
+and the watchdog covers a core that is never woken. ``LAST_RECOVERY`` holds
 the recovery time of the most recent completed rollback, counted the same way.
 
 The recovery time is at most 400 cycles with a full undo log of 256 entries.
