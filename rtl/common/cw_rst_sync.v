@@ -19,9 +19,12 @@ module cw_rst_sync (
   output reg func_rst_n;
 
   wire func_request_n;
-  // the reset state as seen by the next-state logic; func_rst_n drives the whole functional
-  // reset tree and feeds no logic here, so its fanout never reaches this flop's input
-  reg func_run_q;
+  wire func_run_next;
+
+  // inverted copy of the reset state for the next-state logic, so func_rst_n, which drives the
+  // whole functional reset tree, feeds no logic here. an equal copy would be merged back into
+  // func_rst_n by synthesis and put the tree's fanout on this feedback path.
+  reg  func_hold_q;
 
   // por_n clears both synchronizers at once, so it also asserts the functional reset
   // without waiting for the clock
@@ -47,15 +50,17 @@ module cw_rst_sync (
   // rst_n alone is taken through the synchronizer in both directions: quiesce is
   // raised one cycle before the reset flop clears, so no sram access or
   // power-on capture is cut by the asynchronous clear
+  assign func_run_next = func_hold_q ? func_request_n : ~func_quiesce;
+
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       func_quiesce <= 1'b1;
-      func_run_q   <= 1'b0;
+      func_hold_q  <= 1'b1;
       func_rst_n   <= 1'b0;
     end else begin
       func_quiesce <= ~func_request_n;
-      func_run_q   <= func_run_q ? ~func_quiesce : func_request_n;
-      func_rst_n   <= func_run_q ? ~func_quiesce : func_request_n;
+      func_hold_q  <= ~func_run_next;
+      func_rst_n   <= func_run_next;
     end
   end
 
