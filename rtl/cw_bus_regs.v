@@ -77,12 +77,12 @@ module cw_bus_regs (
     gate_ckpt_done,
     gate_ckpt_tag,
     gate_ckpt_wait,
+    gate_rsp_wait,
     gate_dev_parked,
     gate_rec_retire,
     gate_replay_arm,
     gate_replay_tag,
     gate_replay_armed,
-    gate_replay_wait,
     gate_replay_mismatch,
     gate_rec_valid,
     gate_rec_tag,
@@ -251,12 +251,12 @@ module cw_bus_regs (
   input wire gate_ckpt_done;
   input wire [CW_CKPT_TAG_W-1:0] gate_ckpt_tag;
   output wire gate_ckpt_wait;
+  output wire gate_rsp_wait;
   output wire gate_dev_parked;
   input wire gate_rec_retire;
   input wire gate_replay_arm;
   input wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   output wire gate_replay_armed;
-  output wire gate_replay_wait;
   output wire gate_replay_mismatch;
   output wire gate_rec_valid;
   output wire [CW_CKPT_TAG_W-1:0] gate_rec_tag;
@@ -437,9 +437,9 @@ module cw_bus_regs (
       .gate_replay_arm     (gate_replay_arm),
       .gate_replay_tag     (gate_replay_tag),
       .gate_replay_armed   (gate_replay_armed),
-      .gate_replay_wait    (gate_replay_wait),
       .gate_replay_mismatch(gate_replay_mismatch),
       .gate_ckpt_wait      (gate_ckpt_wait),
+      .gate_rsp_wait       (gate_rsp_wait),
       .gate_dev_parked     (gate_dev_parked),
       .gate_rec_retire     (gate_rec_retire),
       .rec_valid           (gate_rec_valid),
@@ -484,9 +484,9 @@ module cw_bus_regs (
       /* verilator lint_off UNUSEDSIGNAL */
       // no recovery unit follows core 1
       wire gate1_ckpt_wait;
+      wire gate1_rsp_wait;
       wire gate1_dev_parked;
       wire gate1_replay_armed;
-      wire gate1_replay_wait;
       wire gate1_replay_mismatch;
       wire gate1_rec_valid;
       wire gate1_rec_done;
@@ -527,9 +527,9 @@ module cw_bus_regs (
           .gate_replay_arm     (1'b0),
           .gate_replay_tag     ({CW_CKPT_TAG_W{1'b0}}),
           .gate_replay_armed   (gate1_replay_armed),
-          .gate_replay_wait    (gate1_replay_wait),
           .gate_replay_mismatch(gate1_replay_mismatch),
           .gate_ckpt_wait      (gate1_ckpt_wait),
+          .gate_rsp_wait       (gate1_rsp_wait),
           .gate_dev_parked     (gate1_dev_parked),
           .gate_rec_retire     (1'b0),
           .rec_valid           (gate1_rec_valid),

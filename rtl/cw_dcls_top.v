@@ -223,6 +223,7 @@ module cw_dcls_top (
   wire [CW_TRAP_KIND_W-1:0] main_ret_trap_kind;
   wire [CW_CAUSE_W-1:0] main_ret_trap_cause;
   wire main_stat_idle;
+  wire main_stat_wfi;
   wire main_ckpt_hold;
   wire main_ckpt_tap_valid;
   wire [CW_TAP_W-1:0] main_ckpt_tap_data;
@@ -287,7 +288,7 @@ module cw_dcls_top (
   wire gate_replay_arm;
   wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   wire gate_replay_armed;
-  wire gate_replay_wait;
+  wire gate_rsp_wait;
   wire gate_replay_mismatch;
   wire gate_rec_valid;
   wire [CW_CKPT_TAG_W-1:0] gate_rec_tag;
@@ -412,6 +413,7 @@ module cw_dcls_top (
       .main_ret_trap_kind   (main_ret_trap_kind),
       .main_ret_trap_cause  (main_ret_trap_cause),
       .main_stat_idle       (main_stat_idle),
+      .main_stat_wfi        (main_stat_wfi),
       .main_ckpt_hold       (main_ckpt_hold),
       .main_ckpt_tap_valid  (main_ckpt_tap_valid),
       .main_ckpt_tap_data   (main_ckpt_tap_data),
@@ -571,6 +573,7 @@ module cw_dcls_top (
           .main_ret_trap_kind   (main_ret_trap_kind),
           .main_ret_trap_cause  (main_ret_trap_cause),
           .main_stat_idle       (main_stat_idle),
+          .main_stat_wfi        (main_stat_wfi),
           .main_ckpt_hold       (main_ckpt_hold),
           .main_ckpt_tap_valid  (main_ckpt_tap_valid),
           .main_ckpt_tap_data   (main_ckpt_tap_data),
@@ -609,8 +612,8 @@ module cw_dcls_top (
           .gate_replay_arm      (gate_replay_arm),
           .gate_replay_tag      (gate_replay_tag),
           .gate_replay_armed    (gate_replay_armed),
-          .gate_replay_wait     (gate_replay_wait),
           .gate_replay_mismatch (gate_replay_mismatch),
+          .gate_rsp_wait        (gate_rsp_wait),
           .gate_rec_valid       (gate_rec_valid),
           .gate_rec_tag         (gate_rec_tag),
           .gate_rec_single      (gate_rec_single),
@@ -770,12 +773,12 @@ module cw_dcls_top (
       .gate_ckpt_done      (gate_ckpt_done),
       .gate_ckpt_tag       (gate_ckpt_tag),
       .gate_ckpt_wait      (gate_ckpt_wait),
+      .gate_rsp_wait       (gate_rsp_wait),
       .gate_dev_parked     (gate_dev_parked),
       .gate_rec_retire     (gate_rec_retire),
       .gate_replay_arm     (gate_replay_arm),
       .gate_replay_tag     (gate_replay_tag),
       .gate_replay_armed   (gate_replay_armed),
-      .gate_replay_wait    (gate_replay_wait),
       .gate_replay_mismatch(gate_replay_mismatch),
       .gate_rec_valid      (gate_rec_valid),
       .gate_rec_tag        (gate_rec_tag),
@@ -837,6 +840,7 @@ module cw_dcls_top (
     main_ret_trap_kind,
     main_ret_trap_cause,
     main_stat_idle,
+    main_stat_wfi,
     main_ckpt_hold,
     main_ckpt_tap_valid,
     main_ckpt_tap_data,
@@ -854,7 +858,7 @@ module cw_dcls_top (
     gate_ckpt_wait,
     core_parked,
     gate_replay_armed,
-    gate_replay_wait,
+    gate_rsp_wait,
     gate_replay_mismatch,
     gate_rec_valid,
     gate_rec_tag,

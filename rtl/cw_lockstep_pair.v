@@ -57,6 +57,7 @@ module cw_lockstep_pair (
     main_ret_trap_kind,
     main_ret_trap_cause,
     main_stat_idle,
+    main_stat_wfi,
     main_ckpt_hold,
     main_ckpt_tap_valid,
     main_ckpt_tap_data,
@@ -192,6 +193,7 @@ module cw_lockstep_pair (
   output wire [CW_TRAP_KIND_W-1:0] main_ret_trap_kind;
   output wire [CW_CAUSE_W-1:0] main_ret_trap_cause;
   output wire main_stat_idle;
+  output wire main_stat_wfi;
   output wire main_ckpt_hold;
   output wire main_ckpt_tap_valid;
   output wire [CW_TAP_W-1:0] main_ckpt_tap_data;
@@ -329,7 +331,6 @@ module cw_lockstep_pair (
   wire [CW_XLEN-1:0] main_sig_value;
   wire [1:0] main_stat_priv;
   wire main_stat_debug_mode;
-  wire main_stat_wfi;
   wire [CW_XLEN-1:0] main_tap_fold;
 
   // checker core inputs, the main inputs two cycles late

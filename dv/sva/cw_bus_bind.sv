@@ -11,6 +11,7 @@ bind cw_gate cw_gate_chk u_gate_chk (
     .dev_req_wdata(dev_req_wdata),
     .dev_req_priv(dev_req_priv),
     .dev_rsp_valid(dev_rsp_valid),
+    .gate_rsp_wait(gate_rsp_wait),
     .reg_req_valid(reg_req_valid),
     .reg_req_ready(reg_req_ready),
     .reg_req_addr(reg_req_addr),

@@ -11,6 +11,7 @@ module cw_gate_chk (
     dev_req_wdata,
     dev_req_priv,
     dev_rsp_valid,
+    gate_rsp_wait,
     reg_req_valid,
     reg_req_ready,
     reg_req_addr,
@@ -47,6 +48,7 @@ module cw_gate_chk (
   input wire [CW_XLEN-1:0] dev_req_wdata;
   input wire dev_req_priv;
   input wire dev_rsp_valid;
+  input wire gate_rsp_wait;
   input wire reg_req_valid;
   input wire reg_req_ready;
   input wire [CW_REG_OFFSET_W-1:0] reg_req_addr;
@@ -182,6 +184,15 @@ module cw_gate_chk (
   a_rsp_after_compare :
   assert property (@(posedge clk) disable iff (!rst_n)
       dev_rsp_valid |-> (cfg_split || chk_pass_q));
+
+  // the response wait belongs to a presented access whose compare has passed
+  a_wait_presented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_rsp_wait |-> (dev_req_valid && !dev_rsp_valid && !chk_first));
+
+  a_wait_compared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_rsp_wait |-> (cfg_split || chk_pass_now));
   // verilog_format: on
 
 endmodule

@@ -1,9 +1,14 @@
-module cw_rb_ctl_chk (
+module cw_rb_ctl_chk #(
+    parameter COUNT_W = 10
+) (
     input wire clk,
     input wire rst_n,
     input wire cfg_active,
     input wire alarm,
     input wire cmp_mask,
+    input wire main_stat_wfi,
+    input wire replay_active,
+    input wire gate_rsp_wait,
     input wire rb_start,
     input wire rb_halt,
     input wire rb_flush,
@@ -22,7 +27,8 @@ module cw_rb_ctl_chk (
     input wire flt_rb_window,
     input wire flt_rb_limit,
     input wire flt_rb_mismatch,
-    input wire flt_log_uncorr
+    input wire flt_log_uncorr,
+    input wire [COUNT_W-1:0] count_q
 );
 
   `include "cw_params.vh"
@@ -75,17 +81,41 @@ module cw_rb_ctl_chk (
       (stat_recovery_cycles <= CW_RB_LIMIT));
   a_rollback_status :
   assert property (@(posedge clk) disable iff (!rst_n) stat_rollback |-> rb_halt || !cmp_mask);
+
+  // the count runs through the halt and stops while the resumed core waits for an outside event
+  a_halt_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_rollback && rb_halt |=> count_q == $past(
+      count_q
+  ) + 1'b1);
+  a_wait_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_rollback && !rb_halt && (gate_rsp_wait || (main_stat_wfi && !replay_active)) |=>
+      $stable(
+      count_q
+  ));
+  a_resume_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_rollback && !rb_halt && !gate_rsp_wait && !(main_stat_wfi && !replay_active) |=>
+      count_q == $past(
+      count_q
+  ) + 1'b1);
   a_unwind_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) unwind_done |-> !$past(unwind_done));
 
 endmodule
 
-bind cw_rb_ctl cw_rb_ctl_chk u_rb_ctl_chk (
+bind cw_rb_ctl cw_rb_ctl_chk #(
+    .COUNT_W(CW_RB_COUNT_W)
+) u_rb_ctl_chk (
     .clk(clk),
     .rst_n(rst_n),
     .cfg_active(cfg_active),
     .alarm(alarm),
     .cmp_mask(cmp_mask),
+    .main_stat_wfi(main_stat_wfi),
+    .replay_active(replay_active),
+    .gate_rsp_wait(gate_rsp_wait),
     .rb_start(rb_start),
     .rb_halt(rb_halt),
     .rb_flush(rb_flush),
@@ -104,5 +134,6 @@ bind cw_rb_ctl cw_rb_ctl_chk u_rb_ctl_chk (
     .flt_rb_window(flt_rb_window),
     .flt_rb_limit(flt_rb_limit),
     .flt_rb_mismatch(flt_rb_mismatch),
-    .flt_log_uncorr(flt_log_uncorr)
+    .flt_log_uncorr(flt_log_uncorr),
+    .count_q(count_q)
 );

@@ -12,7 +12,7 @@ module cw_recovery_chk (
     input wire rb_irq_holdoff,
     input wire replay_full,
     input wire gate_replay_armed,
-    input wire gate_replay_wait,
+    input wire gate_rsp_wait,
     input wire gate_ckpt_wait,
     input wire gate_ckpt_req,
     input wire gate_ckpt_done,
@@ -65,9 +65,9 @@ module cw_recovery_chk (
   a_replay_status :
   assert property (@(posedge clk) disable iff (!rst_n) stat_replay == rb_replay_active);
 
-  // the gate waits for its checkpoint or for the record, never both
+  // the gate waits for its checkpoint or for a response, never both
   a_gate_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) !(gate_ckpt_wait && gate_replay_wait));
+  assert property (@(posedge clk) disable iff (!rst_n) !(gate_ckpt_wait && gate_rsp_wait));
 
   // split mode: nothing but the gate answer
   a_split_quiet :
@@ -96,7 +96,7 @@ bind cw_recovery cw_recovery_chk u_recovery_chk (
     .rb_irq_holdoff(rb_irq_holdoff),
     .replay_full(replay_full),
     .gate_replay_armed(gate_replay_armed),
-    .gate_replay_wait(gate_replay_wait),
+    .gate_rsp_wait(gate_rsp_wait),
     .gate_ckpt_wait(gate_ckpt_wait),
     .gate_ckpt_req(gate_ckpt_req),
     .gate_ckpt_done(gate_ckpt_done),

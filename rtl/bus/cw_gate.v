@@ -21,9 +21,9 @@ module cw_gate (
     gate_replay_arm,
     gate_replay_tag,
     gate_replay_armed,
-    gate_replay_wait,
     gate_replay_mismatch,
     gate_ckpt_wait,
+    gate_rsp_wait,
     gate_dev_parked,
     gate_rec_retire,
     rec_valid,
@@ -119,11 +119,11 @@ module cw_gate (
   input wire gate_replay_arm;
   input wire [TAG_W-1:0] gate_replay_tag;
   output wire gate_replay_armed;
-  output wire gate_replay_wait;
   output wire gate_replay_mismatch;
 
   // rollback status
   output wire gate_ckpt_wait;
+  output wire gate_rsp_wait;
   output wire gate_dev_parked;
   input wire gate_rec_retire;
 
@@ -190,6 +190,7 @@ module cw_gate (
   wire gate_cmp_ok;
   wire gate_ckpt_ready;
   wire gate_bus_free;
+  wire gate_wait_passed;
   wire gate_commit;
   wire gate_replay_match;
   wire gate_to_replay;
@@ -226,6 +227,13 @@ module cw_gate (
   assign gate_ckpt_wait = (gate_state_q == ST_WAIT) && dev_req_valid && !gate_drop_now &&
       gate_cmp_ok && !gate_ckpt_ready;
   assign gate_dev_parked = dev_req_valid && ((gate_state_q == ST_DROP) || (gate_state_q == ST_BUSY));
+
+  // from the cycle an access has passed its compare and checkpoint wait until its response is
+  // returned: committing, held behind the bus, issued, or answered from the record
+  assign gate_wait_passed = (gate_state_q == ST_WAIT) && dev_req_valid && !gate_drop_now &&
+      gate_cmp_ok && gate_ckpt_ready;
+  assign gate_rsp_wait = gate_wait_passed ||
+      (dev_req_valid && ((gate_state_q == ST_BUSY) || (gate_state_q == ST_REPLAY)));
 
   // routing
   assign gate_in_regs = (gate_addr_q[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
@@ -454,7 +462,6 @@ module cw_gate (
           (rec_size == gate_size_q) && (rec_write == gate_write_q) &&
           (rec_priv == gate_priv_q) && (!gate_write_q || (rec_wdata == gate_wdata_q));
       assign gate_replay_armed = replay_armed_q;
-      assign gate_replay_wait = (gate_state_q == ST_REPLAY) && dev_req_valid && !rec_done;
 
       // a double error at arm time cannot be trusted to name its tag, so it escalates at once
       always @(posedge clk or negedge rst_n) begin
@@ -491,7 +498,6 @@ module cw_gate (
       assign rec_double = 1'b0;
       assign gate_replay_match = 1'b0;
       assign gate_replay_armed = 1'b0;
-      assign gate_replay_wait = 1'b0;
       assign gate_replay_mismatch = 1'b0;
 
       wire unused_replay;

@@ -8,6 +8,7 @@ module cw_rb_ctl (
     alarm,
     cmp_mask,
     main_stat_idle,
+    main_stat_wfi,
     main_ret_valid,
     vfy_valid,
     vfy_step,
@@ -35,6 +36,7 @@ module cw_rb_ctl (
     restore_uncorr_check,
     restore_done,
     replay_start,
+    replay_active,
     replay_from,
     replay_step,
     replay_horizon,
@@ -46,10 +48,10 @@ module cw_rb_ctl (
     gate_replay_arm,
     gate_replay_tag,
     gate_replay_armed,
-    gate_replay_wait,
     gate_replay_mismatch,
     gate_rec_single,
     gate_rec_double,
+    gate_rsp_wait,
     core_parked,
     stat_rollback,
     stat_recovery_valid,
@@ -119,6 +121,7 @@ module cw_rb_ctl (
 
   // main core
   input wire main_stat_idle;
+  input wire main_stat_wfi;
   input wire main_ret_valid;
 
   // verified stream
@@ -158,6 +161,7 @@ module cw_rb_ctl (
 
   // replay log
   output reg replay_start;
+  input wire replay_active;
   output wire [CW_REPLAY_POS_W-1:0] replay_from;
   output wire [CW_STEP_W-1:0] replay_step;
   output wire [CW_STEP_W-1:0] replay_horizon;
@@ -171,10 +175,10 @@ module cw_rb_ctl (
   output reg gate_replay_arm;
   output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   input wire gate_replay_armed;
-  input wire gate_replay_wait;
   input wire gate_replay_mismatch;
   input wire gate_rec_single;
   input wire gate_rec_double;
+  input wire gate_rsp_wait;
   input wire core_parked;
 
   // status and fault reports
@@ -209,6 +213,7 @@ module cw_rb_ctl (
   wire busy;
   wire start;
   wire second_alarm;
+  wire outside_wait;
   wire counted;
   wire first_retire;
   wire over_limit;
@@ -240,8 +245,11 @@ module cw_rb_ctl (
   // an alarm right after a masked cycle cannot come from a new compare
   assign second_alarm = busy && (rb_state_q != ST_STOP) && alarm && !mask_q;
 
-  // recovery time, without the cycles the replayed access waits for its response
-  assign counted = !gate_replay_wait;
+  // recovery time leaves out the cycles in which the resumed core waits for a bus response or in
+  // a wfi. during replay a wfi retires without waiting, so it counts.
+  assign outside_wait = (rb_state_q == ST_RESUME) &&
+      (gate_rsp_wait || (main_stat_wfi && !replay_active));
+  assign counted = !outside_wait;
   assign first_retire = (rb_state_q == ST_RESUME) && main_ret_valid;
   assign over_limit = stat_rollback && counted && (count_q == LIMIT);
 

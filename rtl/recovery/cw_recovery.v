@@ -15,6 +15,7 @@ module cw_recovery (
     main_ret_trap_kind,
     main_ret_trap_cause,
     main_stat_idle,
+    main_stat_wfi,
     main_ckpt_hold,
     main_ckpt_tap_valid,
     main_ckpt_tap_data,
@@ -53,8 +54,8 @@ module cw_recovery (
     gate_replay_arm,
     gate_replay_tag,
     gate_replay_armed,
-    gate_replay_wait,
     gate_replay_mismatch,
+    gate_rsp_wait,
     gate_rec_valid,
     gate_rec_tag,
     gate_rec_single,
@@ -115,6 +116,7 @@ module cw_recovery (
   input wire [CW_TRAP_KIND_W-1:0] main_ret_trap_kind;
   input wire [CW_CAUSE_W-1:0] main_ret_trap_cause;
   input wire main_stat_idle;
+  input wire main_stat_wfi;
   input wire main_ckpt_hold;
   input wire main_ckpt_tap_valid;
   input wire [CW_TAP_W-1:0] main_ckpt_tap_data;
@@ -161,8 +163,8 @@ module cw_recovery (
   output wire gate_replay_arm;
   output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   input wire gate_replay_armed;
-  input wire gate_replay_wait;
   input wire gate_replay_mismatch;
+  input wire gate_rsp_wait;
   input wire gate_rec_valid;
   input wire [CW_CKPT_TAG_W-1:0] gate_rec_tag;
   input wire gate_rec_single;
@@ -432,6 +434,7 @@ module cw_recovery (
       .alarm               (cmp_alarm),
       .cmp_mask            (cmp_mask),
       .main_stat_idle      (main_stat_idle),
+      .main_stat_wfi       (main_stat_wfi),
       .main_ret_valid      (main_ret_valid),
       .vfy_valid           (vfy_valid),
       .vfy_step            (vfy_step_q),
@@ -459,6 +462,7 @@ module cw_recovery (
       .restore_uncorr_check(restore_uncorr_check),
       .restore_done        (restore_done),
       .replay_start        (replay_start),
+      .replay_active       (rb_replay_active),
       .replay_from         (replay_from),
       .replay_step         (replay_step),
       .replay_horizon      (replay_horizon),
@@ -470,11 +474,11 @@ module cw_recovery (
       .gate_replay_arm     (gate_replay_arm),
       .gate_replay_tag     (gate_replay_tag),
       .gate_replay_armed   (gate_replay_armed),
-      .gate_replay_wait    (gate_replay_wait),
       .gate_replay_mismatch(gate_replay_mismatch),
       .gate_rec_single     (gate_rec_single),
       .gate_rec_double     (gate_rec_double),
-      .core_parked     (core_parked),
+      .gate_rsp_wait       (gate_rsp_wait),
+      .core_parked         (core_parked),
       .stat_rollback       (stat_rollback),
       .stat_recovery_valid (stat_recovery_valid),
       .stat_recovery_cycles(stat_recovery_cycles),

@@ -54,8 +54,8 @@ struct Record {
 // status that follows the inputs of the same cycle
 struct Status {
   bool replay_armed = false;
-  bool replay_wait = false;
   bool ckpt_wait = false;
+  bool rsp_wait = false;
   bool parked = false;
 };
 
@@ -105,8 +105,12 @@ class Model {
     bool compared = split_ || (cycle >= start_cycle_ + kCompareLatency && in.cmp_armed);
     bool ckpt_ok = ckpt_seen_ || in.ckpt_done;
     st.replay_armed = replay_armed_;
-    st.replay_wait = phase_ == Phase::kFromRecord && in.req.valid && !out.view.done;
     st.ckpt_wait = phase_ == Phase::kWaiting && in.req.valid && !drop && compared && !ckpt_ok;
+    // past its compare and checkpoint, an access waits for its response until it is returned:
+    // in the commit cycle, held behind an earlier access, issued, or answered from the record
+    bool passed = phase_ == Phase::kWaiting && !drop && compared && ckpt_ok;
+    bool from_record = phase_ == Phase::kFromRecord;
+    st.rsp_wait = in.req.valid && (passed || from_record || phase_ == Phase::kIssued);
     st.parked = in.req.valid && (phase_ == Phase::kRefused || phase_ == Phase::kIssued);
     return st;
   }

@@ -1,5 +1,6 @@
 #include <deque>
 #include <memory>
+#include <vector>
 
 #include "Vcw_gate.h"
 #include "Vcw_gate___024root.h"
@@ -41,6 +42,13 @@ class Bench {
   int timeouts = 0;
   int mismatches = 0;
   bool random_ready = false;
+
+  // per-cycle view before the edge, for the wait tests
+  std::vector<uint64_t> wait_cycles;
+  uint64_t rsp_cycle = 0;
+  uint64_t mst_rsp_cycle = 0;
+  uint64_t first_issue_cycle = 0;
+  uint64_t record_done_cycle = 0;
 
   Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed) {
     context.reset(new VerilatedContext);
@@ -119,11 +127,11 @@ class Bench {
     log->check(dut->gate_replay_mismatch == e.mismatch, "cycle %lu replay_mismatch %d expected %d",
                cycle, dut->gate_replay_mismatch, e.mismatch);
     const gate::Status st = model.status(cycle, in);
-    log->check(dut->gate_replay_armed == st.replay_armed && dut->gate_replay_wait == st.replay_wait &&
+    log->check(dut->gate_replay_armed == st.replay_armed && dut->gate_rsp_wait == st.rsp_wait &&
                    dut->gate_ckpt_wait == st.ckpt_wait && dut->gate_dev_parked == st.parked,
-               "cycle %lu armed/replay wait/ckpt wait/parked %d%d%d%d expected %d%d%d%d", cycle,
-               dut->gate_replay_armed, dut->gate_replay_wait, dut->gate_ckpt_wait,
-               dut->gate_dev_parked, st.replay_armed, st.replay_wait, st.ckpt_wait, st.parked);
+               "cycle %lu armed/response wait/ckpt wait/parked %d%d%d%d expected %d%d%d%d", cycle,
+               dut->gate_replay_armed, dut->gate_rsp_wait, dut->gate_ckpt_wait,
+               dut->gate_dev_parked, st.replay_armed, st.rsp_wait, st.ckpt_wait, st.parked);
     log->check(dut->rec_valid == e.view.valid && dut->rec_done == e.view.done,
                "cycle %lu record valid/done %d%d expected %d%d", cycle, dut->rec_valid,
                dut->rec_done, e.view.valid, e.view.done);
@@ -147,6 +155,11 @@ class Bench {
     dut->clk = 0;
     dut->eval();
     if (in.rst_n) compare();
+    if (dut->gate_rsp_wait) wait_cycles.push_back(cycle);
+    if (dut->dev_rsp_valid) rsp_cycle = cycle;
+    if (in.mst_rsp_valid) mst_rsp_cycle = cycle;
+    if (model.out.view.done && !record_done_cycle) record_done_cycle = cycle;
+    if ((dut->mst_req_valid || dut->reg_req_valid) && !first_issue_cycle) first_issue_cycle = cycle;
     if (dut->dev_rsp_valid) responses++;
     if (dut->gate_timeout) timeouts++;
     if (dut->gate_replay_mismatch) mismatches++;
@@ -600,12 +613,12 @@ void test_record_retire_and_wait(TestLog& log, uint32_t seed) {
   int before = b.responses;
   for (int i = 0; i < 60 && b.responses == before; i++) {
     b.tick();
-    waits += b.dut->gate_replay_wait;
+    waits += b.dut->gate_rsp_wait;
   }
   b.in.req.valid = false;
   log.check(b.responses == before + 1 && b.axi_issued == 1, "replayed load answered %d issued %d",
             b.responses - before, b.axi_issued);
-  log.check(waits > 0, "no replay wait reported");
+  log.check(waits > 0, "no response wait reported");
   b.run(3);
 
   // a validation retires the record, so the same tag no longer arms it
@@ -635,6 +648,128 @@ void test_record_retire_and_wait(TestLog& log, uint32_t seed) {
   b.access(b.in.req);
   log.check(b.axi_issued == 2, "access after its checkpoint not issued");
   b.run(3);
+  log.end();
+}
+
+// cycles from first to last inclusive, none missing
+bool span_is(const std::vector<uint64_t>& cycles, uint64_t first, uint64_t last) {
+  if (cycles.empty() || cycles.front() != first || cycles.back() != last) return false;
+  for (size_t i = 1; i < cycles.size(); i++) {
+    if (cycles[i] != cycles[i - 1] + 1) return false;
+  }
+  return true;
+}
+
+void test_rsp_wait(TestLog& log, uint32_t seed) {
+  log.begin("response_wait");
+
+  // issued access: from the commit cycle up to the cycle before the response reaches the core
+  for (int to_regs = 0; to_regs < 2; to_regs++) {
+    Bench b(&log, seed);
+    b.reset();
+    b.axi_latency = 9;
+    b.run(2);
+    b.wait_cycles.clear();
+    b.first_issue_cycle = 0;
+    b.access(to_regs ? axi_read(0x80020008, 2) : axi_read(0x40000040));
+    log.check(b.responses == 1 && span_is(b.wait_cycles, b.first_issue_cycle - 1, b.rsp_cycle - 1),
+              "%s access: %zu wait cycles from %lu, issue %lu, response %lu",
+              to_regs ? "register" : "axi", b.wait_cycles.size(),
+              b.wait_cycles.empty() ? 0 : b.wait_cycles.front(), b.first_issue_cycle, b.rsp_cycle);
+  }
+
+  // answered from the record: from the commit cycle until the response reaches the core
+  {
+    Bench b(&log, seed);
+    b.reset();
+    b.axi_latency = 40;
+    b.in.ckpt_tag = 0x52;
+    Request load = axi_read(0x90000300);
+    b.in.req = load;
+    b.run(8);
+    b.in.cmp_alarm = true;
+    b.in.drop = true;
+    b.tick();
+    b.in.cmp_alarm = false;
+    b.in.drop = false;
+    b.run(3);
+    b.in.req.valid = false;
+    b.run(2);
+    b.in.replay_arm = true;
+    b.in.replay_tag = 0x52;
+    b.tick();
+    b.in.replay_arm = false;
+    b.wait_cycles.clear();
+    b.record_done_cycle = 0;
+    uint64_t presented = b.cycle;
+    b.access(load);
+    log.check(b.responses == 1 && b.axi_issued == 1, "record answer: responses %d issues %d",
+              b.responses, b.axi_issued);
+    log.check(b.record_done_cycle > b.mst_rsp_cycle &&
+                  span_is(b.wait_cycles, presented + 4, b.record_done_cycle) &&
+                  b.rsp_cycle == b.record_done_cycle + 1,
+              "record answer: %zu wait cycles from %lu, presented %lu, bus response %lu, record "
+              "%lu, core response %lu",
+              b.wait_cycles.size(), b.wait_cycles.empty() ? 0 : b.wait_cycles.front(), presented,
+              b.mst_rsp_cycle, b.record_done_cycle, b.rsp_cycle);
+
+    // the same record armed again once its response is in: the commit and read cycles only
+    b.run(3);
+    b.in.replay_arm = true;
+    b.tick();
+    b.in.replay_arm = false;
+    b.wait_cycles.clear();
+    presented = b.cycle;
+    b.access(load);
+    log.check(b.responses == 2 && b.rsp_cycle == presented + 6 &&
+                  span_is(b.wait_cycles, presented + 4, b.rsp_cycle - 1),
+              "recorded response: %zu wait cycles, answered at %lu, presented %lu",
+              b.wait_cycles.size(), b.rsp_cycle, presented);
+  }
+
+  // held behind an access committed before the alarm: from the compare and checkpoint through the
+  // old response, the commit and the new issue, up to the cycle before its own response
+  {
+    Bench b(&log, seed);
+    b.reset();
+    b.axi_latency = 40;
+    b.in.req = axi_write(0x90000400, 0x77);
+    b.run(8);
+    b.in.cmp_alarm = true;
+    b.in.drop = true;
+    b.tick();
+    b.in.cmp_alarm = false;
+    b.in.drop = false;
+    b.run(3);
+    b.in.req.valid = false;
+    b.run(2);
+    b.wait_cycles.clear();
+    b.first_issue_cycle = 0;
+    b.in.ckpt_done = false;
+    b.in.req = axi_read(0x90000408);
+    uint64_t presented = b.cycle;
+    int ckpt_waits = 0;
+    for (int i = 0; i < 8; i++) {
+      b.tick();
+      ckpt_waits += b.dut->gate_ckpt_wait;
+    }
+    b.in.ckpt_done = true;
+    uint64_t old_response = 0;
+    for (int i = 0; i < 200 && b.responses == 0; i++) {
+      b.tick();
+      if (b.mst_rsp_cycle && !old_response) old_response = b.mst_rsp_cycle;
+    }
+    b.in.req.valid = false;
+    b.run(2);
+    log.check(b.responses == 1 && b.axi_issued == 2 && old_response > presented + 8,
+              "held access: responses %d issues %d old response %lu", b.responses, b.axi_issued,
+              old_response);
+    log.check(ckpt_waits > 0, "no checkpoint wait before the hold");
+    log.check(span_is(b.wait_cycles, presented + 8, b.rsp_cycle - 1),
+              "held access: %zu wait cycles from %lu, presented %lu, old response %lu, answered %lu",
+              b.wait_cycles.size(), b.wait_cycles.empty() ? 0 : b.wait_cycles.front(), presented,
+              old_response, b.rsp_cycle);
+  }
   log.end();
 }
 
@@ -837,6 +972,7 @@ int main(int argc, char** argv) {
   test_replay(log, seed);
   test_replay_corrected(log, seed);
   test_record_retire_and_wait(log, seed);
+  test_rsp_wait(log, seed);
   test_split_mode(log, seed);
   test_disarmed_waits(log, seed);
   test_reset_mid_access(log, seed);

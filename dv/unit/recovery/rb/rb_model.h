@@ -9,6 +9,18 @@ namespace rb {
 const int kArchWords = 58;
 const int kLimit = 400;
 
+// what the main core waits for in one cycle of the rollback
+struct Wait {
+  bool halted = true;
+  bool rsp = false;
+  bool wfi = false;
+  bool replay = false;
+};
+
+// after the resume, a device access waiting for a bus response and a wfi waiting once replay has
+// ended are left out of the recovery time
+inline bool outside_event(const Wait& w) { return !w.halted && (w.rsp || (w.wfi && !w.replay)); }
+
 enum class Phase { kIdle, kRollback, kWindow, kStopped };
 
 class Model {
@@ -39,10 +51,9 @@ class Model {
     open = false;
   }
 
-  // one cycle of inputs: the verified event, the alarm, whether the replayed access waits for
-  // its response, the first retirement, whether the gate record is armed, and a validation with
-  // its step count
-  void step(uint64_t cycle, bool active, bool vfy, uint64_t vfy_step, bool alarm, bool wait,
+  // one cycle of inputs: the verified event, the alarm, what the main core waits for, the first
+  // retirement, whether the gate record is armed, and a validation with its step count
+  void step(uint64_t cycle, bool active, bool vfy, uint64_t vfy_step, bool alarm, const Wait& core,
             bool retire, bool armed, bool valid, uint64_t valid_step) {
     start = false;
     recovered = false;
@@ -59,7 +70,8 @@ class Model {
           open = true;
         }
         break;
-      case Phase::kRollback:
+      case Phase::kRollback: {
+        bool wait = outside_event(core);
         if (!wait) counted++;
         if (!wait && counted > kLimit) {
           limit = true;
@@ -77,6 +89,7 @@ class Model {
           open = false;
         }
         break;
+      }
       case Phase::kWindow:
         if (alarm) {
           window = true;

@@ -28,6 +28,9 @@ struct Setup {
   uint64_t verified_steps = 120;
   bool record_ours = false;
   int replay_wait = 0;
+  int new_access_wait = 0;
+  int wfi_wait = 0;
+  bool wait_in_halt = false;
   int refill = 6;
   bool never_retire = false;
   int replay_end_after = 20;
@@ -74,6 +77,8 @@ struct Trace {
   bool rollback_seen = false;
   bool rollback_after_f = false;
   int halt_in_split = 0;
+  int wait_cycles = 0;
+  int excluded = 0;
 };
 
 tcm::Secded secded;
@@ -124,6 +129,9 @@ class Bench {
   uint32_t rst_index_q = 0;
   bool armed = false;
   int wait_left = 0;
+  int new_access_left = 0;
+  int wfi_left = 0;
+  bool replay_on = false;
   int refill_count = 0;
   bool retire_now = false;
   int replay_end_left = -1;
@@ -193,12 +201,22 @@ class Bench {
     dut->replay_err_corr = inject_replay_corr;
     dut->replay_err_uncorr = inject_replay_uncorr;
     dut->gate_replay_armed = armed;
-    dut->gate_replay_wait = armed && wait_left > 0 && trace.resumed && !prev_halt &&
-                            refill_count >= setup.refill;
+    dut->replay_active = replay_on;
     dut->gate_replay_mismatch = inject_gate_mismatch;
     dut->gate_rec_single = inject_rec_single;
     dut->gate_rec_double = inject_rec_double;
     dut->core_parked = setup.parked;
+
+    // the waits follow the halt of this very cycle
+    dut->clk = 0;
+    dut->eval();
+    bool halt = dut->rb_halt;
+    bool running =
+        trace.resumed && !halt && refill_count >= setup.refill && trace.retire_cycle == 0;
+    bool halt_wait = setup.wait_in_halt && halt && model.phase == rb::Phase::kRollback;
+    dut->gate_rsp_wait = halt_wait || (running && ((armed && wait_left > 0) ||
+                                                   (!armed && new_access_left > 0)));
+    dut->main_stat_wfi = halt_wait || (running && !armed && new_access_left == 0 && wfi_left > 0);
   }
 
   void observe() {
@@ -306,6 +324,10 @@ class Bench {
         } else {
           armed = false;
         }
+      } else if (new_access_left > 0) {
+        new_access_left--;
+      } else if (wfi_left > 0) {
+        wfi_left--;
       } else {
         retire_now = true;
         trace.retire_cycle = cycle + 1;
@@ -334,12 +356,16 @@ class Bench {
     if (dut->gate_replay_arm) {
       armed = setup.record_ours && dut->gate_replay_tag == setup.target_serial;
       wait_left = setup.replay_wait;
+      new_access_left = setup.new_access_wait;
+      wfi_left = setup.wfi_wait;
     }
 
     // replay log
     if (dut->replay_start && setup.target_step < dut->replay_horizon) {
       replay_end_left = setup.replay_end_after;
+      replay_on = true;
     }
+    if (dut->replay_end) replay_on = false;
     if (replay_end_left >= 0 && trace.resumed) replay_end_left--;
     if (replay_end_left < -1) replay_end_left = -1;
 
@@ -353,7 +379,13 @@ class Bench {
     dut->eval();
     if (rst_n) check_reports();
     observe();
-    bool wait = dut->gate_replay_wait;
+    rb::Wait wait;
+    wait.halted = dut->rb_halt;
+    wait.rsp = dut->gate_rsp_wait;
+    wait.wfi = dut->main_stat_wfi;
+    wait.replay = dut->replay_active;
+    if (wait.rsp || wait.wfi) trace.wait_cycles++;
+    if (rb::outside_event(wait) && model.phase == rb::Phase::kRollback) trace.excluded++;
     if (rst_n) {
       model.step(cycle, setup.active, vfy, vfy_step, dut->alarm, wait, dut->main_ret_valid,
                  dut->gate_replay_armed, valid, valid_step);
@@ -385,6 +417,9 @@ class Bench {
     unwind_done_next = false;
     armed = false;
     wait_left = 0;
+    new_access_left = 0;
+    wfi_left = 0;
+    replay_on = false;
     refill_count = 0;
     retire_now = false;
     replay_end_left = -1;
@@ -715,6 +750,74 @@ void test_limit(TestLog& log, uint32_t seed, bool with_wait) {
   log.end();
 }
 
+enum class WaitKind { kNone, kNewAccess, kWfi, kWfiInReplay, kInHalt };
+
+// full undo log with 300 cycles of waiting for an outside event before the first retirement
+int run_wait(TestLog& log, uint32_t seed, WaitKind kind, Trace& trace, uint64_t& span) {
+  Bench b(&log, seed);
+  b.setup.undo_entries = 256;
+  b.setup.replay_end_after = 2;
+  if (kind == WaitKind::kNewAccess) b.setup.new_access_wait = 300;
+  if (kind == WaitKind::kWfi || kind == WaitKind::kWfiInReplay) b.setup.wfi_wait = 300;
+  if (kind == WaitKind::kWfiInReplay) {
+    b.setup.target_step = 90;
+    b.setup.replay_end_after = 1000;
+  } else {
+    // target at the horizon, so nothing is replayed
+    b.setup.target_step = 121;
+  }
+  b.setup.wait_in_halt = kind == WaitKind::kInHalt;
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  b.run_rollback(3000);
+  trace = b.trace;
+  span = b.trace.retire_cycle ? b.trace.retire_cycle - b.model.alarm_cycle : 0;
+  return int(b.trace.recovery_cycles);
+}
+
+void test_outside_wait(TestLog& log, uint32_t seed, WaitKind kind, const char* name) {
+  log.begin(std::string("limit_") + name);
+  Trace trace;
+  uint64_t span = 0;
+  int time = run_wait(log, seed, kind, trace, span);
+  switch (kind) {
+    case WaitKind::kNewAccess:
+    case WaitKind::kWfi:
+      // the wait is left out, so a rollback that spans more than 400 cycles completes
+      log.check(trace.recovered == 1 && trace.limit == 0 && trace.escalated == 0,
+                "recovered %d limit %d escalated %d", trace.recovered, trace.limit,
+                trace.escalated);
+      log.check(span > uint64_t(rb::kLimit) && trace.excluded == 300 &&
+                    uint64_t(time) + 300 == span,
+                "span %lu recovery time %d excluded %d", span, time, trace.excluded);
+      break;
+    case WaitKind::kWfiInReplay:
+      // a wfi during replay does not wait, so the stand-in's long one counts and escalates
+      log.check(trace.wait_cycles > 0 && trace.excluded == 0, "wait %d excluded %d",
+                trace.wait_cycles, trace.excluded);
+      log.check(trace.limit == 1 && trace.escalated == 1 && trace.recovered == 0,
+                "limit %d escalated %d recovered %d", trace.limit, trace.escalated,
+                trace.recovered);
+      break;
+    case WaitKind::kNone:
+      break;
+    case WaitKind::kInHalt: {
+      // waits before the resume count, so the time equals that of the same rollback without them
+      Trace plain;
+      uint64_t plain_span = 0;
+      int plain_time = run_wait(log, seed, WaitKind::kNone, plain, plain_span);
+      log.check(trace.wait_cycles > 200 && trace.excluded == 0, "wait %d excluded %d",
+                trace.wait_cycles, trace.excluded);
+      log.check(trace.recovered == 1 && uint64_t(time) == span && time == plain_time,
+                "recovery time %d span %lu, without the halt waits %d", time, span, plain_time);
+      break;
+    }
+  }
+  std::printf("  %s: recovery time %d cycles, span %lu\n", name, time, span);
+  log.end();
+}
+
 void test_reset_during_rollback(TestLog& log, uint32_t seed) {
   log.begin("rst_n_during_rollback");
   Bench b(&log, seed);
@@ -801,6 +904,10 @@ int main(int argc, char** argv) {
   test_second_alarm(log, seed, false);
   test_limit(log, seed, false);
   test_limit(log, seed, true);
+  test_outside_wait(log, seed, WaitKind::kNewAccess, "not_counting_new_access");
+  test_outside_wait(log, seed, WaitKind::kWfi, "not_counting_wfi");
+  test_outside_wait(log, seed, WaitKind::kWfiInReplay, "counts_wfi_in_replay");
+  test_outside_wait(log, seed, WaitKind::kInHalt, "counts_waits_in_halt");
   test_reset_during_rollback(log, seed);
   test_split_idle(log, seed);
   return log.finish("tb_rb");

@@ -80,6 +80,11 @@ class Bench {
   std::map<uint64_t, uint64_t> retired_at;
   bool alarm = false;
 
+  // after the resume the core first waits this long in a wfi, or for a device response
+  int hold_left = 0;
+  bool hold_rsp = false;
+  bool hold_now = false;
+
   // gate stand-in
   bool gate_req = false;
   bool rec_valid = false;
@@ -104,6 +109,7 @@ class Bench {
   int replay_cycles = 0;
   int ckpt_reqs = 0;
   int halt_cycles = 0;
+  int excluded = 0;
   uint64_t alarm_cycle = 0;
   uint64_t first_retire = 0;
   bool resumed = false;
@@ -154,7 +160,8 @@ class Bench {
     // free entry
     RetireEvent event;
     bool store = false;
-    bool can_run = !halted && freeze == 0 && !tap_now && !pause;
+    hold_now = resumed && first_retire == 0 && hold_left > 0;
+    bool can_run = !halted && freeze == 0 && !tap_now && !pause && !hold_now;
     if (can_run) {
       store = store_every || (store_period > 0 && arch.step % store_period == 0);
       if (store && !dut->undo_ready) can_run = false;
@@ -171,6 +178,7 @@ class Bench {
     dut->main_ret_trap_kind = 0;
     dut->main_ret_trap_cause = 0;
     dut->main_stat_idle = halted && halted_for > 2;
+    dut->main_stat_wfi = hold_now && !hold_rsp;
     dut->main_ckpt_hold = freeze > 0 || tap_now;
     dut->main_ckpt_tap_valid = tap_now;
     if (tap_now) {
@@ -193,7 +201,7 @@ class Bench {
     dut->gate_ckpt_wait = 0;
     dut->core_parked = 0;
     dut->gate_replay_armed = armed;
-    dut->gate_replay_wait = 0;
+    dut->gate_rsp_wait = hold_now && hold_rsp;
     dut->gate_replay_mismatch = 0;
     dut->gate_rec_valid = rec_valid;
     dut->gate_rec_tag = rec_tag;
@@ -244,6 +252,8 @@ class Bench {
     if (dut->flt_escalated) escalated++;
     if (dut->rb_replay_active) replay_cycles++;
     if (dut->rb_halt) halt_cycles++;
+    // the recovery time leaves out a device wait, and a wfi wait once replay has ended
+    if (hold_now && (hold_rsp || !dut->rb_replay_active)) excluded++;
     if (!split && dut->cmp_alarm) {
       log->check(!dut->rb_ckpt_req || !dut->stat_rollback, "cycle %lu request during rollback", cycle);
     }
@@ -252,6 +262,7 @@ class Bench {
   void advance() {
     // core side effects of this cycle
     bool halt = dut->rb_halt;
+    if (hold_now) hold_left--;
     if (pending_event.valid) {
       retired_at[pending_event.step] = cycle;
       arch.gpr[pending_event.rd] = pending_event.data;
@@ -369,6 +380,7 @@ void clear_observations(Bench& b) {
   b.recovery_time = 0;
   b.escalated = 0;
   b.replay_cycles = 0;
+  b.excluded = 0;
   b.first_retire = 0;
   b.resumed = false;
 }
@@ -401,8 +413,9 @@ void check_rollback(TestLog& log, Bench& b, const ArchState& target, uint64_t ho
   log.check(b.recovered == 1 && b.escalated == 0, "recovered %d escalated %d", b.recovered,
             b.escalated);
   log.check(b.first_retire > b.alarm_cycle &&
-                b.recovery_time == uint32_t(b.first_retire - b.alarm_cycle),
-            "recovery time %u, F - T is %lu", b.recovery_time, b.first_retire - b.alarm_cycle);
+                b.recovery_time == uint32_t(b.first_retire - b.alarm_cycle - b.excluded),
+            "recovery time %u, F - T is %lu with %d cycles left out", b.recovery_time,
+            b.first_retire - b.alarm_cycle, b.excluded);
   log.check(b.recovery_time <= uint32_t(rb::kLimit), "recovery time %u over the limit",
             b.recovery_time);
   bool replay = target.step < horizon;
@@ -468,6 +481,34 @@ void test_past_horizon(TestLog& log, uint32_t seed, bool at_horizon) {
   uint64_t horizon = b.horizon_at_alarm;
   log.check(at_horizon == (horizon == target.step), "horizon %lu target %lu", horizon, target.step);
   check_rollback(log, b, target, horizon);
+  b.run(600);
+  log.check(b.escalated == 0, "escalation after the rollback");
+  log.end();
+}
+
+// the resumed core waits before its first retirement, in a wfi or for a device response
+void test_outside_wait(TestLog& log, uint32_t seed, bool replay, bool rsp, int cycles,
+                       int expect_excluded) {
+  log.begin(std::string("recovery_") + (rsp ? "device" : "wfi") + "_wait" +
+            (replay ? "_in_replay" : "_after_replay"));
+  Bench b(&log, seed);
+  b.reset();
+  settle_on_checkpoint(b);
+  if (replay) b.run(30);
+  ArchState target = b.validated;
+  clear_observations(b);
+  b.hold_left = cycles;
+  b.hold_rsp = rsp;
+  b.raise_alarm();
+  for (int i = 0; i < 1200 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(20);
+  uint64_t horizon = b.horizon_at_alarm;
+  log.check(replay == (target.step < horizon), "horizon %lu target %lu", horizon, target.step);
+  log.check(b.excluded == expect_excluded, "%d cycles left out, expected %d", b.excluded,
+            expect_excluded);
+  check_rollback(log, b, target, horizon);
+  std::printf("  recovery time %u cycles, F - T %lu\n", b.recovery_time,
+              b.first_retire - b.alarm_cycle);
   b.run(600);
   log.check(b.escalated == 0, "escalation after the rollback");
   log.end();
@@ -547,6 +588,9 @@ int main(int argc, char** argv) {
   test_entries(log, seed, 256);
   test_past_horizon(log, seed, true);
   test_past_horizon(log, seed, false);
+  test_outside_wait(log, seed, false, false, 150, 150);
+  test_outside_wait(log, seed, true, false, 20, 0);
+  test_outside_wait(log, seed, true, true, 150, 150);
   test_record_arm(log, seed);
   test_split(log, seed);
   return log.finish("tb_recovery");
