@@ -100,8 +100,9 @@ Review of the architecture
        re-execution waits at the gate for the record, and the rollback limit
        does not count that wait. A bus timeout completes the access with a
        recorded error.
-     - Top-level tests ``rb_record_irq_holdoff``, ``rb_store_outstanding`` and
-       ``rb_bus_timeout``.
+     - Top-level tests ``rb_record_irq_holdoff``, ``rb_store_outstanding``,
+       ``rb_bus_timeout``, ``rb_first_access_slow`` and
+       ``rb_unarmed_behind_response``.
    * - DR-8
      - The TCMs are never initialized. The first partial window write, scrub
        read or store reads a word whose address-folded check bits are

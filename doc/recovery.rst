@@ -387,13 +387,14 @@ Recovery time
 
 The recovery time is the number of cycles from the alarm cycle T to the first
 retirement after the resume F, not counting the cycles in which the main core
-waits after the resume for an event outside the island. These are the cycles
-in which
+waits after the resume for a device response or an interrupt. These are the
+cycles in which
 
-* a device access has passed its compare and checkpoint wait and waits for a
-  bus response, whether it is answered from the record, has been issued, or is
-  held because the bus is still busy with an access committed before the
-  alarm, up to the cycle in which the response is returned to the core, and
+* a device access waits for its response, from the first cycle in which its
+  compare and checkpoint wait are over (the cycle in which it is committed or
+  answered from the record, or its first cycle held because the bus is still
+  busy with an access committed before the alarm) to the cycle before the
+  response is returned to the core, and
 * a ``wfi`` waits for an interrupt or debug request after replay has ended
   (the main core's WFI status ``stat_wfi`` is high).
 
@@ -515,6 +516,27 @@ Recovery corner cases
    * - A bus timeout on a committed access during a rollback
      - The timeout completes the access with a recorded error, which the
        re-executed access receives from the record.
+   * - A ``wfi`` as the first instruction after the resume, with its
+       interrupt more than 400 cycles after the alarm
+     - The target was tapped before the waiting ``wfi``, so there is no
+       replay and the ``wfi`` waits again. Its wait is not counted, the
+       rollback completes when the ``wfi`` retires, and the interrupt is taken
+       at the same step count as without the fault. Test
+       ``rb_first_wfi_wait``.
+   * - A new device access to a slow device as the first instruction after
+       the resume
+     - The access follows a periodic boundary and reuses its checkpoint. An
+       alarm after the validation and no later than the commit decision drops
+       the access, which is issued once after the resume. Its wait from the
+       commit to the response is not counted. Test ``rb_first_access_slow``.
+   * - The first device access after the resume is not armed, and an access
+       committed before the alarm has timed out with its transaction still
+       open
+     - The access goes through the gate as a new access. The timeout has
+       completed the earlier access, so a register access is not held behind
+       the open transaction, and an AXI access completes at once with an error
+       (see `Bus timeout`_). Its wait for its own response is not counted.
+       Test ``rb_unarmed_behind_response``.
    * - ``rst_n`` during a rollback
      - The functional reset goes ahead. A functional reset asserted between
        T and F sets ``FAULT_STATUS.RB_INTERRUPTED`` in the power-on domain,

@@ -324,7 +324,7 @@ void Island::tick() {
   // rollback path
   if (recovery_ && !functional_reset_) {
     recovery_->set_interval(config_[kCkptInterval / 4]);
-    recovery_->advance(cycle_);
+    recovery_->close(cycle_);
     uint32_t recovery_reports = recovery_->take_reports(cycle_);
     if (recovery_reports & (1u << kFaultRecovered)) last_recovery_ = uint32_t(recovery_->last_recovery());
     reports |= recovery_reports;
@@ -476,11 +476,14 @@ bool Recovery::recordable(const Event &event) const {
   return event.kind == kInterrupt || (event.kind == kDebug && event.cause == 3) || event.input_read;
 }
 
-// the first instruction after the resume waits at the gate for a response committed before the alarm
-bool Recovery::record_wait() const {
-  if (answered_) return record_.outstanding;
-  return presented_ && !committed_ && record_.exists && record_.outstanding && record_.before_rollback &&
-         !device_waiting(now_);
+// After the resume the main core waits for an outside event, which the controller does not count:
+// a device access past its compare and checkpoint wait until its response reaches the core, and
+// a wfi once replay is over.
+bool Recovery::outside_wait(uint64_t cycle) const {
+  if (phase_ != kRestoring) return false;
+  if (wfi_cycle_ == cycle && !replay_) return true;
+  if (!presented_ || returned_ || !rollback_build_ || cycle < present_cycle_ + 4) return false;
+  return !tap_pending_ && buffers_[newest_].step == present_step_;
 }
 
 bool Recovery::device_waiting(uint64_t cycle) const {
@@ -490,6 +493,7 @@ bool Recovery::device_waiting(uint64_t cycle) const {
 
 void Recovery::advance(uint64_t cycle) {
   while (now_ < cycle) {
+    close(now_);
     now_++;
     if (phase_ == kFailed) continue;
 
@@ -517,13 +521,19 @@ void Recovery::advance(uint64_t cycle) {
       hold_cycles_++;
     }
 
-    // the controller counts the cycles of the rollback except a wait for a committed response
-    if (record_wait()) gate_wait_++;
-    if (in_rollback() && now_ - rollback_start_ - gate_wait_ > 400)
-      escalate(now_, 2, "rollback not complete after 400 counted cycles");
-
     if (!cy_inhibit_) mcycle_++;
   }
+}
+
+// the rollback limit, once every input of the cycle is known
+void Recovery::close(uint64_t cycle) {
+  advance(cycle);
+  if (cycle < closed_) return;
+  closed_ = cycle + 1;
+  if (phase_ == kFailed) return;
+  if (outside_wait(cycle)) outside_wait_++;
+  if (in_rollback() && cycle - rollback_start_ - outside_wait_ > 400)
+    escalate(cycle, 2, "rollback not complete after 400 counted cycles");
 }
 
 void Recovery::verify(uint64_t cycle, const Pending &pending) {
@@ -564,7 +574,7 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
     rollback_count_++;
     RollbackResult &rollback = rollbacks_.back();
     rollback.first_retire_cycle = cycle;
-    rollback.recovery_cycles = cycle - rollback.alarm_cycle - gate_wait_;
+    rollback.recovery_cycles = cycle - rollback.alarm_cycle - outside_wait_;
     last_recovery_ = rollback.recovery_cycles;
     if (record_armed_ && !(event.device && answered_)) {
       escalate(cycle, 10, "first event after the resume is not the recorded device access");
@@ -674,6 +684,13 @@ void Recovery::hold(uint64_t cycle) {
 
 void Recovery::tap(uint64_t cycle, uint64_t step, uint64_t mcycle) {
   advance(cycle);
+
+  // A tap in the alarm cycle was decided before the halt. Outputs of earlier cycles have failed,
+  // so it is never validated.
+  if (phase_ == kHalting && cycle == rollback_start_) {
+    held_ = false;
+    return;
+  }
   if (phase_ == kHalting) violation(cycle, "checkpoint tap during a rollback");
   if (tap_pending_) violation(cycle, "boundary while a tapped checkpoint awaits validation");
 
@@ -734,6 +751,7 @@ void Recovery::validate(uint64_t cycle) {
 void Recovery::present(uint64_t cycle, const Request &request) {
   advance(cycle);
   if (phase_ == kHalting || phase_ == kFailed) return;
+  returned_ = false;
   if (record_armed_) {
     answered_ = false;
     if (!(request == record_.request)) {
@@ -791,6 +809,16 @@ void Recovery::respond(uint64_t cycle, const Response &response) {
     record_.exists = false;
     record_retire_on_response_ = false;
   }
+}
+
+void Recovery::returned(uint64_t cycle) {
+  advance(cycle);
+  if (presented_) returned_ = true;
+}
+
+void Recovery::wfi(uint64_t cycle) {
+  advance(cycle);
+  wfi_cycle_ = cycle;
 }
 
 bool Recovery::answered_from_record(const Request &request, Response &response) {
@@ -869,7 +897,8 @@ void Recovery::alarm(uint64_t cycle) {
   if (record_armed_ && record_.flipped >= 2) escalate(cycle + 1, 5, "uncorrectable gate record word of the armed record");
   result.record_armed = record_armed_;
   answered_ = false;
-  gate_wait_ = 0;
+  outside_wait_ = 0;
+  wfi_cycle_ = ~0ull;
   mcycle_ = target.mcycle;
   next_step_ = target.step;
   verified_next_ = target.step;
@@ -886,6 +915,7 @@ void Recovery::flush(uint64_t cycle) {
   advance(cycle);
   if (phase_ != kHalting) return;
   phase_ = kRestoring;
+  held_ = false;
   rollbacks_.back().flush_cycle = cycle;
 
   // the past-horizon cause is raised when there is nothing to replay

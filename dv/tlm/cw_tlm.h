@@ -304,9 +304,12 @@ class Recovery {
   bool can_commit(uint64_t cycle) const;
   bool commit(uint64_t cycle);
   void respond(uint64_t cycle, const Response &response);
+  void returned(uint64_t cycle);  // the gate returns the response of the presented access to the main core
+  void wfi(uint64_t cycle);       // a cycle in which the running main core has a wfi in its memory stage
   void divergence(uint64_t cycle);
   void flush(uint64_t cycle);  // main core flushed by the rollback
   void advance(uint64_t cycle);
+  void close(uint64_t cycle);  // every input of this cycle has been given
 
   // stored words with bits in error, one bit corrected and two uncorrectable
   void flip_undo(size_t age, int bits);    // age 0 is the newest live entry
@@ -394,7 +397,7 @@ class Recovery {
   void violation(uint64_t cycle, const std::string &text);
   bool recordable(const Event &event) const;
   bool device_waiting(uint64_t cycle) const;
-  bool record_wait() const;
+  bool outside_wait(uint64_t cycle) const;
 
   uint32_t interval_;
   bool rollback_build_;
@@ -435,8 +438,9 @@ class Recovery {
   uint64_t first_fail_ = ~0ull;
   bool fatal_ = false;
   uint64_t rollback_start_ = 0;
-  uint64_t gate_wait_ = 0;
-  uint64_t gate_wait_start_ = 0;
+  uint64_t outside_wait_ = 0;
+  uint64_t closed_ = 0;
+  uint64_t wfi_cycle_ = ~0ull;
   uint64_t last_recovery_ = 0;
 
   // replay and recovery window
@@ -458,6 +462,7 @@ class Recovery {
   Record record_;
   bool record_armed_ = false;
   bool answered_ = false;
+  bool returned_ = false;
   bool record_retire_on_response_ = false;
   uint64_t bus_transactions_ = 0;
 

@@ -119,6 +119,7 @@ struct Player {
       model.respond(cycle + 3, {0, error});
       cycle += 3;
     }
+    model.returned(++cycle);
     Recovery::Event event;
     event.step = step++;
     event.device = true;
@@ -600,13 +601,173 @@ void rb_limit_and_gate_wait() {
   p.model.present(p.cycle, kLoad);
   p.idle(800);
   p.model.respond(p.cycle, {7, false});
+  p.model.returned(p.cycle + 1);
   Recovery::Event event;
   event.step = p.step++;
   event.device = true;
   p.model.retire(p.cycle + 2, event);
   expect(p.clean(), "gate wait counted against the rollback limit");
   const auto &rollback = p.model.rollbacks().at(0);
-  expect(rollback.recovery_cycles + 800 == p.cycle + 2 - rollback.alarm_cycle, "recovery time includes the gate wait");
+  expect(rollback.recovery_cycles + 797 == p.cycle + 2 - rollback.alarm_cycle,
+         "recovery time counts other than the compare cycles of the answered access");
+}
+
+// the first instruction after the resume is a wfi, woken 600 cycles later
+void rb_first_wfi_wait() {
+  auto play = [](Player &p, bool report_wfi) {
+    p.retire(20);
+    p.checkpoint();
+    p.settle();
+    for (int k = 0; k < 20; k++) {
+      p.model.wfi(p.cycle);
+      p.idle();
+    }
+    p.flip();
+    p.resume();
+    p.idle(3);
+    p.model.hold(p.cycle);
+    p.model.tap(p.cycle + 1, p.step);
+    p.idle(2);
+    for (int k = 0; k < 600; k++) {
+      if (report_wfi) p.model.wfi(p.cycle);
+      p.idle();
+    }
+    p.retire();
+    p.trap(Recovery::kInterrupt, 11);
+    p.retire(5);
+    p.settle();
+  };
+  Player p(256);
+  play(p, true);
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(!rollback.replay, "replay set although the wfi had not retired");
+  expect(p.clean(), "escalation or violation with the wfi wait left out");
+  expect(rollback.recovery_cycles + 600 == rollback.first_retire_cycle - rollback.alarm_cycle,
+         "recovery time counts the wfi wait");
+  expect(p.model.last_recovery() == rollback.recovery_cycles, "LAST_RECOVERY is not the counted time");
+
+  // the same wait counted
+  Player q(256);
+  play(q, false);
+  expect(!q.model.escalations().empty() && q.model.escalations()[0].rule == 2,
+         "a counted wfi wait past 400 cycles did not escalate by rule 2");
+
+  // a wfi during replay retires at once, and its cycles count
+  Player r;
+  r.retire(10);
+  r.checkpoint();
+  r.settle();
+  r.retire(30);
+  r.flip();
+  r.resume();
+  for (int k = 0; k < 3; k++) {
+    r.model.wfi(r.cycle);
+    r.idle();
+  }
+  r.retire(40);
+  r.settle();
+  const auto &replayed = r.model.rollbacks().at(0);
+  expect(replayed.replay, "replay not set");
+  expect(replayed.recovery_cycles == replayed.first_retire_cycle - replayed.alarm_cycle,
+         "a wfi during replay was left out of the recovery time");
+  expect(r.clean(), "escalation or violation in replay");
+}
+
+// the access after a periodic boundary is dropped by the alarm and issued anew to a slow device
+void rb_first_access_slow() {
+  Player p(256);
+  p.retire(256);
+  p.checkpoint();
+  p.model.present(p.cycle, kLoad);
+  uint64_t presented = p.cycle;
+
+  // the access's own request reuses the periodic checkpoint with a tap in the alarm cycle
+  p.model.divergence(presented);
+  p.model.hold(presented + 3);
+  p.model.tap(presented + 4, p.step);
+  p.idle(9);
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(rollback.target_step == p.step, "target is not the periodic checkpoint before the access");
+  expect(rollback.alarm_cycle == presented + 4, "alarm not in the commit cycle of the access");
+  expect(!rollback.record_armed, "record armed for an access that was never committed");
+  expect(p.model.bus_transactions() == 0, "access committed in the cycle of the alarm");
+  p.resume();
+  p.idle(4);
+  uint64_t again = p.cycle;
+  p.model.present(again, kLoad);
+  p.model.hold(again + 1);
+  p.model.tap(again + 1, p.step);
+  p.idle(1);
+  while (!p.model.can_commit(p.cycle) && p.cycle < again + 100) p.idle();
+  uint64_t committed = p.cycle;
+  p.model.commit(committed);
+  p.idle(600);
+  p.model.respond(p.cycle, {0x77, false});
+  p.idle(2);
+  uint64_t returned = p.cycle;
+  p.model.returned(returned);
+  Recovery::Event event;
+  event.step = p.step++;
+  event.device = true;
+  p.model.retire(returned + 1, event);
+  p.cycle = returned + 2;
+  p.retire(5);
+  p.settle();
+  expect(committed == again + 4, "new access not committed right after its compare");
+  expect(p.model.bus_transactions() == 1, "access not issued exactly once");
+  expect(p.clean(), "escalation or violation with a slow first access");
+  expect(rollback.recovery_cycles == returned + 1 - rollback.alarm_cycle - (returned - committed),
+         "recovery time does not leave out the bus wait from the commit to the response");
+}
+
+// a new access held at the gate until a response committed before the alarm has arrived
+void rb_unarmed_behind_response() {
+  Player p(256);
+  p.retire(20);
+  p.model.present(p.cycle, kLoad);
+  p.model.hold(p.cycle + 1);
+  p.model.tap(p.cycle + 1, p.step);
+  p.cycle += 2;
+  while (!p.model.can_commit(p.cycle) && p.cycle < 1000) p.idle();
+  p.model.commit(p.cycle);
+
+  // the load retires on its bus timeout and the transaction stays open
+  p.idle(20);
+  p.trap(Recovery::kException, 5);
+  p.retire(256);
+  p.checkpoint();
+  p.settle();
+  p.model.present(p.cycle, kStore);
+  p.flip();
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(!rollback.record_armed, "record of the open load armed");
+  p.resume();
+  p.idle(4);
+  uint64_t presented = p.cycle;
+  p.model.present(presented, kStore);
+  p.model.hold(presented + 1);
+  p.model.tap(presented + 1, p.step);
+  p.idle(1);
+  p.idle(500);
+  expect(!p.model.can_commit(p.cycle), "new access committed while the open load holds the bus");
+  p.model.respond(p.cycle, {0, false});
+  while (!p.model.can_commit(p.cycle) && p.cycle < presented + 1000) p.idle();
+  p.model.commit(p.cycle);
+  p.idle(3);
+  p.model.respond(p.cycle, {0, false});
+  p.idle(1);
+  uint64_t returned = p.cycle;
+  p.model.returned(returned);
+  Recovery::Event event;
+  event.step = p.step++;
+  event.device = true;
+  p.model.retire(returned + 1, event);
+  p.cycle = returned + 2;
+  p.retire(5);
+  p.settle();
+  expect(p.clean(), "escalation or violation behind the open load");
+  expect(rollback.recovery_cycles == returned + 1 - rollback.alarm_cycle - (returned - presented - 4),
+         "recovery time does not leave out the wait behind the open load");
 }
 
 void rb_window() {
@@ -985,6 +1146,9 @@ int main() {
       {"rb_replay_missed", rb_replay_missed},
       {"rb_recovered_timing", rb_recovered_timing},
       {"rb_limit_and_gate_wait", rb_limit_and_gate_wait},
+      {"rb_first_wfi_wait", rb_first_wfi_wait},
+      {"rb_first_access_slow", rb_first_access_slow},
+      {"rb_unarmed_behind_response", rb_unarmed_behind_response},
       {"rb_window", rb_window},
       {"rb_storage_errors", rb_storage_errors},
       {"rb_mismatch", rb_mismatch},

@@ -158,10 +158,11 @@ RecoveryWatch::RecoveryWatch(Bench &bench) : bench_(bench) {
   halt_ = bench.core_signal(0, "ctl_halt");
   checker_flush_ = bench.core_signal(1, "ctl_flush");
   fetch_ = bench.core_signal(0, "imem_req_valid");
+  wfi_ = bench.core_signal(0, "stat_wfi");
   trace_ = plusarg_number("trace_recovery", 0) != 0;
   ready_ = ret_valid_ && ret_step_ && ret_kind_ && ret_cause_ && ret_input_ && ret_data_ && ret_insn_ && dev_valid_ &&
            dev_addr_ && dev_size_ && dev_write_ && dev_wdata_ && dev_rsp_ && hold_ && tap_ && flush_ && halt_ &&
-           checker_flush_ && fetch_;
+           checker_flush_ && fetch_ && wfi_;
   if (!bench.model().recovery()) fail("recovery units not found in the design, the rollback path cannot be checked");
   bench.monitors.push_back([this] { sample(); });
 }
@@ -183,6 +184,7 @@ bool RecoveryWatch::store_insn(uint32_t insn, uint64_t rd_value) const {
 void RecoveryWatch::sample() {
   if (!ready_ || bench_.functional_in_reset()) {
     last_dev_ = last_flush_ = last_checker_flush_ = held_ = device_open_ = false;
+    axi_open_ = axi_late_ = false;
     return;
   }
   Recovery *model = this->model();
@@ -211,6 +213,9 @@ void RecoveryWatch::sample() {
     bench_.clear_divergence();
     if (on_resume) on_resume(cycle);
   }
+
+  // a wfi waiting in the running main core
+  if (bench_.value(wfi_) && !flush && !bench_.value(halt_)) model->wfi(cycle);
 
   // checkpoint hold and tap, a hold released without a tap reuses the newest checkpoint
   bool hold = bench_.value(hold_);
@@ -247,6 +252,8 @@ void RecoveryWatch::sample() {
   bool arvalid = top->axi_arvalid, awvalid = top->axi_awvalid;
   if ((arvalid && !last_arvalid_) || (awvalid && !last_awvalid_)) {
     axi_requests++;
+    axi_open_ = true;
+    open_address_ = arvalid && !last_arvalid_ ? top->axi_araddr : top->axi_awaddr;
     if (trace_) note("trace: AXI request, %u hold cycles", model->hold_cycles());
     if (!model->can_commit(cycle - 2))
       fail("recovery: AXI request in cycle %lu without a compared access and a validated checkpoint two cycles "
@@ -257,8 +264,24 @@ void RecoveryWatch::sample() {
   }
   last_arvalid_ = arvalid;
   last_awvalid_ = awvalid;
-  if (top->axi_rvalid && top->axi_rready) model->respond(cycle, {top->axi_rdata, top->axi_rresp >= 2});
-  if (top->axi_bvalid && top->axi_bready) model->respond(cycle, {0, top->axi_bresp >= 2});
+  // a response after a bus timeout is discarded by the master, the timeout is the recorded response
+  bool handshake = (top->axi_rvalid && top->axi_rready) || (top->axi_bvalid && top->axi_bready);
+  if (handshake && !axi_late_) {
+    if (top->axi_rvalid) model->respond(cycle, {top->axi_rdata, top->axi_rresp >= 2});
+    else model->respond(cycle, {0, top->axi_bresp >= 2});
+  }
+  if (handshake) axi_open_ = axi_late_ = false;
+  if (device_open_ && !device_answered_ && bench_.value(dev_rsp_)) {
+    if (axi_open_ && !device_register_) {
+      if (trace_) note("trace: bus timeout, the transaction stays open");
+      bench_.model().report(cw_tlm::kFaultBusTimeout);
+      bench_.model().bus_error_address(open_address_);
+      model->respond(cycle, {0, true});
+      axi_open_ = false;
+      axi_late_ = true;
+    }
+    model->returned(cycle);
+  }
   if (device_open_ && bench_.value(dev_rsp_)) device_answered_ = true;
   if (device_register_ && bench_.value(dev_rsp_)) {
     if (model->can_commit(cycle)) model->commit(cycle);

@@ -76,13 +76,15 @@ class RecoveryWatch {
   const Probe *dev_valid_ = nullptr, *dev_addr_ = nullptr, *dev_size_ = nullptr, *dev_write_ = nullptr;
   const Probe *dev_wdata_ = nullptr, *dev_rsp_ = nullptr;
   const Probe *hold_ = nullptr, *tap_ = nullptr, *flush_ = nullptr, *halt_ = nullptr, *checker_flush_ = nullptr;
-  const Probe *fetch_ = nullptr;
+  const Probe *fetch_ = nullptr, *wfi_ = nullptr;
 
   bool last_dev_ = false, last_flush_ = false, last_checker_flush_ = false;
   bool held_ = false, tapped_in_hold_ = false;
   bool device_open_ = false, device_answered_ = false, device_register_ = false;
   bool awaiting_resume_ = false;
   bool last_arvalid_ = false, last_awvalid_ = false;
+  bool axi_open_ = false, axi_late_ = false;
+  uint32_t open_address_ = 0;
   size_t noted_violations_ = 0;
   bool noted_escalation_ = false;
 };

@@ -51,7 +51,7 @@ fi
 program="$build/safety.elf"
 if ! riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles \
   -O2 -g -I dv/tests/cases/common -T dv/tests/cases/common/link.ld \
-  dv/tests/cases/common/crt0.S dv/tests/cases/safety/safety.c -o "$program" >"$build/log/program.build" 2>&1; then
+  dv/tests/cases/common/crt0.S dv/tests/cases/safety/safety.c dv/tests/cases/safety/waits.S -o "$program" >"$build/log/program.build" 2>&1; then
   report safety_program 0 "program did not build, see $build/log/program.build"
 fi
 

@@ -161,6 +161,9 @@ enum ProgramMode : uint32_t {
   kModeLoadWord = 3,
   kModeIdle = 4,
   kModeRecover = 5,
+  kModeWfiWait = 6,
+  kModeSlowRuns = 7,
+  kModeOpenLoad = 8,
 };
 
 bool boot_program(Bench &bench, ProgramMode mode, const std::function<void()> &before_run = nullptr);

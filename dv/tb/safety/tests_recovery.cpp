@@ -704,9 +704,250 @@ void por_in_rollback(Bench &bench) {
   if (bench.safe_state_seen()) fail("safe_state after the rerun");
 }
 
-// Escalation rule 2 has no test. The unwind of a full undo log at one entry a cycle with the restore
-// beside it takes about 270 cycles, a divide in flight delays the flush by at most about 66, and a
-// wait for a committed response is not counted, so no sequence at the ports passes the 400-cycle limit.
+// monitors and callbacks of a test's runs go with them
+struct Detach {
+  Bench &bench;
+  ~Detach() {
+    bench.monitors.clear();
+    bench.axi().on_request = nullptr;
+  }
+};
+
+// after a rollback, checks of the fault registers against the model and the acknowledge
+void expect_recovered(Run &run, const char *what) {
+  Bench &bench = run.bench;
+  if (bench.safe_state_seen()) {
+    fail("%s: safe_state in cycle %lu, FAULT_STATUS 0x%05x", what, bench.safe_state_cycle(), bench.read(reg(kFaultStatus)));
+    return;
+  }
+  bench.check_read(reg(kFaultStatus), what);
+  bench.check_read(reg(kFaultFirst), what);
+  bench.check_read(reg(kRollbackCount), what);
+  const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+  if (bench.check_read(reg(kLastRecovery), what)) {
+    uint32_t recovery = bench.read(reg(kLastRecovery));
+    if (recovery > kRecoveryLimit) fail("%s: recovery time %u cycles, above 400", what, recovery);
+    note("%s: alarm in cycle %lu, first retirement in cycle %lu, recovery time %u cycles", what, rollback.alarm_cycle,
+         rollback.first_retire_cycle, recovery);
+  }
+  if (!run.model().escalations().empty())
+    fail("%s: the model escalates by rule %d (%s)", what, run.model().escalations()[0].rule,
+         run.model().escalations()[0].reason.c_str());
+  bench.check_write(reg(kFaultAck), 1, "FAULT_ACK");
+  bench.check_write(reg(kFaultStatus), bit(cw_tlm::kFaultRecovered), "clear RECOVERED");
+}
+
+// A wfi waits after the resume and is woken more than 400 cycles after the alarm. The boundary is
+// placed before the waiting wfi by an interval request that the retirement of the instruction
+// before it raises, and the interrupt is compared with a run without the flip.
+void first_wfi_wait(Bench &bench) {
+  struct Trap {
+    uint64_t step = 0, pc = 0;
+    int cause = -1;
+  };
+  const uint32_t wfi_pc = symbol("wfi_waiting");
+  const Probe *pc = bench.core_signal(0, "ret_pc");
+  const Probe *waiting = bench.core_signal(0, "stat_wfi");
+  if (!pc || !waiting) return;
+  Detach detach{bench};
+
+  auto play = [&](bool flip, Trap &trap) {
+    bench.monitors.clear();
+    bench.axi().clear_end();
+    bench.axi().clear_log();
+    if (flip) compare_safety_outputs(bench);
+    Run run(bench);
+    if (!run.start(kModeWfiWait)) return;
+    uint64_t tap = 0, tap_step = 0;
+    run.watch->on_tap = [&](uint64_t cycle) {
+      if (!tap && bench.value(waiting) && run.model().tap_pending()) {
+        tap = cycle;
+        tap_step = run.model().next_step();
+      }
+    };
+    run.watch->on_retire = [&](uint64_t, const Recovery::Event &event) {
+      if (event.kind == Recovery::kInterrupt && trap.cause < 0) {
+        trap.step = event.step;
+        trap.pc = bench.value(pc);
+        trap.cause = event.cause;
+      }
+    };
+    if (!run.run_until([&] { return tap != 0; }, 20000, "a checkpoint tapped while the wfi waits")) return;
+    note("tap in cycle %lu at step %lu with the wfi at 0x%08x waiting", tap, tap_step, wfi_pc);
+
+    if (!flip) {
+      bench.run(600);
+      bench.irq_ext = 1;
+    } else {
+      bench.run(30);
+      if (!run.alarm()) return;
+      uint64_t alarm = run.alarm_cycle();
+      const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+      if (rollback.target_step != tap_step || rollback.replay)
+        fail("model: target step %lu and replay %d, expected the tapped step %lu and no replay", rollback.target_step,
+             rollback.replay, tap_step);
+
+      // the wfi must still wait when the limit would have been reached
+      while (bench.cycle() < alarm + kRecoveryLimit + 100) {
+        bench.tick();
+        if (bench.safe_state_seen() || rollback.first_retire_cycle) break;
+      }
+      if (rollback.first_retire_cycle) fail("retirement in cycle %lu before the interrupt", rollback.first_retire_cycle);
+      if (!bench.value(waiting)) fail("the main core has no waiting wfi %lu cycles after the alarm", bench.cycle() - alarm);
+      bench.irq_ext = 1;
+      if (!run.wait_first_retirement()) return;
+      note("first retirement %lu cycles after the alarm, the model counts %lu of them",
+           rollback.first_retire_cycle - alarm, rollback.recovery_cycles);
+      if (rollback.first_retire_cycle - alarm <= kRecoveryLimit)
+        fail("first retirement %lu cycles after the alarm, the wfi wait did not pass the limit",
+             rollback.first_retire_cycle - alarm);
+      bench.run(10);
+      expect_recovered(run, "wfi wait after the resume");
+    }
+    run.run_until([&] { return bench.axi().end_seen(); }, 100000, "the end of the program");
+    if (bench.axi().end_code()) fail("program ended with code 0x%lx", bench.axi().end_code());
+    if (read_dtcm(bench, "result", 0) != 1) fail("%u interrupts taken, expected 1", read_dtcm(bench, "result", 0));
+    run.watch->finish(flip ? "wfi wait after the resume" : "wfi run without a flip");
+  };
+
+  Trap reference, trap;
+  play(false, reference);
+  if (reference.cause < 0) {
+    fail("no interrupt taken in the run without a flip");
+    return;
+  }
+  play(true, trap);
+  if (trap.step != reference.step || trap.pc != reference.pc || trap.cause != reference.cause)
+    fail("interrupt taken at step %lu, pc 0x%lx, cause %d, the run without a flip took it at step %lu, pc 0x%lx, "
+         "cause %d",
+         trap.step, trap.pc, trap.cause, reference.step, reference.pc, reference.cause);
+}
+
+// a periodic tap and the device access presented after it at the same step count
+struct Boundary {
+  uint64_t step = 0, tap = 0, presented = 0;
+  uint32_t address = 0;
+  bool found = false;
+};
+
+void watch_boundary(Run &run, Boundary &boundary, uint64_t &last_tap, uint64_t &last_step) {
+  Bench &bench = run.bench;
+  const Probe *valid = bench.core_signal(0, "dev_req_valid");
+  const Probe *address = bench.core_signal(0, "dev_req_addr");
+  auto previous = std::make_shared<bool>(false);
+  run.watch->on_tap = [&run, &last_tap, &last_step](uint64_t cycle) {
+    if (!run.model().tap_pending()) return;
+    last_tap = cycle;
+    last_step = run.model().next_step();
+  };
+  bench.monitors.push_back([&bench, &run, &boundary, &last_tap, &last_step, valid, address, previous] {
+    bool now = bench.value(valid);
+    if (now && !*previous && !boundary.found && last_tap && last_step == run.model().next_step() &&
+        bench.cycle() > last_tap) {
+      boundary = {last_step, last_tap, bench.cycle(), uint32_t(bench.value(address)), true};
+    }
+    *previous = now;
+  });
+}
+
+// The first instruction after the resume is a device access that is not armed. A periodic boundary
+// falls right before it, the access is presented while the tap awaits validation and reuses it,
+// and the alarm comes after the validation, in the cycle of the commit decision, which drops the
+// access. The flip cycle is taken from a run without a flip.
+void first_access_case(Bench &bench, ProgramMode mode, uint32_t iterations, uint32_t timeout, const char *what,
+                       const std::function<void()> &at_end = nullptr) {
+  bench.options().slow_latency = mode == kModeSlowRuns ? 600 : 8000;
+  std::vector<std::pair<uint64_t, uint32_t>> requests;
+  Detach detach{bench};
+  bench.axi().on_request = [&](bool, uint32_t addr, int, uint64_t, uint64_t cycle) { requests.push_back({cycle, addr}); };
+  auto setup = [&] { bench.check_write(reg(kBusTimeout), timeout, "BUS_TIMEOUT"); };
+
+  Boundary reference;
+  {
+    bench.monitors.clear();
+    bench.axi().clear_end();
+    Run run(bench);
+    if (!run.start(mode, iterations, setup)) return;
+    uint64_t last_tap = 0, last_step = 0;
+    watch_boundary(run, reference, last_tap, last_step);
+    run.run_until([&] { return bench.axi().end_seen(); }, 200000, "the end of the run without a flip");
+    run.watch->finish("run without a flip");
+    bench.monitors.clear();
+  }
+  if (!reference.found) {
+    fail("%s: no periodic boundary right before a device access in the run without a flip", what);
+    return;
+  }
+  note("periodic tap in cycle %lu at step %lu, access to 0x%08x presented %lu cycles later", reference.tap,
+       reference.step, reference.address, reference.presented - reference.tap);
+
+  requests.clear();
+  bench.axi().clear_end();
+  compare_safety_outputs(bench);
+  Run run(bench);
+  if (!run.start(mode, iterations, setup)) return;
+  uint64_t flip_at = 0;
+  bool flipped = false;
+  uint64_t lead = reference.presented - reference.tap - 1;
+  run.watch->on_tap = [&](uint64_t cycle) {
+    if (run.model().tap_pending() && run.model().next_step() == reference.step) flip_at = cycle + lead;
+  };
+  bench.monitors.push_back([&] {
+    if (flip_at && !flipped && bench.cycle() == flip_at) flipped = run.flip_core(0, 5);
+  });
+  if (!run.run_until([&] { return flipped; }, 200000, "the flip after the periodic tap")) return;
+  uint64_t tap = flip_at - lead;
+  if (!run.run_until([&] { return !run.model().rollbacks().empty() || bench.safe_state_seen(); }, 40, "the alarm"))
+    return;
+  if (run.model().rollbacks().empty()) {
+    fail("%s: safe_state in cycle %lu instead of a rollback", what, bench.safe_state_cycle());
+    return;
+  }
+  const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+  uint64_t divergence = bench.divergence_cycle();
+  if (divergence <= tap || divergence > tap + lead + 1)
+    fail("%s: divergence in cycle %lu, outside cycles %lu to %lu between the tap and the presentation", what, divergence,
+         tap + 1, tap + lead + 1);
+  if (rollback.target_step != reference.step || rollback.record_armed || rollback.replay)
+    fail("%s: model target step %lu, record armed %d, replay %d, expected step %lu with neither", what,
+         rollback.target_step, rollback.record_armed, rollback.replay, reference.step);
+  for (const auto &request : requests)
+    if (request.second == reference.address)
+      fail("%s: access to 0x%08x issued in cycle %lu, before the rollback", what, request.second, request.first);
+
+  if (!run.wait_first_retirement()) return;
+  note("%s: first retirement %lu cycles after the alarm, the model counts %lu of them", what,
+       rollback.first_retire_cycle - rollback.alarm_cycle, rollback.recovery_cycles);
+  bench.run(10);
+  expect_recovered(run, what);
+  run.run_until([&] { return bench.axi().end_seen(); }, 200000, "the end of the program");
+  if (bench.axi().end_code()) fail("%s: program ended with code 0x%lx", what, bench.axi().end_code());
+  if (reference.address != kRegsBase) {
+    int issued = 0;
+    for (const auto &request : requests) issued += request.second == reference.address;
+    if (issued != 1) fail("%s: %d AXI transactions to 0x%08x, expected 1", what, issued, reference.address);
+  }
+  if (at_end) at_end();
+  run.watch->finish(what);
+}
+
+void first_access_slow(Bench &bench) { first_access_case(bench, kModeSlowRuns, kIterations, 1000, "slow first access"); }
+
+// A slow load times out and faults, and its transaction stays open while register reads follow.
+// The first access after the resume is a register read, issued while the bus is still busy with
+// the load committed before the alarm.
+void unarmed_behind_response(Bench &bench) {
+  first_access_case(bench, kModeOpenLoad, 2000, 64, "access behind an open load", [&] {
+    if (read_dtcm(bench, "result", 0) != 1 || read_dtcm(bench, "result", 2) != 5)
+      fail("%u traps with cause %u, expected the one load access fault", read_dtcm(bench, "result", 0),
+           read_dtcm(bench, "result", 2));
+  });
+}
+
+// Escalation rule 2 has no test. The flush comes at most seven cycles after the alarm, the unwind of
+// a full undo log with the restore beside it takes about 270 cycles, the slowest first instruction
+// (a divide) adds about 66, and every wait for a bus response or a wfi wakeup is left out, so no
+// sequence at the ports passes the 400-cycle limit.
 Register rb_recovered("rb_recovered", recovered, 2000000);
 Register rb_reaction_expiry("rb_reaction_expiry", reaction_expiry, 400000);
 Register rb_window_rollback("rb_window_rollback", window_rollback, 400000);
@@ -720,5 +961,8 @@ Register rb_replay_mismatch("rb_replay_mismatch", replay_mismatch, 1000000);
 Register rb_record_mismatch("rb_record_mismatch", record_mismatch, 400000);
 Register rb_rst_interrupted("rb_rst_interrupted", rst_in_rollback, 400000);
 Register rb_por_interrupted("rb_por_interrupted", por_in_rollback, 400000);
+Register rb_first_wfi_wait("rb_first_wfi_wait", first_wfi_wait, 400000);
+Register rb_first_access_slow("rb_first_access_slow", first_access_slow, 400000);
+Register rb_unarmed_behind_response("rb_unarmed_behind_response", unarmed_behind_response, 600000);
 
 }  // namespace

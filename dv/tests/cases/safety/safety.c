@@ -26,6 +26,10 @@ uint64_t cw_trap(struct cw_frame *frame, uint64_t mcause, uint64_t mepc, uint64_
   return mepc + ((low & 3) == 3 ? 4 : 2);
 }
 
+void wfi_after_run(void);
+void loads_after_runs(uintptr_t base, uintptr_t stride);
+void open_load_runs(void);
+
 static void delay(unsigned count) {
   for (volatile unsigned i = 0; i < count; i++) {
   }
@@ -93,6 +97,22 @@ int main(void) {
       break;
     case 5:
       recover_loop();
+      break;
+    case 6:
+      irq_count = 0;
+      wfi_after_run();
+      result[0] = irq_count;
+      break;
+    case 7:
+      loads_after_runs(TB_SLOW_BASE, 8);
+      break;
+    case 8:
+      trap_count = 0;
+      open_load_runs();
+      result[0] = trap_count;
+      result[1] = trap_cause;
+      // the open transaction must close before the end store
+      delay(iterations);
       break;
     default:
       for (;;) counter[0]++;
