@@ -6,7 +6,7 @@ SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
 export SPIKE
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test unit top safety split elab formal synth model mutants clean \
+.PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
   campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure
 
 all: ci
@@ -36,7 +36,7 @@ elab:
 	    check -assert" ; \
 	done
 
-test: unit top safety split measure
+test: unit top top-builds safety split measure
 
 # each unit is its own target, so make -j runs them side by side
 UNIT_TARGETS := $(addprefix unit-,$(UNITS))
@@ -51,6 +51,11 @@ $(UNIT_TARGETS): unit-%:
 
 top:
 	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim
+
+# the builds without an option, each running its subset of the list; shares the testbenches of top
+top-builds:
+	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --builds no_split,no_rollback,no_periodic_selftest \
+	  --jobs 4 --build-jobs 2
 
 safety:
 	bash dv/tb/safety/run.sh $(BUILD)/safety

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fcntl
 import hashlib
 import re
 import shutil
@@ -30,6 +31,15 @@ PLUSARGS = {"seed", "lat", "ready", "slow", "irq_ext", "irq_soft", "debug_req", 
             "expect_fault_irq", "apb_strict", "expect_reg", "expect_rollbacks",
             "pulse", "expect_tap_at", "expect_reuse", "expect_invalid_tap",
             "expect_quiet_replay"}
+
+# BUILD register of each build, 0x7 with the bit of each omitted option cleared
+BUILDS = {
+    "default": ("rtl/cw_default.f", 0x7, {"split", "rollback", "periodic_selftest"}),
+    "no_split": ("rtl/cw_no_split.f", 0x6, {"rollback", "periodic_selftest"}),
+    "no_rollback": ("rtl/cw_no_rollback.f", 0x5, {"split", "periodic_selftest"}),
+    "no_periodic_selftest": ("rtl/cw_no_periodic_selftest.f", 0x3, {"split", "rollback"}),
+}
+FEATURES = {"split": "split mode", "rollback": "the rollback path", "periodic_selftest": "the periodic self-test"}
 
 EXCEPTIONS = {
     "trap_instruction_address_misaligned": 0, "trap_instruction_access_fault": 1, "trap_illegal_instruction": 2,
@@ -107,22 +117,25 @@ def build_harness(build_dir, filelist, with_sva):
     stamp = obj / "build.stamp"
     key = digest(inputs, command)
     binary = obj / "Vcw_dcls_top"
-    if binary.exists() and stamp.exists() and stamp.read_text() == key:
-        return binary
     obj.mkdir(parents=True, exist_ok=True)
-    log = obj / "build.log"
-    with open(log, "w") as out:
-        result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    if result.returncode != 0 or not binary.exists():
-        errors = [line for line in log.read_text().splitlines() if "%Error" in line or "error:" in line]
-        print(f"BUILD {filelist}: failed, see {log}")
-        print("\n".join(errors[:10]))
-        return None
-    stamp.write_text(key)
-    return binary
+    # two runners on one build directory (make -j top top-builds) take turns at a shared harness
+    with open(obj.parent / (obj.name + ".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if binary.exists() and stamp.exists() and stamp.read_text() == key:
+            return binary
+        log = obj / "build.log"
+        with open(log, "w") as out:
+            result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        if result.returncode != 0 or not binary.exists():
+            errors = [line for line in log.read_text().splitlines() if "%Error" in line or "error:" in line]
+            print(f"BUILD {filelist}: failed, see {log}")
+            print("\n".join(errors[:10]))
+            return None
+        stamp.write_text(key)
+        return binary
 
 
-def build_program(build_dir, program):
+def build_program(build_dir, program, build="default"):
     sources = [CASES / "common" / "crt0.S"]
     # a program named folder/name lives in that folder of the cases, others in cases/top
     folder = CASES if "/" in program else CASES / "top"
@@ -132,15 +145,23 @@ def build_program(build_dir, program):
             sources.append(candidate)
     if len(sources) != 2:
         return None, f"no source for program {program}"
-    elf = build_dir / "tb" / "prog" / (program.replace("/", "_") + ".elf")
+    elf = program_elf(build_dir, program, build)
     elf.parent.mkdir(parents=True, exist_ok=True)
     command = [GCC] + GCC_FLAGS + ["-I", str(CASES / "common"), "-I", str(ROOT / "include"),
-                                   "-T", str(CASES / "common" / "link.ld")]
+                                   "-T", str(CASES / "common" / "link.ld"), f"-DCW_EXPECT_BUILD={BUILDS[build][1]:#x}"]
     command += [str(source) for source in sources] + ["-o", str(elf)]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
         return None, "compile failed: " + (result.stderr.strip().splitlines() or ["?"])[0]
     return elf, None
+
+
+# programs of another build are compiled apart, because some expect that build's BUILD value
+def program_elf(build_dir, program, build):
+    folder = build_dir / "tb" / "prog"
+    if build != "default":
+        folder = folder / build
+    return folder / (program.replace("/", "_") + ".elf")
 
 
 def symbol(elf, name):
@@ -232,11 +253,11 @@ def compare(rtl, spike):
 
 def run_test(test, binaries, build_dir, spike, spike_cache):
     name, options = test["name"], dict(test["options"])
-    out_dir = build_dir / "tb" / "run" / name
+    out_dir = build_dir / "tb" / "run" / name.replace("@", "_")
     if out_dir.exists():
         shutil.rmtree(out_dir)
     out_dir.mkdir(parents=True)
-    elf = build_dir / "tb" / "prog" / (test["program"].replace("/", "_") + ".elf")
+    elf = program_elf(build_dir, test["program"], test["build"])
     if not elf.exists():
         return name, False, "program did not build"
 
@@ -253,7 +274,7 @@ def run_test(test, binaries, build_dir, spike, spike_cache):
             command.append(f"+axi_expect={CASES / value if '/' in value else CASES / 'top' / value}")
         elif key == "compare" and value == "cosim":
             command.append("+cosim")
-        elif key not in ("compare", "wall", "filelist"):
+        elif key not in ("compare", "wall", "filelist", "needs", "builds"):
             return name, False, f"unknown test option {key}"
     wall = int(options.get("wall", "600"))
     log = out_dir / "sim.log"
@@ -304,13 +325,48 @@ def run_test(test, binaries, build_dir, spike, spike_cache):
     return name, True, detail
 
 
+def plan_builds(tests, names):
+    # tests of each named build, and every test left out with its reason
+    planned, skipped = [], []
+    for test in tests:
+        needs = set(filter(None, test["options"].get("needs", "").split(",")))
+        wanted = set(filter(None, test["options"].get("builds", "default").split(",")))
+        if wanted == {"all"}:
+            wanted = {name for name, build in BUILDS.items() if needs <= build[2]}
+        for need in needs:
+            if need not in FEATURES:
+                raise SystemExit(f"{test['name']}: unknown need {need}")
+        for build in wanted:
+            if build not in BUILDS:
+                raise SystemExit(f"{test['name']}: unknown build {build}")
+            if needs - BUILDS[build][2]:
+                raise SystemExit(f"{test['name']}: listed for {build}, which leaves out what it needs")
+        for build in names:
+            missing = sorted(needs - BUILDS[build][2])
+            if "filelist" in test["options"]:
+                skipped.append((build, test["name"], "names its own build"))
+            elif missing:
+                skipped.append((build, test["name"], "needs " + " and ".join(FEATURES[m] for m in missing) +
+                                ", which this build leaves out"))
+            elif build not in wanted and wanted != {"default"}:
+                skipped.append((build, test["name"], "listed for other builds only"))
+            elif build not in wanted:
+                skipped.append((build, test["name"], "outside the subset run on the other builds"))
+            else:
+                planned.append(dict(test, name=f"{test['name']}@{build}", build=build, filelist=BUILDS[build][0]))
+    return planned, skipped
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests of the island.")
     parser.add_argument("--build-dir", default="build/sim")
     parser.add_argument("--filelist", default="rtl/cw_default.f")
     parser.add_argument("--tests", default="dv/tests/tests.txt")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--builds", default=None,
+                        help="comma list of builds other than the default, each running the tests listed for it")
     parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--build-jobs", type=int, default=1, help="testbench builds side by side, two threads each")
     parser.add_argument("--spike", default=None)
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")
     parser.add_argument("only", nargs="*", help="run only these tests")
@@ -318,8 +374,29 @@ def main():
 
     build_dir = (ROOT / args.build_dir).resolve()
     tests = parse_tests(ROOT / args.tests)
+    skipped = []
+    if args.builds:
+        names = args.builds.split(",")
+        for build in names:
+            if build not in BUILDS or build == "default":
+                raise SystemExit(f"unknown build {build}")
+        tests, skipped = plan_builds(tests, names)
+    else:
+        # a test with a list of builds runs on the selected one only if it is listed
+        selected = next((name for name, build in BUILDS.items() if build[0] == args.filelist), None)
+        features = BUILDS[selected][2] if selected else set(FEATURES)
+        for test in tests:
+            wanted = test["options"].get("builds", "all")
+            needs = set(filter(None, test["options"].get("needs", "").split(",")))
+            if wanted != "all" and selected not in wanted.split(","):
+                skipped.append((selected or args.filelist, test["name"], "listed for other builds only"))
+            elif needs - features and "filelist" not in test["options"]:
+                skipped.append((selected, test["name"], "needs an option this build leaves out"))
+        left_out = {entry[1] for entry in skipped}
+        tests = [test for test in tests if test["name"] not in left_out]
     if args.only:
-        tests = [test for test in tests if test["name"] in args.only]
+        tests = [test for test in tests if test["name"] in args.only or test["name"].split("@")[0] in args.only]
+        skipped = [entry for entry in skipped if entry[1] in args.only]
         if not tests:
             raise SystemExit("no test matches")
     known = parse_known(ROOT / args.known)
@@ -330,29 +407,31 @@ def main():
 
     # a test that names its own build keeps it, every other test runs on the selected file list
     for test in tests:
-        test["filelist"] = test["options"].get("filelist", args.filelist)
+        test.setdefault("filelist", test["options"].get("filelist", args.filelist))
+        test.setdefault("build", next((name for name, build in BUILDS.items() if build[0] == test["filelist"]),
+                                      "default"))
     filelists = sorted({test["filelist"] for test in tests})
     for filelist in filelists:
         if not (ROOT / filelist).exists():
             raise SystemExit(f"file list {filelist} not found")
-    # one build at a time, each with two compile jobs, to share the machine
-    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as pool:
+    # one build at a time by default, each with two compile jobs, to share the machine
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
         builds = {filelist: pool.submit(build_harness, build_dir, Path(filelist), not args.no_sva)
                   for filelist in filelists}
         binaries = {filelist: build.result() for filelist, build in builds.items()}
 
     failed_builds = {}
-    for program in sorted({test["program"] for test in tests}):
-        elf, error = build_program(build_dir, program)
+    for program, build in sorted({(test["program"], test["build"]) for test in tests}):
+        elf, error = build_program(build_dir, program, build)
         if error:
-            failed_builds[program] = error
+            failed_builds[(program, build)] = error
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
         for test in tests:
-            if test["program"] in failed_builds:
-                results.append((test["name"], False, failed_builds[test["program"]]))
+            if (test["program"], test["build"]) in failed_builds:
+                results.append((test["name"], False, failed_builds[(test["program"], test["build"])]))
                 continue
             futures.append(pool.submit(run_test, test, binaries, build_dir, spike, {}))
         for future in futures:
@@ -361,6 +440,11 @@ def main():
     order = {test["name"]: index for index, test in enumerate(tests)}
     results.sort(key=lambda result: order[result[0]])
     passed = failed = unexpected = 0
+    reasons = {}
+    for build, name, reason in skipped:
+        reasons.setdefault((build, reason), []).append(name)
+    for (build, reason), names in reasons.items():
+        print(f"SKIP  {build}, {reason}: {' '.join(names)}")
     for name, ok, detail in results:
         if ok and name in known:
             print(f"FIXED {name}: passes but is listed as a known issue ({detail})")
@@ -375,7 +459,7 @@ def main():
             print(f"FAIL  {name}: {detail}")
             failed += 1
             unexpected += 1
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed" + (f", {len(skipped)} left out" if skipped else ""))
     return 1 if unexpected else 0
 
 

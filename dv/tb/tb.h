@@ -249,6 +249,8 @@ class ApbMaster {
 
 struct ElfImage {
   std::vector<std::pair<uint64_t, std::vector<uint8_t>>> segments;
+  // address and length of the part of each segment that is not in the file (bss)
+  std::vector<std::pair<uint64_t, uint64_t>> zero_fill;
   std::map<std::string, uint64_t> symbols;
   uint64_t entry = 0;
   bool load(const std::string &path);
@@ -345,6 +347,18 @@ class TcmView {
 // replays a finished run on spike, returns the first difference or an empty string
 std::string cosimulate(const ElfImage &elf, const std::vector<RetireEvent> &trace, const std::vector<AxiAccess> &axi,
                        uint64_t debug_addr, size_t &compared);
+
+// one hart's view for the co-simulation, the lockstep pair by default
+struct CosimHart {
+  uint32_t id = 0;
+  uint64_t boot = kItcmBase;
+  uint64_t debug_addr = kDebugAddrReset;
+  uint32_t itcm_base = kItcmBase;
+  uint32_t dtcm_base = kDtcmBase;
+  uint32_t tcm_bytes = kTcmBytes;
+};
+std::string cosimulate(const ElfImage &elf, const std::vector<RetireEvent> &trace, const std::vector<AxiAccess> &axi,
+                       const CosimHart &target, size_t &compared);
 
 class Testbench {
  public:

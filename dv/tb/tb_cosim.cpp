@@ -12,26 +12,33 @@ namespace {
 
 constexpr uint64_t kInterruptBit = 1ull << 63;
 
-// spike memory: both TCMs as memory, every other address answered from the testbench's own device log
+// spike memory: the hart's TCMs as memory, every other address answered from the testbench's own device log
 class IslandMemory : public simif_t {
  public:
-  IslandMemory(const std::vector<AxiAccess> &axi) : axi_(axi), itcm_(kTcmBytes), dtcm_(kTcmBytes) {
+  IslandMemory(const std::vector<AxiAccess> &axi, const CosimHart &hart)
+      : axi_(axi), hart_(hart), itcm_(hart.tcm_bytes), dtcm_(hart.tcm_bytes) {
     config_.isa = "rv64imac_zicsr_zifencei_zicntr";
     config_.priv = "MU";
     config_.pmpregions = 8;
+    config_.hartids = {hart.id};
   }
 
   char *addr_to_mem(reg_t addr) override {
-    if (addr >= kItcmBase && addr < kItcmBase + kTcmBytes) return &itcm_[addr - kItcmBase];
-    if (addr >= kDtcmBase && addr < kDtcmBase + kTcmBytes) return &dtcm_[addr - kDtcmBase];
+    if (addr >= hart_.itcm_base && addr < hart_.itcm_base + hart_.tcm_bytes) return &itcm_[addr - hart_.itcm_base];
+    if (addr >= hart_.dtcm_base && addr < hart_.dtcm_base + hart_.tcm_bytes) return &dtcm_[addr - hart_.dtcm_base];
     return nullptr;
   }
 
-  bool reservable(reg_t addr) override { return addr >= kDtcmBase && addr < kDtcmBase + kTcmBytes; }
+  bool reservable(reg_t addr) override {
+    return addr >= hart_.dtcm_base && addr < hart_.dtcm_base + hart_.tcm_bytes;
+  }
   bool mmio_fetch(reg_t, size_t, uint8_t *) override { return false; }
 
+  // the other hart's half of a tcm faults and never reaches the bus
+  static bool in_tcm_space(reg_t addr) { return addr >= kItcmBase && addr < kDtcmBase + kTcmBytes; }
+
   bool mmio_load(reg_t addr, size_t length, uint8_t *bytes) override {
-    if (addr >> 32) return false;
+    if (addr >> 32 || in_tcm_space(addr)) return false;
     if ((addr & ~0xFFFull) == kRegsBase) {
       for (size_t i = 0; i < length; i++) bytes[i] = uint8_t(register_value >> (8 * i));
       return register_ok;
@@ -43,7 +50,7 @@ class IslandMemory : public simif_t {
   }
 
   bool mmio_store(reg_t addr, size_t length, const uint8_t *bytes) override {
-    if (addr >> 32) return false;
+    if (addr >> 32 || in_tcm_space(addr)) return false;
     if ((addr & ~0xFFFull) == kRegsBase) return register_ok;
     uint64_t value = 0;
     for (size_t i = 0; i < length; i++) value |= uint64_t(bytes[i]) << (8 * i);
@@ -104,6 +111,7 @@ class IslandMemory : public simif_t {
   }
 
   const std::vector<AxiAccess> &axi_;
+  const CosimHart hart_;
   cfg_t config_;
   std::vector<char> itcm_, dtcm_;
 };
@@ -119,17 +127,26 @@ std::string describe(const RetireEvent &event) {
 
 std::string cosimulate(const ElfImage &elf, const std::vector<RetireEvent> &trace, const std::vector<AxiAccess> &axi,
                        uint64_t debug_addr, size_t &compared) {
-  IslandMemory memory(axi);
+  CosimHart lockstep;
+  lockstep.debug_addr = debug_addr;
+  return cosimulate(elf, trace, axi, lockstep, compared);
+}
+
+std::string cosimulate(const ElfImage &elf, const std::vector<RetireEvent> &trace, const std::vector<AxiAccess> &axi,
+                       const CosimHart &target, size_t &compared) {
+  IslandMemory memory(axi, target);
   for (const auto &segment : elf.segments) memory.load(segment.first, segment.second);
   std::ostringstream discard;
   std::unique_ptr<FILE, int (*)(FILE *)> log(fopen("/dev/null", "w"), fclose);
   FILE *sink = log.get();
-  processor_t hart("rv64imac_zicsr_zifencei_zicntr", "MU", &memory.get_cfg(), &memory, 0, false, sink, discard);
-  memory.harts_[0] = &hart;
+  processor_t hart("rv64imac_zicsr_zifencei_zicntr", "MU", &memory.get_cfg(), &memory, target.id, false, sink,
+                   discard);
+  memory.harts_[target.id] = &hart;
   hart.reset();
   hart.enable_log_commits();
   state_t *state = hart.get_state();
-  state->pc = kItcmBase;
+  state->pc = target.boot;
+  uint64_t debug_addr = target.debug_addr;
 
   compared = 0;
   for (const RetireEvent &event : trace) {

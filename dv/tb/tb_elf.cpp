@@ -19,7 +19,10 @@ bool ElfImage::load(const std::string &path) {
   for (int i = 0; i < header.e_phnum; i++) {
     Elf64_Phdr segment;
     memcpy(&segment, file.data() + header.e_phoff + i * header.e_phentsize, sizeof segment);
-    if (segment.p_type != PT_LOAD || segment.p_filesz == 0) continue;
+    if (segment.p_type != PT_LOAD) continue;
+    if (segment.p_memsz > segment.p_filesz)
+      zero_fill.push_back({segment.p_paddr + segment.p_filesz, segment.p_memsz - segment.p_filesz});
+    if (segment.p_filesz == 0) continue;
     std::vector<uint8_t> bytes(file.begin() + segment.p_offset, file.begin() + segment.p_offset + segment.p_filesz);
     segments.push_back({segment.p_paddr, bytes});
   }

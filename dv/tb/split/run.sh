@@ -13,20 +13,33 @@ spike=${SPIKE:-$root/build/venv/bin/spike}
 cases=dv/tests/cases/split
 status=0
 
+# the co-simulation links the libriscv of the spike package, built with the old string abi
+spike_data=$(ls -d build/venv/lib/python*/site-packages/riscv/data 2>/dev/null | head -n 1)
+if [ ! -f "$spike_data/lib/libriscv.so" ]; then
+  echo "split: libriscv from the spike package not found under build/venv"
+  exit 1
+fi
+spike_data=$root/$spike_data
+
 echo "split: build"
 if ! verilator --cc --exe --build -j 2 --assert --x-initial unique --vpi --public-flat-rw \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top \
-  -f rtl/cw_default.f -f dv/sva/cw_sva.f dv/tb/split/split_bench.cpp dv/tb/tb_elf.cpp \
-  -CFLAGS "-std=c++17 -I$root/dv/tb" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" --output-split 20000 \
+  -f rtl/cw_default.f -f dv/sva/cw_sva.f dv/tb/split/split_bench.cpp dv/tb/tb_elf.cpp dv/tb/tb_cosim.cpp \
+  -CFLAGS "-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 -I$root/dv/tb -I$spike_data/include" \
+  -LDFLAGS "-L$spike_data/lib -lriscv -Wl,-rpath,$spike_data/lib" \
+  -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" --output-split 20000 \
   -Mdir "$build/obj" -o split_bench > "$build/build.log" 2>&1; then
   echo "split: build failed, see $build/build.log"
   exit 1
 fi
 
-# program: source and hart, each linked into its own half of both tcms
+# program: source and hart, each linked into its own half of both tcms, or the whole of both for
+# a lockstep run
 compile() {
+  local script=$cases/hart$2.ld
+  [ "$2" = lockstep ] && script=dv/tests/cases/common/link.ld
   riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles \
-    -O2 -g -I dv/tests/cases/common -I $cases -I include -T $cases/hart$2.ld \
+    -O2 -g -I dv/tests/cases/common -I $cases -I include -T $script \
     dv/tests/cases/common/crt0.S $cases/$1.c -o "$build/$1_hart$2.elf"
 }
 
@@ -35,8 +48,11 @@ spike_run() {
   local elf=$1 hart=$2 log=$3 memory
   if [ "$hart" = 0 ]; then
     memory=0x80000000:0x8000,0x80010000:0x8000,0x60000000:0x1000
-  else
+  elif [ "$hart" = 1 ]; then
     memory=0x80008000:0x8000,0x80018000:0x8000,0x60010000:0x1000
+  else
+    memory=0x80000000:0x10000,0x80010000:0x10000,0x60000000:0x1000
+    hart=0
   fi
   memory=$memory,0x80020000:0x1000,0x40000000:0x1000,0x60020000:0x1000
   local pc
@@ -45,46 +61,76 @@ spike_run() {
     --hartids=$hart --log-commits -l --log="$log" "$elf"
 }
 
-# test name, program of hart 0, program of hart 1, options
+# Test name, programs of hart 0 and hart 1 in split runs, program of lockstep runs (- for none),
+# options. With +cosim each hart is co-simulated, because its interrupts come from the testbench's
+# lines at times that a stand-alone spike run cannot know. The irq tests raise the timer and
+# external lines of both harts in the same cycles (same) and apart, and debug requests on both
+# harts, on hart 1 alone and on hart 0 alone.
 tests=(
-  "split_traffic hart0 hart1 +seed=1 +ready=60 +lat=8 +contend=64 +reset_at=20000 +lock"
-  "split_backpressure hart0 hart1 +seed=2 +ready=25 +lat=24 +contend=64"
-  "split_store store store +seed=3"
+  "split_traffic hart0 hart1 - +seed=1 +ready=60 +lat=8 +contend=64 +reset_at=20000 +lock"
+  "split_backpressure hart0 hart1 - +seed=2 +ready=25 +lat=24 +contend=64"
+  "split_store store store - +seed=3"
+  "split_irq_same irq irq - +cosim +seed=4 +ready=60 +lat=8 +period0=200 +period1=200 +ext0=1500-3000000/1500 +ext1=1500-3000000/1500 +debug0=1000-3000000/733 +debug1=1000-3000000/733 +expect_same"
+  "split_irq_apart irq irq - +cosim +seed=5 +ready=40 +lat=20 +period0=170 +period1=290 +ext0=900-3000000/1300 +ext1=2000-3000000/2100 +debug1=600-3000000/577"
+  "split_irq_reset irq irq - +cosim +seed=6 +ready=70 +lat=4 +period0=230 +period1=150 +ext0=700-3000000/1900 +ext1=700-3000000/1100 +debug0=800-3000000/911 +reset_at=6000"
+  "mode_toggle_split hart0 hart1 - +seed=7 +contend=64 +toggle=7 +mode_write_at=3000"
+  "mode_toggle_lockstep - - lockstep +seed=8 +phases=lockstep +toggle=6 +lock_phase=0 +mode_write_at=1500"
+  "mode_split_lockstep store store lockstep +seed=9 +phases=split,lockstep,lockstep +toggle=5 +lock_phase=1 +mode_write_at=400"
 )
 
 known=dv/tb/split/known_issues.txt
+selected=0
 for entry in "${tests[@]}"; do
-  read -r name program0 program1 options <<<"$entry"
+  read -r name program0 program1 program_lockstep options <<<"$entry"
   [ "$only" != "  " ] && [[ "$only" != *" $name "* ]] && continue
+  selected=$((selected + 1))
   out="$build/$name"
   rm -rf "$out"
   mkdir -p "$out"
   ok=1
-  compile "$program0" 0 > "$out/compile.log" 2>&1 || ok=0
-  compile "$program1" 1 >> "$out/compile.log" 2>&1 || ok=0
-  if [ $ok = 1 ]; then
-    spike_run "$build/${program0}_hart0.elf" 0 "$out/spike0.log" > "$out/spike.out" 2>&1 || ok=0
-    spike_run "$build/${program1}_hart1.elf" 1 "$out/spike1.log" >> "$out/spike.out" 2>&1 || ok=0
+  arguments=(+out="$out")
+  : > "$out/compile.log"
+  : > "$out/spike.out"
+  for hart in 0 1; do
+    program=$program0
+    [ $hart = 1 ] && program=$program1
+    [ "$program" = - ] && continue
+    elf=$build/${program}_hart$hart.elf
+    compile "$program" $hart >> "$out/compile.log" 2>&1 || ok=0
+    arguments+=(+elf$hart="$elf" +spike$hart="$out/spike$hart.log")
+    if [ $ok = 1 ] && [[ " $options " != *" +cosim "* ]]; then
+      spike_run "$elf" $hart "$out/spike$hart.log" >> "$out/spike.out" 2>&1 || ok=0
+    fi
+  done
+  if [ "$program_lockstep" != - ]; then
+    elf=$build/${program_lockstep}_hartlockstep.elf
+    compile "$program_lockstep" lockstep >> "$out/compile.log" 2>&1 || ok=0
+    arguments+=(+lockstep_elf="$elf" +lockstep_spike="$out/spike_lockstep.log")
+    [ $ok = 1 ] && { spike_run "$elf" lockstep "$out/spike_lockstep.log" >> "$out/spike.out" 2>&1 || ok=0; }
   fi
   if [ $ok = 0 ]; then
     echo "FAIL  $name: program or spike run failed, see $out"
     status=1
     continue
   fi
+  start=$SECONDS
   # shellcheck disable=SC2086
-  timeout 1200 "$build/obj/split_bench" +elf0="$build/${program0}_hart0.elf" +elf1="$build/${program1}_hart1.elf" \
-    +spike0="$out/spike0.log" +spike1="$out/spike1.log" +out="$out" $options > "$out/sim.log" 2>&1
+  timeout 1200 "$build/obj/split_bench" "${arguments[@]}" $options > "$out/sim.log" 2>&1
   if grep -q "^TEST PASSED" "$out/sim.log"; then
-    echo "PASS  $name: $(grep -E '^hart [01]: [0-9]+ retirements' "$out/sim.log" | tr '\n' ' ')"
+    echo "PASS  $name ($((SECONDS - start)) s): $(grep -E '^(hart [01]|lockstep): [0-9]+ ret' "$out/sim.log" | tr '\n' ' ')"
   else
     reason=$(grep -m 1 "^FAIL" "$out/sim.log" || echo "no result, see $out/sim.log")
     if grep -q "^$name " "$known" 2>/dev/null; then
       echo "KNOWN $name: $reason"
     else
       echo "FAIL  $name: $reason"
+      status=1
     fi
-    status=1
   fi
 done
 
+if [ $selected = 0 ]; then
+  echo "FAIL  no test matches$only"
+  status=1
+fi
 exit $status

@@ -51,6 +51,7 @@ constexpr uint32_t kRegLock = 0x008;
 constexpr uint32_t kRegMode = 0x014;
 constexpr uint32_t kRegBootAddr1 = 0x01C;
 constexpr uint32_t kRegScrubInterval = 0x02C;
+constexpr uint32_t kRegSelftestPeriod = 0x080;
 constexpr uint32_t kLockKey1 = 0x4C4F434Bu;
 constexpr uint32_t kLockKey2 = 0xB3B0BCB4u;
 
@@ -60,13 +61,33 @@ constexpr int kStatusLocked = 7;
 constexpr int kSelftestBootDone = 0;
 constexpr int kSelftestFail = 1;
 constexpr int kSelftestPeriodic = 3;
+constexpr int kBuildPeriodicSelftest = 2;
 
 // testbench devices
 constexpr uint32_t kMsipBase = 0x02000000u;
+constexpr uint32_t kMtimecmpBase = 0x02004000u;
+constexpr uint32_t kLineBase = 0x02010000u;
+constexpr uint32_t kExtLineOffset = 0x00;
+constexpr uint32_t kTimerForceOffset = 0x08;
+constexpr uint32_t kPeriodOffset = 0x10;
+constexpr uint32_t kLinesOffset = 0x20;
 constexpr uint32_t kSplitRamBase = 0x60000000u;
 constexpr uint32_t kSplitRamBytes = 0x30000u;
 constexpr uint32_t kSharedAddr = 0x60020000u;
 constexpr int kMsipMinLatency = 3;
+
+// interrupt lines in their mip positions
+constexpr uint32_t kSoftLine = 1u << 3;
+constexpr uint32_t kTimerLine = 1u << 7;
+constexpr uint32_t kExtLine = 1u << 11;
+constexpr uint32_t kDebugLine = 1u << 16;
+constexpr uint64_t kDebugWidth = 3;
+
+// An interrupt or mip read must match its own hart's lines in one of the last cycles. The bound
+// covers the input flops and the pipeline, and is far below the length of the one-sided stretches
+// that the programs create, so a line that leaks to the other hart is still caught.
+constexpr uint64_t kLineWindow = 16;
+constexpr size_t kLineHistory = 32;
 
 uint64_t size_mask(int size) { return size >= 3 ? ~0ull : ((1ull << (8 << size)) - 1); }
 
@@ -81,6 +102,35 @@ struct Settings {
   uint64_t reset_at = 0;
   bool lock = false;
   int contend_rounds = 0;
+  bool cosim = false;
+  uint64_t timer_period[2] = {0, 0};
+  std::string ext_raise[2];
+  std::string debug_raise[2];
+  bool expect_same = false;
+  std::vector<std::string> phases = {"split"};
+  int toggles = 0;
+  int lock_phase = -1;
+  uint64_t mode_write_at = 0;
+  std::string lockstep_elf;
+  std::string lockstep_spike_log;
+};
+
+// raise cycles relative to the run bit, "first-last/step"
+struct Raises {
+  uint64_t first = 0, last = 0, step = 0;
+  bool given = false;
+  void parse(const std::string &text) {
+    if (text.empty()) return;
+    size_t dash = text.find('-'), slash = text.find('/');
+    first = std::strtoull(text.c_str(), nullptr, 0);
+    last = dash == std::string::npos ? first : std::strtoull(text.c_str() + dash + 1, nullptr, 0);
+    step = slash == std::string::npos ? 0 : std::strtoull(text.c_str() + slash + 1, nullptr, 0);
+    given = true;
+  }
+  bool hit(uint64_t cycle) const {
+    if (!given || cycle < first || cycle > last) return false;
+    return step ? (cycle - first) % step == 0 : cycle == first;
+  }
 };
 
 // one transaction in the slave, answered in order within its id
@@ -111,12 +161,32 @@ class Slave {
     top_->axi_rresp = r_index_ >= 0 ? beats_[r_index_].resp : 0;
     top_->axi_rdata = r_index_ >= 0 ? beats_[r_index_].data : 0;
     top_->axi_rlast = r_index_ >= 0;
-    top_->irq_soft = uint8_t(msip_[0] | (msip_[1] << 1));
+    for (int h = 0; h < kHarts; h++) lines_[h] = lines(h);
+    top_->irq_soft = uint8_t((lines_[0] & kSoftLine ? 1 : 0) | (lines_[1] & kSoftLine ? 2 : 0));
+    top_->irq_timer = uint8_t((lines_[0] & kTimerLine ? 1 : 0) | (lines_[1] & kTimerLine ? 2 : 0));
+    top_->irq_ext = uint8_t((lines_[0] & kExtLine ? 1 : 0) | (lines_[1] & kExtLine ? 2 : 0));
   }
+
+  // lines as driven in this cycle, in mip positions
+  uint32_t lines(int hart) const {
+    uint32_t value = msip_[hart] ? kSoftLine : 0;
+    if (top_->mtime >= mtimecmp_[hart] || force_[hart]) value |= kTimerLine;
+    if (ext_[hart]) value |= kExtLine;
+    return value;
+  }
+  uint32_t driven(int hart) const { return lines_[hart]; }
+
+  // a source latches its line until the hart clears it at the source
+  void raise_ext(int hart) { ext_[hart] = 1; }
 
   // the interconnect is reset with the island
   void reset() {
     msip_[0] = msip_[1] = 0;
+    for (int h = 0; h < kHarts; h++) {
+      ext_[h] = force_[h] = 0;
+      mtimecmp_[h] = ~0ull;
+      lines_[h] = 0;
+    }
     beats_.clear();
     aw_.clear();
     w_.clear();
@@ -154,6 +224,7 @@ class Slave {
       int size = int(request.data);
       uint64_t value = (lanes >> (8 * (request.addr & 7))) & size_mask(size);
       int resp = write(request.id, request.addr, size, lanes, strobe, value, cycle);
+      log_[request.id].push_back({cycle, true, request.addr, size, value, resp});
       int latency = int(random_() % (settings_.lat_max + 1));
       if ((request.addr & ~0xFu) == kMsipBase) latency += kMsipMinLatency;
       open(request.id, cycle);
@@ -163,6 +234,9 @@ class Slave {
       if (t->axi_arid > 1) fail("axi: arid %u", t->axi_arid);
       int resp = 0;
       uint64_t word = read(t->axi_araddr, resp);
+      int size = int(t->axi_arsize);
+      log_[t->axi_arid & 1].push_back(
+          {cycle, false, t->axi_araddr, size, (word >> (8 * (t->axi_araddr & 7))) & size_mask(size), resp});
       open(int(t->axi_arid), cycle);
       beats_.push_back({int(t->axi_arid), false, t->axi_araddr, word, resp,
                         cycle + 1 + random_() % (settings_.lat_max + 1)});
@@ -184,6 +258,10 @@ class Slave {
   const std::vector<std::pair<int, uint64_t>> &shared_writes() const { return shared_; }
   void clear_shared() { shared_.clear(); }
   void clear_memory() { std::fill(ram_.begin(), ram_.end(), 0); }
+  const std::vector<AxiAccess> &log(int hart) const { return log_[hart]; }
+  void clear_log() {
+    for (int h = 0; h < kHarts; h++) log_[h].clear();
+  }
   uint64_t both_open_cycles = 0;
   uint64_t out_of_order = 0;
 
@@ -227,6 +305,16 @@ class Slave {
       for (int i = 0; i < 8; i++) word |= uint64_t(ram_[aligned - kSplitRamBase + i]) << (8 * i);
     } else if (aligned == kMsipBase) {
       word = uint64_t(msip_[0]) | (uint64_t(msip_[1]) << 32);
+    } else if (aligned == kMtimecmpBase || aligned == kMtimecmpBase + 8) {
+      word = mtimecmp_[(aligned >> 3) & 1];
+    } else if (aligned == kLineBase + kExtLineOffset) {
+      word = uint64_t(ext_[0]) | (uint64_t(ext_[1]) << 32);
+    } else if (aligned == kLineBase + kTimerForceOffset) {
+      word = uint64_t(force_[0]) | (uint64_t(force_[1]) << 32);
+    } else if (aligned == kLineBase + kPeriodOffset || aligned == kLineBase + kPeriodOffset + 8) {
+      word = settings_.timer_period[(aligned >> 3) & 1];
+    } else if (aligned == kLineBase + kLinesOffset) {
+      word = uint64_t(lines(0)) | (uint64_t(lines(1)) << 32);
     } else if ((addr & ~0xFFFu) != kEndAddr) {
       resp = 3;
     }
@@ -243,6 +331,18 @@ class Slave {
     }
     if ((addr & ~7u) == kMsipBase && size == 2) {
       msip_[(addr >> 2) & 1] = value & 1;
+      return 0;
+    }
+    if ((addr & ~15u) == kMtimecmpBase && size == 3) {
+      mtimecmp_[(addr >> 3) & 1] = value;
+      return 0;
+    }
+    if ((addr & ~7u) == kLineBase + kExtLineOffset && size == 2) {
+      ext_[(addr >> 2) & 1] = value & 1;
+      return 0;
+    }
+    if ((addr & ~7u) == kLineBase + kTimerForceOffset && size == 2) {
+      force_[(addr >> 2) & 1] = value & 1;
       return 0;
     }
     if (aligned == kEndAddr) {
@@ -266,6 +366,11 @@ class Slave {
   bool awready_ = false, wready_ = false, arready_ = false;
   int open_[kHarts] = {0, 0};
   int msip_[kHarts] = {0, 0};
+  int ext_[kHarts] = {0, 0};
+  int force_[kHarts] = {0, 0};
+  uint64_t mtimecmp_[kHarts] = {~0ull, ~0ull};
+  uint32_t lines_[kHarts] = {0, 0};
+  std::vector<AxiAccess> log_[kHarts];
   bool end_seen_[kHarts] = {false, false};
   uint64_t end_code_[kHarts] = {0, 0};
   std::vector<std::pair<int, uint64_t>> shared_;
@@ -338,7 +443,7 @@ class Apb {
 // vpi handles of one retire port
 struct RetirePort {
   vpiHandle valid = nullptr, pc = nullptr, insn = nullptr, rd = nullptr, rd_we = nullptr, rd_data = nullptr,
-            trap_kind = nullptr, trap_cause = nullptr, trap_tval = nullptr;
+            trap_kind = nullptr, trap_cause = nullptr, trap_tval = nullptr, step = nullptr, input_read = nullptr;
 };
 
 uint64_t vpi_read(vpiHandle handle) {
@@ -447,8 +552,17 @@ class Bench {
       : settings_(settings), context_(context), top_(new Vcw_dcls_top(context)), slave_(top_.get(), settings),
         apb_(top_.get()) {
     for (int h = 0; h < kHarts; h++) {
-      if (!elf_[h].load(settings.elf[h])) fail("cannot load %s", settings.elf[h].c_str());
-      end_pc_[h] = elf_[h].symbols.count("cw_end_store") ? elf_[h].symbols["cw_end_store"] : 0;
+      if (settings.elf[h].empty()) continue;
+      if (!split_elf_[h].load(settings.elf[h])) fail("cannot load %s", settings.elf[h].c_str());
+      split_end_pc_[h] = split_elf_[h].symbols.count("cw_end_store") ? split_elf_[h].symbols["cw_end_store"] : 0;
+    }
+    if (!settings.lockstep_elf.empty()) {
+      if (!lockstep_elf_.load(settings.lockstep_elf)) fail("cannot load %s", settings.lockstep_elf.c_str());
+      lockstep_end_pc_ = lockstep_elf_.symbols.count("cw_end_store") ? lockstep_elf_.symbols["cw_end_store"] : 0;
+    }
+    for (int h = 0; h < kHarts; h++) {
+      raises_[h].parse(settings.ext_raise[h]);
+      debug_raises_[h].parse(settings.debug_raise[h]);
     }
     // the resets fall after the first evaluation, so every flop sees an edge
     top_->clk = 0;
@@ -471,27 +585,38 @@ class Bench {
   void discover();
   void tick();
   void sample_retire();
+  void check_lines(int hart, const RetireEvent &event);
   void check_register_arbiter();
   uint32_t apb_read(uint32_t addr, bool *slverr = nullptr);
   bool apb_write(uint32_t addr, uint32_t data);
   void wait_apb();
   void power_on();
   void functional_reset(uint64_t length);
+  void select_mode(bool split, bool lock);
+  void write_mode(uint32_t value);
   void load_programs();
-  void start(bool expect_split);
+  void start();
   bool run_to_end(uint64_t reset_at);
   void compare_with_spike();
+  void cosimulate_harts();
+  void compare_lockstep();
   void check_status_after_run();
   void check_contention();
+  void check_interrupts();
   void check_lock();
+
+  const ElfImage &elf(int hart) { return split_ ? split_elf_[hart] : lockstep_elf_; }
+  uint64_t end_pc(int hart) const { return split_ ? split_end_pc_[hart] : lockstep_end_pc_; }
 
   const Settings &settings_;
   VerilatedContext *context_;
   std::unique_ptr<Vcw_dcls_top> top_;
   Slave slave_;
   Apb apb_;
-  ElfImage elf_[kHarts];
-  uint64_t end_pc_[kHarts] = {0, 0};
+  ElfImage split_elf_[kHarts];
+  ElfImage lockstep_elf_;
+  uint64_t split_end_pc_[kHarts] = {0, 0};
+  uint64_t lockstep_end_pc_ = 0;
   RetirePort retire_[kHarts];
   vpiHandle func_rst_n_ = nullptr;
   vpiHandle regs_[5] = {};
@@ -499,12 +624,33 @@ class Bench {
   uint64_t run_cycle_ = 0;
   bool functional_reset_ = true;
   bool release_edge_ = false;
+  bool running_ = false;
   std::vector<std::string> trace_[kHarts];
+  std::vector<RetireEvent> events_[kHarts];
   bool trace_done_[kHarts] = {false, false};
   // core 0 wins the first meeting after every functional reset
   int register_last_winner_ = 1;
   uint64_t register_conflicts_ = 0;
   uint64_t register_requests_[kHarts] = {0, 0};
+
+  // mode as written, and the mode of the current run
+  uint32_t mode_ = 0;
+  bool locked_ = false;
+  bool split_ = true;
+  std::shared_ptr<Apb::Op> late_mode_write_;
+  uint32_t build_ = 0;
+
+  // interrupt lines and what the harts took from them
+  Raises raises_[kHarts];
+  Raises debug_raises_[kHarts];
+  uint64_t debug_until_[kHarts] = {0, 0};
+  uint64_t debug_entries_[kHarts] = {0, 0};
+  uint32_t history_[kHarts][kLineHistory] = {};
+  uint64_t interrupts_[kHarts][12] = {};
+  uint64_t mip_reads_[kHarts] = {0, 0};
+  uint64_t same_rise_[12] = {};
+  uint64_t one_sided_cycles_ = 0;
+  uint32_t previous_lines_[kHarts] = {0, 0};
 };
 
 void Bench::discover() {
@@ -532,6 +678,8 @@ void Bench::discover() {
     port.trap_kind = net(cores[h], "ret_trap_kind");
     port.trap_cause = net(cores[h], "ret_trap_cause");
     port.trap_tval = net(cores[h], "ret_trap_tval");
+    port.step = net(cores[h], "ret_step");
+    port.input_read = net(cores[h], "ret_input_read");
     note("hart %d observed at %s", h, cores[h].c_str());
   }
   static const char *kRegPorts[] = {"apb_reg_valid", "reg0_req_valid", "reg0_req_ready", "reg1_req_valid",
@@ -541,17 +689,36 @@ void Bench::discover() {
 
 void Bench::tick() {
   apb_.drive(cycle_);
-  slave_.drive();
   top_->mtime = cycle_ / 4;
+  if (running_ && split_)
+    for (int h = 0; h < kHarts; h++) {
+      if (raises_[h].hit(run_cycle_)) slave_.raise_ext(h);
+      if (debug_raises_[h].hit(run_cycle_)) debug_until_[h] = run_cycle_ + kDebugWidth;
+    }
+  slave_.drive();
+  // debug requests are pulses of a few cycles, so one can fall in a device wait and be missed
+  bool debug[kHarts];
+  for (int h = 0; h < kHarts; h++) debug[h] = running_ && split_ && run_cycle_ < debug_until_[h];
+  top_->debug_req = uint8_t((debug[0] ? 1 : 0) | (debug[1] ? 2 : 0));
   top_->clk = 0;
   top_->eval();
 
   // everything seen here is what the rising edge takes
+  for (int h = 0; h < kHarts; h++)
+    history_[h][cycle_ % kLineHistory] = slave_.driven(h) | (debug[h] ? kDebugLine : 0);
+  if (running_ && split_) {
+    uint32_t rising[kHarts];
+    for (int h = 0; h < kHarts; h++) rising[h] = slave_.driven(h) & ~previous_lines_[h];
+    for (int cause : {3, 7, 11})
+      if (rising[0] & rising[1] & (1u << cause)) same_rise_[cause]++;
+    if ((slave_.driven(0) ^ slave_.driven(1)) & (kTimerLine | kExtLine)) one_sided_cycles_++;
+  }
+  for (int h = 0; h < kHarts; h++) previous_lines_[h] = slave_.driven(h);
   apb_.sample();
   slave_.sample(cycle_, functional_reset_);
   if (!functional_reset_) {
     sample_retire();
-    check_register_arbiter();
+    if (split_) check_register_arbiter();
   }
 
   top_->clk = 1;
@@ -573,26 +740,64 @@ void Bench::sample_retire() {
   for (int h = 0; h < kHarts; h++) {
     const RetirePort &port = retire_[h];
     if (trace_done_[h] || !port.valid || !vpi_read(port.valid)) continue;
-    uint64_t pc = vpi_read(port.pc);
-    uint32_t insn = uint32_t(vpi_read(port.insn));
-    insn = (insn & 3) == 3 ? insn : (insn & 0xFFFF);
-    int kind = int(vpi_read(port.trap_kind));
+    RetireEvent event{};
+    event.step = vpi_read(port.step);
+    event.pc = vpi_read(port.pc);
+    event.insn = uint32_t(vpi_read(port.insn));
+    event.trap_kind = int(vpi_read(port.trap_kind));
+    event.cause = int(vpi_read(port.trap_cause));
+    event.tval = vpi_read(port.trap_tval);
+    event.rd = vpi_read(port.rd_we) ? int(vpi_read(port.rd)) : 0;
+    event.value = vpi_read(port.rd_data);
+    event.input_read = vpi_read(port.input_read) != 0;
+    event.cycle = cycle_;
+    uint32_t insn = (event.insn & 3) == 3 ? event.insn : (event.insn & 0xFFFF);
     char text[96];
-    if (kind == 1) {
-      snprintf(text, sizeof text, "%016lx exception %lu %016lx", pc, vpi_read(port.trap_cause), vpi_read(port.trap_tval));
-    } else if (kind == 2) {
-      snprintf(text, sizeof text, "%016lx interrupt %lu", pc, vpi_read(port.trap_cause));
-    } else if (kind == 3) {
-      snprintf(text, sizeof text, "%016lx debug %lu", pc, vpi_read(port.trap_cause));
+    if (event.trap_kind == 1) {
+      snprintf(text, sizeof text, "%016lx exception %d %016lx", event.pc, event.cause, event.tval);
+    } else if (event.trap_kind == 2) {
+      snprintf(text, sizeof text, "%016lx interrupt %d", event.pc, event.cause);
+    } else if (event.trap_kind == 3) {
+      snprintf(text, sizeof text, "%016lx debug %d", event.pc, event.cause);
+    } else if (event.rd) {
+      snprintf(text, sizeof text, "%016lx %08x x%d %016lx", event.pc, insn, event.rd, event.value);
     } else {
-      int rd = vpi_read(port.rd_we) ? int(vpi_read(port.rd)) : 0;
-      if (rd)
-        snprintf(text, sizeof text, "%016lx %08x x%d %016lx", pc, insn, rd, vpi_read(port.rd_data));
-      else
-        snprintf(text, sizeof text, "%016lx %08x", pc, insn);
+      snprintf(text, sizeof text, "%016lx %08x", event.pc, insn);
     }
     trace_[h].push_back(text);
-    if (kind == 0 && pc == end_pc_[h]) trace_done_[h] = true;
+    events_[h].push_back(event);
+    if (split_) check_lines(h, event);
+    if (event.trap_kind == 0 && event.pc == end_pc(h)) trace_done_[h] = true;
+  }
+}
+
+// an interrupt, and every mip read, must be explained by the hart's own lines
+void Bench::check_lines(int hart, const RetireEvent &event) {
+  uint64_t span = std::min<uint64_t>(cycle_ + 1, kLineWindow);
+  auto seen = [&](uint32_t bit, bool level) {
+    for (uint64_t back = 0; back < span; back++)
+      if (((history_[hart][(cycle_ - back) % kLineHistory] & bit) != 0) == level) return true;
+    return false;
+  };
+  if (event.trap_kind == 3 && event.cause == 3) {
+    debug_entries_[hart]++;
+    if (!seen(kDebugLine, true))
+      fail("hart %d took a debug request at cycle %lu with its own debug_req low for %lu cycles", hart, cycle_, span);
+  }
+  if (event.trap_kind == 2 && event.cause < 12) {
+    interrupts_[hart][event.cause]++;
+    if (!seen(1u << event.cause, true))
+      fail("hart %d took interrupt %d at cycle %lu with its own line low for %lu cycles (lines 0x%03x, other hart "
+           "0x%03x)", hart, event.cause, cycle_, span, slave_.driven(hart), slave_.driven(1 - hart));
+  }
+  bool csr = (event.insn & 0x7F) == 0x73 && ((event.insn >> 12) & 3) != 0;
+  if (event.trap_kind == 0 && event.input_read && csr && (event.insn >> 20) == 0x344 && event.rd) {
+    mip_reads_[hart]++;
+    for (uint32_t bit : {kSoftLine, kTimerLine, kExtLine})
+      if (!seen(bit, (event.value & bit) != 0))
+        fail("hart %d read mip 0x%lx at cycle %lu, bit 0x%x differs from its own line in the last %lu cycles (lines "
+             "0x%03x, other hart 0x%03x)", hart, event.value, cycle_, bit, span, slave_.driven(hart),
+             slave_.driven(1 - hart));
   }
 }
 
@@ -648,10 +853,14 @@ void Bench::power_on() {
     for (int i = 0; i < 100; i++) tick();
   }
   if (!(apb_read(kApbRegs + kRegStatus) & (1u << kStatusInitDone))) fail("tcm initialization never completed");
+  build_ = apb_read(kApbRegs + kRegBuild);
+  mode_ = 0;
+  locked_ = false;
 }
 
 // the apb read in the first cycle after the functional reset ends is served
 void Bench::functional_reset(uint64_t length) {
+  running_ = false;
   top_->rst_n = 0;
   for (uint64_t i = 0; i < length; i++) tick();
   top_->rst_n = 1;
@@ -667,18 +876,56 @@ void Bench::functional_reset(uint64_t length) {
   if (status->setup_cycle != first) fail("apb setup in cycle %lu, not the first cycle %lu after the reset",
                                          status->setup_cycle, first);
   if (status->slverr) fail("STATUS read in the first cycle after the reset answered PSLVERR");
-  uint32_t expected = (1u << kStatusInitDone) | (1u << kStatusSplit);
+  // MODE is in the power-on domain, so the reset keeps it
+  uint32_t expected = (1u << kStatusInitDone) | (mode_ << kStatusSplit);
   if ((status->rdata & 0x3F) != expected)
-    fail("STATUS 0x%08x in the first cycle after the reset, expected INIT_DONE and SPLIT only", status->rdata);
+    fail("STATUS 0x%08x in the first cycle after the reset, expected 0x%02x in bits 5 to 0", status->rdata, expected);
   note("functional reset: STATUS 0x%08x read in the first cycle after the reset", status->rdata);
+}
+
+// one MODE write in boot hold, refused while locked, and read back with STATUS.SPLIT
+void Bench::write_mode(uint32_t value) {
+  bool accepted = apb_write(kApbRegs + kRegMode, value);
+  if (locked_ && accepted) fail("MODE write of %u accepted while locked", value);
+  if (!locked_ && !accepted) fail("MODE write of %u refused in boot hold", value);
+  if (accepted) mode_ = value;
+  bool slverr = false;
+  uint32_t mode = apb_read(kApbRegs + kRegMode, &slverr);
+  uint32_t status = apb_read(kApbRegs + kRegStatus);
+  if (slverr || mode != mode_) fail("MODE reads 0x%x after a write of %u, expected %u", mode, value, mode_);
+  if (((status >> kStatusSplit) & 1) != mode_)
+    fail("STATUS.SPLIT %u with MODE %u", (status >> kStatusSplit) & 1, mode_);
+}
+
+// toggles between lockstep and split in boot hold, then the mode of the run
+void Bench::select_mode(bool split, bool lock) {
+  uint32_t wanted = split ? 1 : 0;
+  uint32_t value = wanted ^ uint32_t(settings_.toggles & 1);
+  for (int i = 0; i < settings_.toggles; i++, value ^= 1) write_mode(value);
+  write_mode(wanted);
+  if (settings_.toggles) note("mode: %d toggles in boot hold, MODE %u", settings_.toggles, mode_);
+  if (!locked_ && !settings_.elf[1].empty() && !apb_write(kApbRegs + kRegBootAddr1, uint32_t(split_elf_[1].entry)))
+    fail("BOOT_ADDR1 write refused");
+  if (lock) {
+    apb_write(kApbRegs + kRegLock, kLockKey1);
+    apb_write(kApbRegs + kRegLock, kLockKey2);
+    uint32_t status = apb_read(kApbRegs + kRegStatus);
+    if (!((status >> kStatusLocked) & 1)) fail("lock sequence did not lock, STATUS 0x%08x", status);
+    locked_ = true;
+    write_mode(wanted ^ 1);
+    write_mode(wanted);
+    note("mode: locked with MODE %u, writes refused", mode_);
+  }
+  if (mode_ != wanted) fail("MODE %u cannot be set to %u for this run", mode_, wanted);
+  split_ = mode_ == 1;
 }
 
 // both images through the apb window, with each hart's bss and the device memory cleared as spike
 // sees them
 void Bench::load_programs() {
   slave_.clear_memory();
-  for (int h = 0; h < kHarts; h++) {
-    for (const auto &segment : elf_[h].segments) {
+  for (int h = 0; h < (split_ ? kHarts : 1); h++) {
+    for (const auto &segment : elf(h).segments) {
       uint64_t base = segment.first;
       const std::vector<uint8_t> &bytes = segment.second;
       for (size_t offset = 0; offset < bytes.size(); offset += 4) {
@@ -689,51 +936,69 @@ void Bench::load_programs() {
         apb_.post(true, apb, word);
       }
     }
-    uint64_t begin = elf_[h].symbols["__bss_begin"], end = elf_[h].symbols["__bss_end"];
-    for (uint64_t addr = begin; addr < end; addr += 4) apb_.post(true, kApbDtcm + (addr & (kTcmBytes - 1)), 0);
+    for (const auto &fill : elf(h).zero_fill)
+      for (uint64_t addr = fill.first & ~3ull; addr < fill.first + fill.second; addr += 4)
+        apb_.post(true, (addr >= kDtcmBase ? kApbDtcm : kApbItcm) + (addr & (kTcmBytes - 1)), 0);
   }
   wait_apb();
 }
 
-void Bench::start(bool expect_split) {
-  if (!apb_write(kApbRegs + kRegBootAddr1, uint32_t(elf_[1].entry))) fail("BOOT_ADDR1 write refused");
-  if (!apb_write(kApbRegs + kRegMode, 1)) fail("MODE write refused in boot hold");
-  uint32_t status = apb_read(kApbRegs + kRegStatus);
-  if (((status >> kStatusSplit) & 1) != expect_split) fail("STATUS.SPLIT %u before RUN", (status >> kStatusSplit) & 1);
+void Bench::start() {
   for (int h = 0; h < kHarts; h++) {
     trace_[h].clear();
+    events_[h].clear();
     trace_done_[h] = false;
   }
   slave_.clear_end();
   slave_.clear_shared();
+  slave_.clear_log();
+  for (int h = 0; h < kHarts; h++) debug_until_[h] = 0;
   if (!apb_write(kApbRegs + kRegCtrl, 1)) fail("RUN refused");
   run_cycle_ = 0;
+  running_ = true;
 
-  // MODE is refused once RUN is set
+  // MODE is refused once RUN is set, with either value
+  for (uint32_t value : {mode_ ^ 1, mode_}) {
+    auto refused = apb_.post(true, kApbRegs + kRegMode, value);
+    wait_apb();
+    if (!refused->slverr) fail("MODE write of %u accepted while RUN is set", value);
+  }
   bool slverr = false;
-  auto refused = apb_.post(true, kApbRegs + kRegMode, 0);
-  wait_apb();
-  if (!refused->slverr) fail("MODE write accepted while RUN is set");
   uint32_t mode = apb_read(kApbRegs + kRegMode, &slverr);
-  if (mode != 1 || slverr) fail("MODE reads 0x%x after the refused write", mode);
+  if (mode != mode_ || slverr) fail("MODE reads 0x%x after the refused writes, expected %u", mode, mode_);
+  late_mode_write_.reset();
 }
 
 bool Bench::run_to_end(uint64_t reset_at) {
+  int harts = split_ ? kHarts : 1;
   while (run_cycle_ < settings_.timeout) {
     tick();
     if (reset_at && run_cycle_ == reset_at) return false;
-    if (slave_.ended(0) && slave_.ended(1) && trace_done_[0] && trace_done_[1]) break;
+    // a MODE write in mid-run is refused and changes nothing
+    if (settings_.mode_write_at && run_cycle_ == settings_.mode_write_at)
+      late_mode_write_ = apb_.post(true, kApbRegs + kRegMode, mode_ ^ 1);
+    bool done = trace_done_[0] && trace_done_[1];
+    for (int h = 0; h < harts; h++) done = done && slave_.ended(h);
+    if (done) break;
   }
-  for (int h = 0; h < kHarts; h++) {
+  wait_apb();
+  for (int h = 0; h < harts; h++) {
     if (!slave_.ended(h)) fail("hart %d never reached its end store", h);
     else if (slave_.end_code(h) != 0) fail("hart %d ended with code 0x%lx", h, slave_.end_code(h));
+  }
+  if (late_mode_write_) {
+    if (!late_mode_write_->done || !late_mode_write_->slverr)
+      fail("MODE write at run cycle %lu was not refused", settings_.mode_write_at);
+    if (apb_read(kApbRegs + kRegMode) != mode_)
+      fail("MODE changed by the write at run cycle %lu", settings_.mode_write_at);
+    else note("mode: write at run cycle %lu refused", settings_.mode_write_at);
   }
   return true;
 }
 
 void Bench::compare_with_spike() {
   for (int h = 0; h < kHarts; h++) {
-    std::vector<std::string> reference = spike_trace(settings_.spike_log[h], elf_[h].entry, end_pc_[h]);
+    std::vector<std::string> reference = spike_trace(settings_.spike_log[h], split_elf_[h].entry, split_end_pc_[h]);
     std::string path = settings_.out_dir + "/rtl_trace" + std::to_string(h) + ".txt";
     FILE *out = fopen(path.c_str(), "w");
     for (const std::string &line : trace_[h]) fprintf(out, "%s\n", line.c_str());
@@ -752,19 +1017,67 @@ void Bench::compare_with_spike() {
   }
 }
 
-// no alarm, no checkpoint and no periodic self-test in split mode
+// each hart replayed on its own spike hart, interrupts where the island took them
+void Bench::cosimulate_harts() {
+  uint32_t debug_addr = apb_read(kApbRegs + kRegDebugAddr);
+  for (int h = 0; h < kHarts; h++) {
+    std::string path = settings_.out_dir + "/rtl_trace" + std::to_string(h) + ".txt";
+    FILE *out = fopen(path.c_str(), "w");
+    for (const std::string &line : trace_[h]) fprintf(out, "%s\n", line.c_str());
+    if (out) fclose(out);
+    CosimHart target;
+    target.id = uint32_t(h);
+    target.boot = split_elf_[h].entry;
+    target.debug_addr = debug_addr | (h ? kHalf : 0);
+    target.itcm_base = kItcmBase + uint32_t(h) * kHalf;
+    target.dtcm_base = kDtcmBase + uint32_t(h) * kHalf;
+    target.tcm_bytes = kHalf;
+    size_t compared = 0;
+    std::string difference = cosimulate(split_elf_[h], events_[h], slave_.log(h), target, compared);
+    if (!difference.empty())
+      fail("hart %d cosim: %s", h, difference.c_str());
+    else
+      note("hart %d: %zu retire events equal to spike in co-simulation, %zu device accesses", h, compared,
+           slave_.log(h).size());
+  }
+}
+
+// in lockstep the checker retires exactly the main core's stream, which spike ran alone
+void Bench::compare_lockstep() {
+  std::vector<std::string> reference =
+      spike_trace(settings_.lockstep_spike_log, lockstep_elf_.entry, lockstep_end_pc_);
+  size_t limit = std::min(reference.size(), trace_[0].size());
+  size_t index = 0;
+  while (index < limit && reference[index] == trace_[0][index]) index++;
+  if (index < limit)
+    fail("lockstep retire %zu: rtl '%s' spike '%s'", index, trace_[0][index].c_str(), reference[index].c_str());
+  else if (reference.size() != trace_[0].size())
+    fail("lockstep retired %zu events, spike %zu", trace_[0].size(), reference.size());
+  if (trace_[1] != trace_[0])
+    fail("checker retired %zu events, main %zu, streams differ", trace_[1].size(), trace_[0].size());
+  note("lockstep: %zu retirements equal to spike, checker stream equal", index);
+}
+
+// split: no alarm, no checkpoint and no periodic self-test; lockstep: checkpoints and the periodic
+// self-test as built
 void Bench::check_status_after_run() {
   uint32_t status = apb_read(kApbRegs + kRegStatus);
-  if (!((status >> kStatusSplit) & 1) || !((status >> kStatusRun) & 1)) fail("STATUS 0x%08x while running split", status);
+  if (((status >> kStatusSplit) & 1) != uint32_t(split_) || !((status >> kStatusRun) & 1))
+    fail("STATUS 0x%08x after a %s run", status, split_ ? "split" : "lockstep");
   if ((status >> kStatusRollback) & 3) fail("STATUS 0x%08x shows rollback or replay", status);
   uint32_t faults = apb_read(kApbRegs + kRegFaultStatus);
-  if (faults) fail("FAULT_STATUS 0x%08x after a split run", faults);
-  if (apb_read(kApbRegs + kRegAlarmCount)) fail("ALARM_COUNT not zero in split mode");
-  if (apb_read(kApbRegs + kRegCkptCount)) fail("CKPT_COUNT not zero in split mode");
+  if (faults) fail("FAULT_STATUS 0x%08x after a %s run", faults, split_ ? "split" : "lockstep");
+  if (apb_read(kApbRegs + kRegAlarmCount)) fail("ALARM_COUNT not zero");
+  uint32_t checkpoints = apb_read(kApbRegs + kRegCkptCount);
+  if (split_ && checkpoints) fail("CKPT_COUNT not zero in split mode");
+  if (!split_ && ((build_ >> kBuildRollback) & 1) && !checkpoints)
+    fail("CKPT_COUNT zero after a lockstep run with device accesses");
   uint32_t selftest = apb_read(kApbRegs + kRegSelftestStatus);
+  bool periodic = !split_ && ((build_ >> kBuildPeriodicSelftest) & 1) && apb_read(kApbRegs + kRegSelftestPeriod);
   if (!((selftest >> kSelftestBootDone) & 1) || ((selftest >> kSelftestFail) & 1) ||
-      ((selftest >> kSelftestPeriodic) & 1))
-    fail("SELFTEST_STATUS 0x%08x, expected the boot self-test done and no periodic self-test", selftest);
+      ((selftest >> kSelftestPeriodic) & 1) != uint32_t(periodic))
+    fail("SELFTEST_STATUS 0x%08x, expected the boot self-test done and PERIODIC %d", selftest, periodic);
+  note("status: %s run, CKPT_COUNT %u, SELFTEST_STATUS 0x%08x", split_ ? "split" : "lockstep", checkpoints, selftest);
 }
 
 // both harts wrote one device address and one register, in an order the specification leaves free
@@ -794,42 +1107,66 @@ void Bench::check_contention() {
   if (!slave_.both_open_cycles) fail("the two ids were never open together");
 }
 
+// every hart took timer and external interrupts of its own, with the other hart's lines high
+// alone for a while
+void Bench::check_interrupts() {
+  if (!settings_.timer_period[0] && !raises_[0].given) return;
+  for (int h = 0; h < kHarts; h++) {
+    note("hart %d: %lu external, %lu timer, %lu software interrupts, %lu mip reads", h, interrupts_[h][11],
+         interrupts_[h][7], interrupts_[h][3], mip_reads_[h]);
+    if (!interrupts_[h][11] || !interrupts_[h][7])
+      fail("hart %d did not take both a timer and an external interrupt", h);
+    if (!mip_reads_[h]) fail("hart %d never read mip", h);
+    note("hart %d: %lu debug entries", h, debug_entries_[h]);
+    if (debug_raises_[h].given && !debug_entries_[h]) fail("hart %d never took a debug request", h);
+  }
+  note("lines: timer rose on both harts in the same cycle %lu times, external %lu times, %lu cycles with a timer "
+       "or external line high on one hart only",
+       same_rise_[7], same_rise_[11], one_sided_cycles_);
+  if (settings_.expect_same && (!same_rise_[7] || !same_rise_[11]))
+    fail("the timer or external lines of the two harts never rose in the same cycle");
+  if (!one_sided_cycles_) fail("no cycle with a line high on one hart only");
+}
+
 // after a functional reset MODE takes writes until the lock, and none after it
 void Bench::check_lock() {
   functional_reset(3);
-  if (!apb_write(kApbRegs + kRegMode, 0)) fail("MODE write refused after a functional reset");
-  if (apb_read(kApbRegs + kRegMode) != 0) fail("MODE did not take 0");
-  if (!apb_write(kApbRegs + kRegMode, 1)) fail("MODE write refused after a functional reset");
-  apb_write(kApbRegs + kRegLock, kLockKey1);
-  apb_write(kApbRegs + kRegLock, kLockKey2);
-  uint32_t status = apb_read(kApbRegs + kRegStatus);
-  if (!((status >> kStatusLocked) & 1)) fail("lock sequence did not lock, STATUS 0x%08x", status);
-  bool slverr = false;
-  auto refused = apb_.post(true, kApbRegs + kRegMode, 0);
-  wait_apb();
-  if (!refused->slverr) fail("MODE write accepted while locked");
-  if (apb_read(kApbRegs + kRegMode, &slverr) != 1 || slverr) fail("MODE changed while locked");
-  status = apb_read(kApbRegs + kRegStatus);
-  if (!((status >> kStatusSplit) & 1)) fail("STATUS.SPLIT cleared while locked");
+  write_mode(0);
+  write_mode(1);
+  select_mode(true, true);
   note("lock: MODE refused after RUN and after the lock");
 }
 
 int Bench::run() {
   power_on();
-  load_programs();
-  start(true);
-  if (settings_.reset_at) {
-    // reset in mid-traffic, then the programs again from a fresh image
-    if (run_to_end(settings_.reset_at)) fail("programs ended before the reset at cycle %lu", settings_.reset_at);
-    note("functional reset at run cycle %lu", run_cycle_);
-    functional_reset(4);
+  for (size_t phase = 0; phase < settings_.phases.size(); phase++) {
+    if (phase) functional_reset(4);
+    select_mode(settings_.phases[phase] == "split", int(phase) == settings_.lock_phase);
     load_programs();
-    start(true);
+    start();
+    if (phase == 0 && settings_.reset_at) {
+      // reset in mid-traffic, then the programs again from a fresh image
+      if (run_to_end(settings_.reset_at)) fail("programs ended before the reset at cycle %lu", settings_.reset_at);
+      note("functional reset at run cycle %lu", run_cycle_);
+      functional_reset(4);
+      select_mode(split_, false);
+      load_programs();
+      start();
+    }
+    run_to_end(0);
+    running_ = false;
+    if (!split_)
+      compare_lockstep();
+    else if (settings_.cosim)
+      cosimulate_harts();
+    else
+      compare_with_spike();
+    check_status_after_run();
+    if (split_) {
+      check_contention();
+      check_interrupts();
+    }
   }
-  run_to_end(0);
-  compare_with_spike();
-  check_status_after_run();
-  check_contention();
   if (settings_.lock) check_lock();
   return failure_count();
 }
@@ -848,6 +1185,8 @@ int main(int argc, char **argv) {
     if (const char *v = value("+elf1=")) settings.elf[1] = v;
     if (const char *v = value("+spike0=")) settings.spike_log[0] = v;
     if (const char *v = value("+spike1=")) settings.spike_log[1] = v;
+    if (const char *v = value("+lockstep_elf=")) settings.lockstep_elf = v;
+    if (const char *v = value("+lockstep_spike=")) settings.lockstep_spike_log = v;
     if (const char *v = value("+out=")) settings.out_dir = v;
     if (const char *v = value("+seed=")) settings.seed = std::strtoull(v, nullptr, 0);
     if (const char *v = value("+ready=")) settings.ready_pct = std::atoi(v);
@@ -855,8 +1194,34 @@ int main(int argc, char **argv) {
     if (const char *v = value("+reset_at=")) settings.reset_at = std::strtoull(v, nullptr, 0);
     if (const char *v = value("+contend=")) settings.contend_rounds = std::atoi(v);
     if (const char *v = value("+timeout=")) settings.timeout = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("+period0=")) settings.timer_period[0] = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("+period1=")) settings.timer_period[1] = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("+ext0=")) settings.ext_raise[0] = v;
+    if (const char *v = value("+ext1=")) settings.ext_raise[1] = v;
+    if (const char *v = value("+debug0=")) settings.debug_raise[0] = v;
+    if (const char *v = value("+debug1=")) settings.debug_raise[1] = v;
+    if (const char *v = value("+toggle=")) settings.toggles = std::atoi(v);
+    if (const char *v = value("+lock_phase=")) settings.lock_phase = std::atoi(v);
+    if (const char *v = value("+mode_write_at=")) settings.mode_write_at = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("+phases=")) {
+      settings.phases.clear();
+      std::string text = v;
+      for (size_t begin = 0; begin <= text.size();) {
+        size_t comma = text.find(',', begin);
+        if (comma == std::string::npos) comma = text.size();
+        settings.phases.push_back(text.substr(begin, comma - begin));
+        begin = comma + 1;
+      }
+    }
     if (arg == "+lock") settings.lock = true;
+    if (arg == "+cosim") settings.cosim = true;
+    if (arg == "+expect_same") settings.expect_same = true;
   }
+  for (const std::string &phase : settings.phases)
+    if (phase != "split" && phase != "lockstep") {
+      std::printf("FAIL unknown phase %s\nTEST FAILED\n", phase.c_str());
+      return 1;
+    }
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);

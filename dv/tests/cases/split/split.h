@@ -15,6 +15,20 @@
 /* both harts start with the same contention loop, so they meet on the bus */
 #define SPLIT_CONTEND_ROUNDS 64
 
+/* per-hart interrupt sources of the testbench: mtimecmp at the clint layout, an external line and a
+   timer force that either hart can raise, the timer period of the test, and the lines as driven in
+   their mip positions */
+#define SPLIT_MTIMECMP(h) (0x02004000u + 8u * (uint32_t)(h))
+#define SPLIT_EXT_LINE(h) (0x02010000u + 4u * (uint32_t)(h))
+#define SPLIT_TIMER_FORCE(h) (0x02010008u + 4u * (uint32_t)(h))
+#define SPLIT_TIMER_PERIOD(h) (0x02010010u + 8u * (uint32_t)(h))
+#define SPLIT_LINES(h) (0x02010020u + 4u * (uint32_t)(h))
+
+#define MIP_MSIP (1u << 3)
+#define MIP_MTIP (1u << 7)
+#define MIP_MEIP (1u << 11)
+#define MSTATUS_MIE (1u << 3)
+
 /* register both harts write */
 #define SPLIT_REG_SCRUB_INTERVAL (CW_REGS_BASE + 0x02Cu)
 
@@ -25,6 +39,10 @@ static volatile uint64_t split_irq_count;
 static volatile uint64_t split_fault_count;
 static volatile uint64_t split_fault_cause;
 static volatile uint64_t split_fault_tval;
+static volatile uint64_t split_timer_count;
+static volatile uint64_t split_ext_count;
+static volatile uint64_t split_timer_deadline;
+static uint64_t split_timer_period;
 
 static inline uint64_t split_hart(void) { return CSR_READ(mhartid); }
 
@@ -32,7 +50,30 @@ static inline volatile uint32_t *split_msip(void) {
   return (volatile uint32_t *)(uintptr_t)(SPLIT_MSIP_BASE + 4u * (uint32_t)split_hart());
 }
 
+/* Deadlines lie on a grid of the period, so harts with the same period see their timer lines rise
+   in the same cycle. */
+static void split_timer_rearm(void) {
+  uint64_t hart = split_hart();
+  uint64_t now = CSR_READ(time);
+  split_timer_deadline = (now / split_timer_period + 1) * split_timer_period;
+  MMIO64(SPLIT_MTIMECMP(hart)) = split_timer_deadline;
+  (void)MMIO64(SPLIT_MTIMECMP(hart));
+}
+
 uint64_t cw_trap(struct cw_frame *frame, uint64_t mcause, uint64_t mepc, uint64_t mtval) {
+  if (mcause == (MCAUSE_INTERRUPT | 7u)) {
+    MMIO32(SPLIT_TIMER_FORCE(split_hart())) = 0;
+    split_timer_rearm();
+    (void)MMIO32(SPLIT_LINES(split_hart()));
+    split_timer_count++;
+    return mepc;
+  }
+  if (mcause == (MCAUSE_INTERRUPT | 11u)) {
+    MMIO32(SPLIT_EXT_LINE(split_hart())) = 0;
+    (void)MMIO32(SPLIT_LINES(split_hart()));
+    split_ext_count++;
+    return mepc;
+  }
   if (mcause == (MCAUSE_INTERRUPT | 3u)) {
     *split_msip() = 0;
     /* read back, so the line is low before mret */

@@ -107,7 +107,7 @@ a time (`CI_JOBS`).
 |---|---|
 | `make lint` | register header check, Verilator `-Wall` and slang on each of the four builds |
 | `make elab` | Yosys elaboration of each build, failing on any latch, loop, undriven or multiply driven net |
-| `make test` | unit tests (`dv/unit/*`), top-level programs against Spike (`dv/tb/run_tests.py`), the safety suite with its reference model (`dv/tb/safety`), the split-mode testbench (`dv/tb/split`) and `make measure` |
+| `make test` | unit tests (`dv/unit/*`), top-level programs against Spike (`dv/tb/run_tests.py`), a subset of the list on each of the three builds that leave an option out (`make top-builds`), the safety suite with its reference model (`dv/tb/safety`), the split-mode testbench (`dv/tb/split`) and `make measure` |
 | `make measure` | the 200-flip campaign sample, the recovery time and the checkpoint overhead, each against its target |
 | `make formal` | SymbiYosys proofs of the commit gate |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, each applied to a copy of the tree |
@@ -127,7 +127,7 @@ a time (`CI_JOBS`).
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +71.0 ps at the slow corner (fetch redirect into the next-address adder), hold +71.5 ps (slow) and +32.6 ps (fast), 90,483 cells | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
-| retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run | `make test` |
+| retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench | `make test` |
 | commit gate proofs | all properties of `doc/formal.rst` proved unbounded (abc pdr), every cover point reached | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 44 rows across every unit, 42 killed, 2 waived (M08, M16) | `make mutants` |
@@ -147,9 +147,7 @@ are timed only after placement, and `make pnr` has not been run.
 | `make pnr` not run | no placement, routing or gate-level X-start check of the island yet |
 | rollback limit counts an unarmed wait | after a rollback, a first device access that is not answered from the record and waits behind a response committed before the alarm counts toward the 400-cycle limit, which the specification excludes; no test reaches this case |
 | escalation rule 2 has no test | no sequence at the ports makes a rollback run past 400 cycles |
-| split mode test gaps | hart 1 is tested with software interrupts only, and no test toggles `MODE` in boot hold |
 | coverage not measured | the 90% line and branch target has no make target yet |
-| top-level list on the other builds | `make test` runs the list on the default build, except the tests that name their own build; on the other builds `regs_reset_values` fails because it expects the default `BUILD` value, and the rollback tests need the rollback path |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | some multi-bit differences of the tap can cancel |
