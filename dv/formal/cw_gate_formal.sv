@@ -195,7 +195,7 @@ module cw_gate_formal (
   wire in_compare = (age >= COMPARE_AGE);
   wire alarm_early = (present_q && alarm_early_q) || (alarm && !in_compare);
   wire alarm_compare = (present_q && alarm_compare_q) || (alarm && in_compare);
-  wire ckpt_pending = live && (ckpt_pending_q || gate_ckpt_req);
+  wire ckpt_pending = (live && ckpt_pending_q) || gate_ckpt_req;
   wire ckpt_valid = (present_q && ckpt_valid_q) || gate_ckpt_done;
   wire compared = dev_req_valid && in_compare && !alarm_compare;
   wire commit_ok = compared && !alarm_early && (ckpt_valid || (CW_HAS_ROLLBACK == 0));

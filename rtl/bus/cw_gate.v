@@ -111,7 +111,7 @@ module cw_gate (
   output reg dev_rsp_err;
 
   // checkpoint hook
-  output reg gate_ckpt_req;
+  output wire gate_ckpt_req;
   input wire gate_ckpt_done;
   input wire [TAG_W-1:0] gate_ckpt_tag;
 
@@ -211,6 +211,8 @@ module cw_gate (
 
   // presentation and compare wait
   assign gate_new_req = (gate_state_q == ST_IDLE) && dev_req_valid && !dev_rsp_valid;
+  // the checkpoint is requested in the presentation cycle, so its tap can follow in the next one
+  assign gate_ckpt_req = gate_new_req;
   // while the comparator is not armed its alarm covers nothing, so a lockstep request waits
   assign gate_drop_now = gate_drop || (!cfg_split && cmp_alarm);
   assign gate_cmp_ok = gate_split_q || ((gate_wait_q == WAIT_COMPARE) && cmp_armed);
@@ -250,15 +252,12 @@ module cw_gate (
       gate_split_q <= 1'b0;
       gate_ckpt_ok_q <= 1'b0;
       gate_tag_q <= {TAG_W{1'b0}};
-      gate_ckpt_req <= 1'b0;
       gate_addr_q <= {CW_ADDR_W{1'b0}};
       gate_size_q <= {CW_SIZE_W{1'b0}};
       gate_write_q <= 1'b0;
       gate_wdata_q <= {CW_XLEN{1'b0}};
       gate_priv_q <= 1'b0;
     end else begin
-      gate_ckpt_req <= gate_new_req;
-
       // latch the request when it is presented, because the compare that passes at the commit
       // covers that cycle only. a later change of the live request raises its own alarm.
       if (gate_new_req) begin
@@ -275,7 +274,8 @@ module cw_gate (
             gate_state_q <= gate_drop_now ? ST_DROP : ST_WAIT;
             gate_wait_q <= {{(WAIT_W - 1) {1'b0}}, 1'b1};
             gate_split_q <= cfg_split;
-            gate_ckpt_ok_q <= 1'b0;
+            gate_ckpt_ok_q <= gate_ckpt_done;
+            gate_tag_q <= gate_ckpt_tag;
           end
         end
         ST_WAIT: begin

@@ -41,7 +41,7 @@ module cw_core_ckpt (
   always @(*) begin
     state_next = state_q;
     case (state_q)
-      CKPT_IDLE: if (ckpt_req) state_next = CKPT_FREEZE;
+      CKPT_IDLE: if (ckpt_req) state_next = ckpt_boundary ? CKPT_TAP : CKPT_FREEZE;
       CKPT_FREEZE: if (ckpt_boundary) state_next = CKPT_TAP;
       CKPT_TAP: state_next = ckpt_req ? CKPT_FREEZE : CKPT_IDLE;
       default: state_next = CKPT_IDLE;

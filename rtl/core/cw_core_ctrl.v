@@ -349,7 +349,8 @@ module cw_core_ctrl (
   end
 
   // checkpoint boundary
-  wire m_frozen_kind = m_exc || m_outside || m_load_tcm || m_replay_hold;
+  // in the request cycle memory is not frozen yet, only a trap or a replay hold keeps its instruction there
+  wire m_frozen_kind = m_exc || m_replay_hold || (ckpt_freeze && (m_outside || m_load_tcm));
   wire w_outside = mw_dev || mw_wfi || w_input_held || (lsu_w_pending && !dmem_req_ready);
 
   assign ckpt_boundary = mw_valid ? (!w_done && (w_outside || w_trap_blocked)) : (!em_valid || m_frozen_kind);

@@ -57,13 +57,13 @@ struct Status {
   bool ckpt_wait = false;
   bool rsp_wait = false;
   bool parked = false;
+  bool ckpt_req = false;
 };
 
 struct Outputs {
   bool rsp_valid = false;
   uint64_t rsp_rdata = 0;
   bool rsp_err = false;
-  bool ckpt_req = false;
   bool reg_valid = false;
   uint32_t reg_addr = 0;
   bool reg_write = false;
@@ -112,6 +112,7 @@ class Model {
     bool from_record = phase_ == Phase::kFromRecord;
     st.rsp_wait = in.req.valid && (passed || from_record || phase_ == Phase::kIssued);
     st.parked = in.req.valid && (phase_ == Phase::kRefused || phase_ == Phase::kIssued);
+    st.ckpt_req = phase_ == Phase::kIdle && in.req.valid && (!prev_valid_ || prev_rsp_);
     return st;
   }
 
@@ -127,7 +128,6 @@ class Model {
     const Request& req = (phase_ == Phase::kIdle) ? in.req : held_;
     bool start = in.req.valid && (!prev_valid_ || prev_rsp_);
     bool drop = in.drop || (!in.split && in.cmp_alarm);
-    next.ckpt_req = start && phase_ == Phase::kIdle;
 
     // bus side
     bool done = false;
@@ -173,7 +173,9 @@ class Model {
           phase_ = drop ? Phase::kRefused : Phase::kWaiting;
           start_cycle_ = cycle;
           split_ = in.split;
-          ckpt_seen_ = false;
+          // the request goes out in this cycle, so an answer in the same cycle counts
+          ckpt_seen_ = in.ckpt_done;
+          tag_ = in.ckpt_tag;
           held_ = req;
         }
         break;

@@ -101,8 +101,6 @@ class Bench {
                  "cycle %lu response %016lx/%d expected %016lx/%d", cycle, dut->dev_rsp_rdata,
                  dut->dev_rsp_err, e.rsp_rdata, e.rsp_err);
     }
-    log->check(dut->gate_ckpt_req == e.ckpt_req, "cycle %lu ckpt_req %d expected %d", cycle,
-               dut->gate_ckpt_req, e.ckpt_req);
     log->check(dut->reg_req_valid == e.reg_valid, "cycle %lu reg_req_valid %d expected %d", cycle,
                dut->reg_req_valid, e.reg_valid);
     if (e.reg_valid) {
@@ -127,6 +125,8 @@ class Bench {
     log->check(dut->gate_replay_mismatch == e.mismatch, "cycle %lu replay_mismatch %d expected %d",
                cycle, dut->gate_replay_mismatch, e.mismatch);
     const gate::Status st = model.status(cycle, in);
+    log->check(dut->gate_ckpt_req == st.ckpt_req, "cycle %lu ckpt_req %d expected %d", cycle,
+               dut->gate_ckpt_req, st.ckpt_req);
     log->check(dut->gate_replay_armed == st.replay_armed && dut->gate_rsp_wait == st.rsp_wait &&
                    dut->gate_ckpt_wait == st.ckpt_wait && dut->gate_dev_parked == st.parked,
                "cycle %lu armed/response wait/ckpt wait/parked %d%d%d%d expected %d%d%d%d", cycle,
@@ -946,6 +946,10 @@ void test_random(TestLog& log, uint32_t seed, int cycles) {
       gap = b.rand(2) ? 0 : b.rand(4);
     }
   }
+  // a commit in the last cycle reaches its port one cycle later
+  b.in.req.valid = false;
+  b.tick();
+  b.tick();
   log.check(b.model.issues == b.axi_issued + b.reg_issued, "issue count %d expected %d",
             b.axi_issued + b.reg_issued, b.model.issues);
   std::printf("  %d presented, %d answered, %d axi, %d register, %d timeouts, %d mismatches\n",

@@ -122,7 +122,7 @@ a time (`CI_JOBS`).
 | detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 138 of 138 alarms in the 200-flip campaign sample, 1,304 of 1,304 in the first 2,000 flips of the campaign's draw | `make campaign-ci`, `python3 dv/campaign/run_campaign.py campaign --flips 2000` |
 | fault outcome | first 2,000 flips of the campaign's draw: 696 masked, 1,304 rolled back to the fault-free final state, 0 safe state, 0 escapes (100%, target at least 99%); 200-flip sample: 62 masked, 138 rolled back (100%). The full 20,000-flip campaign has not been run | `python3 dv/campaign/run_campaign.py campaign --flips 2000`, `make campaign-ci` |
 | recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer | `make recovery-time` |
-| checkpoint overhead | 1.92% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); twelve programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
+| checkpoint overhead | 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
 | island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement: worst setup slack +136 ps at the slow corner once the reset-synchronizer path below is set aside, worst hold slack +47.9 ps (slow) and -1.9 ps (fast), 288,666 cells, 93,576 um2. The reset synchronizer's feedback path read -468 ps and has been fixed in the RTL since; that change has not been synthesized yet | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +71.0 ps at the slow corner (fetch redirect into the next-address adder), hold +71.5 ps (slow) and +32.6 ps (fast), 90,483 cells | `make synth TOP=cw_core` |
@@ -142,7 +142,7 @@ are timed only after placement, and `make pnr` has not been run.
 | item | reason |
 |---|---|
 | full fault campaign not run | `make campaign` (20,000 flips, about half an hour on eight threads) was not run; the figures above come from the 200-flip sample and the first 2,000 flips of the same draw |
-| checkpoint overhead of device-heavy programs | each checkpoint holds the core about 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 16.1%, `isa_mem` 15.9%, `isa_mem_backpressure` 10.9%, `dev_traffic` 7.6%, `dev_traffic_fault_irq` 7.1%, `control_loop` and `control_loop_watchdog` 6.4%, `dev_traffic_latency` 5.6%, `debug_entry` 4.9%, `dev_traffic_stall` 4.9%, `irq_priority` 4.3%, `dev_irq_window` 4.0% (`make ckpt-overhead`); the target stays |
+| checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold -1.9 ps before placement | flop-to-macro data pins of the undo log RAM; hold repair in the placed flow is expected to fix it, but `make pnr` has not been run |
 | `make pnr` not run | no placement, routing or gate-level X-start check of the island yet |
 | rollback limit counts an unarmed wait | after a rollback, a first device access that is not answered from the record and waits behind a response committed before the alarm counts toward the 400-cycle limit, which the specification excludes; no test reaches this case |
