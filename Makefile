@@ -7,7 +7,7 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage
 
 all: ci
 
@@ -63,6 +63,10 @@ safety:
 split:
 	bash dv/tb/split/run.sh $(BUILD)/split
 
+# line, branch and cover-point coverage of the top-level, safety and split runs, merged
+coverage:
+	bash dv/coverage/run.sh $(BUILD)/coverage
+
 # fault campaign and the measured targets, each printing its figure against the target
 CAMPAIGN_JOBS ?= 8
 
@@ -102,4 +106,4 @@ model:
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/unit $(BUILD)/sim $(BUILD)/synth $(BUILD)/murphi $(BUILD)/safety \
-	  $(BUILD)/split $(BUILD)/campaign $(BUILD)/formal $(BUILD)/mutants
+	  $(BUILD)/split $(BUILD)/campaign $(BUILD)/formal $(BUILD)/mutants $(BUILD)/coverage

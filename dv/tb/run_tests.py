@@ -93,12 +93,14 @@ def spike_data():
     raise SystemExit("libriscv from the spike package not found under build/venv")
 
 
-def build_harness(build_dir, filelist, with_sva):
+def build_harness(build_dir, filelist, with_sva, coverage):
     obj = build_dir / "tb" / ("obj_" + Path(filelist).stem)
     sources = sorted(TB_DIR.glob("*.cpp"))
     command = ["verilator", "--cc", "--exe", "--build", "-j", "2", "--assert", "--x-initial", "unique", "--vpi",
                "--public-flat-rw", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "--top-module",
                "cw_dcls_top", "-f", str(filelist)]
+    if coverage:
+        command += ["--coverage-line", "--coverage-user"]
     sva = ROOT / "dv" / "sva" / "cw_sva.f"
     if with_sva and sva.exists():
         command += ["-f", str(sva.relative_to(ROOT))]
@@ -251,7 +253,7 @@ def compare(rtl, spike):
     return None, limit
 
 
-def run_test(test, binaries, build_dir, spike, spike_cache):
+def run_test(test, binaries, build_dir, spike, spike_cache, coverage):
     name, options = test["name"], dict(test["options"])
     out_dir = build_dir / "tb" / "run" / name.replace("@", "_")
     if out_dir.exists():
@@ -266,6 +268,10 @@ def run_test(test, binaries, build_dir, spike, spike_cache):
         return name, False, f"testbench for {test['filelist']} did not build"
     seed = options.get("seed", "1")
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+elf={elf}", f"+out={out_dir}"]
+    coverage_file = coverage / f"top_{name}.dat" if coverage else None
+    if coverage_file:
+        coverage_file.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{coverage_file}")
     for key, value in options.items():
         if key in PLUSARGS:
             command.append(f"+{key}={value}")
@@ -291,6 +297,8 @@ def run_test(test, binaries, build_dir, spike, spike_cache):
     if code != 0 or "TEST PASSED" not in text:
         reason = failures[0] if failures else f"simulator exit {code}, see {log}"
         return name, False, reason
+    if coverage_file and not coverage_file.exists():
+        return name, False, f"no coverage data in {coverage_file}"
 
     # a program stopped by the safe state has no complete stream to compare
     mode = options.get("compare", "spike")
@@ -369,6 +377,7 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=1, help="testbench builds side by side, two threads each")
     parser.add_argument("--spike", default=None)
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")
+    parser.add_argument("--coverage", default=None, help="build with line and cover-point coverage, data to this folder")
     parser.add_argument("only", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
@@ -400,6 +409,9 @@ def main():
         if not tests:
             raise SystemExit("no test matches")
     known = parse_known(ROOT / args.known)
+    coverage = (ROOT / args.coverage).resolve() if args.coverage else None
+    if coverage:
+        coverage.mkdir(parents=True, exist_ok=True)
 
     spike = args.spike or str(ROOT / "build" / "venv" / "bin" / "spike")
     if not Path(spike).exists():
@@ -416,7 +428,7 @@ def main():
             raise SystemExit(f"file list {filelist} not found")
     # one build at a time by default, each with two compile jobs, to share the machine
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
-        builds = {filelist: pool.submit(build_harness, build_dir, Path(filelist), not args.no_sva)
+        builds = {filelist: pool.submit(build_harness, build_dir, Path(filelist), not args.no_sva, coverage is not None)
                   for filelist in filelists}
         binaries = {filelist: build.result() for filelist, build in builds.items()}
 
@@ -433,7 +445,7 @@ def main():
             if (test["program"], test["build"]) in failed_builds:
                 results.append((test["name"], False, failed_builds[(test["program"], test["build"])]))
                 continue
-            futures.append(pool.submit(run_test, test, binaries, build_dir, spike, {}))
+            futures.append(pool.submit(run_test, test, binaries, build_dir, spike, {}, coverage))
         for future in futures:
             results.append(future.result())
 

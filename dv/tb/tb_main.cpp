@@ -1,11 +1,17 @@
 #include <cstdarg>
 #include <cstring>
+#include <limits>
 #include <sstream>
 
 #include "tb.h"
+#include "verilated_cov.h"
 #include "verilated_vpi.h"
 
 namespace {
+
+constexpr VerilatedAssertDirectiveType_t kChecks =
+    VerilatedAssertDirectiveType_t(VerilatedAssertDirectiveType::DIRECTIVE_TYPE_ASSERT) |
+    VerilatedAssertDirectiveType_t(VerilatedAssertDirectiveType::DIRECTIVE_TYPE_ASSUME);
 
 int failures = 0;
 uint64_t current_cycle = 0;
@@ -626,9 +632,10 @@ void Testbench::inject_fault() {
 
       // a signal that snaps back is combinational, not a flop, so another one is drawn. The bound
       // checkers are switched off after a flip, because the flip itself breaks their invariants.
+      // Their cover points keep counting, so that coverage runs see the recovery that follows.
       if (before != after) {
         inject_cycle_ = cycle_;
-        context_->assertOn(false);
+        context_->assertOnClear(std::numeric_limits<VerilatedAssertType_t>::max(), kChecks);
         note("inject: flipped %s bit %d", state[index].name.c_str(), bit);
         flipped = true;
       } else if (signal != "random" && signal[0] != '~') {
@@ -937,6 +944,10 @@ int main(int argc, char **argv) {
 
   Testbench bench(options, context.get());
   int result = bench.run();
+  // the counters live in the model, so they are written before it is destroyed
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   printf("%s\n", result ? "TEST FAILED" : "TEST PASSED");
   return result;
 }

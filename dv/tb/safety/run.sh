@@ -58,11 +58,21 @@ fi
 # testbench against the default build, with the bound checkers when present
 sva=()
 [ -f dv/sva/cw_sva.f ] && sva=(-f dv/sva/cw_sva.f)
+
+# COVERAGE names a folder for line and cover-point data, one file per test. That build leaves the
+# symbol tables unoptimized, as the top-level runner does, because at -O1 they take most of its time.
+coverage=()
+optimize=-O1
+if [ -n "${COVERAGE:-}" ]; then
+  mkdir -p "$COVERAGE"
+  coverage=(--coverage-line --coverage-user -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" --output-split 20000)
+  optimize=
+fi
 bench="$build/obj/cw_safety"
 if ! verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique --vpi --public-flat-rw \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top \
-  -f rtl/cw_default.f "${sva[@]}" \
-  -CFLAGS "-std=c++17 -O1 -I$root/dv/tb -I$root/dv/tb/safety -I$root/dv/tlm" \
+  -f rtl/cw_default.f "${sva[@]}" "${coverage[@]}" \
+  -CFLAGS "-std=c++17 $optimize -I$root/dv/tb -I$root/dv/tb/safety -I$root/dv/tlm" \
   --Mdir "$build/obj" -o cw_safety \
   dv/tb/safety/*.cpp dv/tb/tb_apb.cpp dv/tb/tb_axi.cpp dv/tb/tb_vpi.cpp dv/tb/tb_elf.cpp dv/tlm/cw_tlm.cpp \
   >"$build/log/bench.build" 2>&1 || [ ! -x "$bench" ]; then
@@ -71,13 +81,22 @@ else
   for name in $("$bench" +list); do
     [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $name "* ]] || continue
     log="$build/log/$name.log"
+    data=()
+    if [ -n "${COVERAGE:-}" ]; then
+      rm -f "$COVERAGE/safety_$name.dat"
+      data=(+verilator+coverage+file+"$COVERAGE/safety_$name.dat")
+    fi
 
     # the bench counts assertion failures and fails the test, the limit lets later checks report too
     timeout "$wall" "$bench" +verilator+rand+reset+2 +verilator+seed+$seed +verilator+error+limit+100000 +seed=$seed \
-      +test="$name" +program="$program" >"$log" 2>&1
+      +test="$name" +program="$program" "${data[@]}" >"$log" 2>&1
     code=$?
     if [ $code -eq 0 ] && grep -q "^PASS $name$" "$log"; then
-      report "$name" 1 ""
+      if [ -n "${COVERAGE:-}" ] && [ ! -f "$COVERAGE/safety_$name.dat" ]; then
+        report "$name" 0 "no coverage data"
+      else
+        report "$name" 1 ""
+      fi
     else
       line=$(grep -m1 "^FAIL $name:" "$log" | cut -d' ' -f3-)
       [ $code -eq 124 ] && line="wall-clock limit of $wall s"

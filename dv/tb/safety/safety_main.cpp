@@ -1,6 +1,7 @@
 #include <cstring>
 
 #include "recovery_watch.h"
+#include "verilated_cov.h"
 #include "verilated_vpi.h"
 
 const std::string &first_failure_text();
@@ -103,6 +104,9 @@ int main(int argc, char **argv) {
     test->body(bench);
     printf("cycles: %lu\n", bench.cycle());
     if (bench.assertion_failures()) fail("%lu assertion failures, see the log", bench.assertion_failures());
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
   } catch (const std::exception &error) {
     fail("%s", error.what());
   }

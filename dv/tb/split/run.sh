@@ -13,6 +13,13 @@ spike=${SPIKE:-$root/build/venv/bin/spike}
 cases=dv/tests/cases/split
 status=0
 
+# COVERAGE names a folder for line and cover-point data, one file per test
+coverage=()
+if [ -n "${COVERAGE:-}" ]; then
+  mkdir -p "$COVERAGE"
+  coverage=(--coverage-line --coverage-user)
+fi
+
 # the co-simulation links the libriscv of the spike package, built with the old string abi
 spike_data=$(ls -d build/venv/lib/python*/site-packages/riscv/data 2>/dev/null | head -n 1)
 if [ ! -f "$spike_data/lib/libriscv.so" ]; then
@@ -23,7 +30,7 @@ spike_data=$root/$spike_data
 
 echo "split: build"
 if ! verilator --cc --exe --build -j 2 --assert --x-initial unique --vpi --public-flat-rw \
-  -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top \
+  -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top "${coverage[@]}" \
   -f rtl/cw_default.f -f dv/sva/cw_sva.f dv/tb/split/split_bench.cpp dv/tb/tb_elf.cpp dv/tb/tb_cosim.cpp \
   -CFLAGS "-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 -I$root/dv/tb -I$spike_data/include" \
   -LDFLAGS "-L$spike_data/lib -lriscv -Wl,-rpath,$spike_data/lib" \
@@ -114,9 +121,17 @@ for entry in "${tests[@]}"; do
     continue
   fi
   start=$SECONDS
+  data=()
+  if [ -n "${COVERAGE:-}" ]; then
+    rm -f "$COVERAGE/split_$name.dat"
+    data=(+verilator+coverage+file+"$COVERAGE/split_$name.dat")
+  fi
   # shellcheck disable=SC2086
-  timeout 1200 "$build/obj/split_bench" "${arguments[@]}" $options > "$out/sim.log" 2>&1
-  if grep -q "^TEST PASSED" "$out/sim.log"; then
+  timeout 1200 "$build/obj/split_bench" "${arguments[@]}" $options "${data[@]}" > "$out/sim.log" 2>&1
+  if [ -n "${COVERAGE:-}" ] && [ ! -f "$COVERAGE/split_$name.dat" ] && grep -q "^TEST PASSED" "$out/sim.log"; then
+    echo "FAIL  $name: no coverage data"
+    status=1
+  elif grep -q "^TEST PASSED" "$out/sim.log"; then
     echo "PASS  $name ($((SECONDS - start)) s): $(grep -E '^(hart [01]|lockstep): [0-9]+ ret' "$out/sim.log" | tr '\n' ' ')"
   else
     reason=$(grep -m 1 "^FAIL" "$out/sim.log" || echo "no result, see $out/sim.log")

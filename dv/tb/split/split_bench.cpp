@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "tb.h"
+#include "verilated_cov.h"
 
 // testbench fail and note, declared in the shared header
 namespace {
@@ -1229,6 +1230,9 @@ int main(int argc, char **argv) {
   {
     Bench bench(settings, context.get());
     failures = bench.run();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
   }
   std::printf("%s\n", failures ? "TEST FAILED" : "TEST PASSED");
   return failures ? 1 : 0;
