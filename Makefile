@@ -7,7 +7,7 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage pnr gate-xstart gate-top
 
 all: ci
 
@@ -101,9 +101,29 @@ formal:
 synth:
 	bash syn/run_synth.sh $(TOP) $(BUILD)/synth
 
+# the island is too large to lay out whole, so the layout takes it unit by unit
+PNR_UNITS ?= cw_rb_ctl cw_undo_log cw_gate
+
+pnr:
+	bash syn/run_pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# x-start check of the island's synthesized netlist and of the laid-out units
+# with a testbench in dv/gate; make synth and make pnr come first
+GATE_UNITS ?= cw_rb_ctl cw_undo_log cw_gate
+GATE_NETLISTS := $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v \
+  $(foreach u,$(GATE_UNITS),$(BUILD)/pnr/results/asap7/$(u)/base/6_final.v)
+
+gate-xstart:
+	bash dv/gate/run.sh $(BUILD)/gate $(GATE_NETLISTS)
+
+# smoke program on the island's synthesized netlist, loaded and checked at the ports
+gate-top:
+	bash dv/gate/run_top.sh $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v $(BUILD)/gate/top
+
 model:
 	bash dv/murphi/run_models.sh $(BUILD)/murphi
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/unit $(BUILD)/sim $(BUILD)/synth $(BUILD)/murphi $(BUILD)/safety \
-	  $(BUILD)/split $(BUILD)/campaign $(BUILD)/formal $(BUILD)/mutants $(BUILD)/coverage
+	  $(BUILD)/split $(BUILD)/campaign $(BUILD)/formal $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/pnr \
+	  $(BUILD)/gate

@@ -31,10 +31,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
-# every macro shape the ram wrapper maps, used by the full island only
+# every macro shape the ram wrapper maps, for every top that can hold a ram
 CW_ALL_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
-export CW_MACROS ?= $(if $(filter cw_dcls_top,$(DESIGN_NAME)),$(CW_ALL_MACROS))
+export CW_MACROS ?= $(if $(filter cw_core%,$(DESIGN_NAME)),,$(CW_ALL_MACROS))
 ifneq ($(strip $(CW_MACROS)),)
 # the ram wrapper instantiates the macros only under this define
 export VERILOG_DEFINES += -D CW_FAKERAM

@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# usage: dv/gate/run_top.sh <netlist> <out dir> [program]
+set -u
+
+if [ $# -lt 2 ]; then
+  echo "usage: $0 <netlist> <out dir> [program]" >&2
+  exit 2
+fi
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+netlist=$(realpath -m "$1")
+out=$(mkdir -p "$2" && cd "$2" && pwd)
+program=${3:-smoke}
+cases="$root/dv/tests/cases"
+: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
+cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+
+if [ ! -s "$netlist" ]; then
+  echo "gate-top: FAIL, netlist $netlist missing"
+  exit 1
+fi
+models=("$cells"/asap7sc7p5t_*_RVT_TT_*.v)
+if [ "${#models[@]}" -ne 5 ] || [ ! -s "${models[0]}" ]; then
+  echo "gate-top: FAIL, ASAP7 cell models not found in $cells"
+  exit 1
+fi
+
+# program image as 32-bit words from the base of each tcm
+cd "$out"
+if ! riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib \
+  -nostartfiles -O2 -I "$cases/common" -I "$root/include" -T "$cases/common/link.ld" \
+  "$cases/common/crt0.S" "$cases/top/$program.c" -o "$program.elf"; then
+  echo "gate-top: FAIL, $program does not compile"
+  exit 1
+fi
+riscv64-unknown-elf-objcopy -O binary -j .text.init -j .text.debug -j .text -j .rodata \
+  "$program.elf" itcm.bin
+riscv64-unknown-elf-objcopy -O binary -j .data "$program.elf" dtcm.bin
+for tcm in itcm dtcm; do
+  od -An -tx4 -v -w4 "$tcm.bin" | tr -d ' ' >"$tcm.hex"
+done
+cp "$cases/top/$program.axi" expect.axi
+
+if ! iverilog -g2005 -I "$root/rtl/include" -s tb_top -o top.vvp "$root/dv/gate/tb_top.v" "$netlist" \
+  "$root/dv/gate/fakeram_models.v" "${models[@]}" >build.log 2>&1; then
+  grep -v "^$cells" build.log | tail -n 20
+  echo "gate-top: FAIL, does not build"
+  exit 1
+fi
+start=$SECONDS
+vvp -n top.vvp +itcm_words="$(wc -l <itcm.hex)" +dtcm_words="$(wc -l <dtcm.hex)" >top.log 2>&1
+echo "gate-top: simulation took $((SECONDS - start)) s" >>top.log
+grep "^gate-top:" top.log
+grep -q "^gate-top: PASS" top.log
