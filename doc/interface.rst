@@ -500,7 +500,8 @@ No port accepts a transfer while the logic behind it is in reset.
        arrive.
      - Ignored until a transaction is issued.
    * - APB
-     - ``apb_pready`` low. No transfer completes.
+     - ``apb_pready`` low. No transfer completes. An access phase whose setup
+       phase fell into the reset is answered with PSLVERR after the release.
      - Power-on domain registers, ``ID`` and ``BUILD`` are served. The
        functional domain registers and the TCM window answer PSLVERR. A window
        transfer in flight when the reset arrives completes with PSLVERR.

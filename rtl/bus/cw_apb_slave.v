@@ -162,6 +162,13 @@ module cw_apb_slave (
               apb_prdata  <= (apb_in_regs && !apb_pwrite && !apb_reg_err) ? apb_reg_rdata : {CW_APB_DATA_W{1'b0}};
               apb_pslverr <= apb_in_regs ? apb_reg_err : 1'b1;
             end
+          end else if (apb_psel && apb_penable) begin
+            // an access phase whose setup fell into the power-on reset is refused, so the
+            // master is never left waiting
+            apb_state_q <= ST_DONE;
+            apb_pready  <= 1'b1;
+            apb_prdata  <= {CW_APB_DATA_W{1'b0}};
+            apb_pslverr <= 1'b1;
           end
         end
         ST_REQ: begin

@@ -237,6 +237,42 @@ void test_reset_mid_window(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+void test_por_mid_transfer(TestLog& log, uint32_t seed) {
+  log.begin("por_mid_transfer");
+  RegsBench b(&log, seed);
+  b.power_on_reset();
+  // the setup phase falls into the power-on reset, the access phase after its release
+  b.psel = true;
+  b.penable = false;
+  b.pwrite = false;
+  b.paddr = RegsBench::kRegsBase + kAllOffsets[0];
+  b.dut->por_n = 0;
+  b.in.rst_n = false;
+  b.tick();
+  b.tick();
+  b.dut->por_n = 1;
+  b.in.rst_n = true;
+  b.model.power_on();
+  b.penable = true;
+  bool done = false;
+  for (int i = 0; i < 6 && !done; i++) {
+    b.drive();
+    b.dut->clk = 0;
+    b.dut->eval();
+    if (b.dut->apb_pready) {
+      log.check(b.dut->apb_pslverr && b.dut->apb_prdata == 0, "access phase without setup not refused");
+      done = true;
+    }
+    b.tick();
+  }
+  log.check(done, "access phase without its setup phase never answered");
+  b.psel = false;
+  b.penable = false;
+  b.tick();
+  b.reg_read(kAllOffsets[0]);
+  log.end();
+}
+
 void test_apb_core_same_cycle(TestLog& log, uint32_t seed) {
   log.begin("apb_and_core_same_register");
   RegsBench b(&log, seed);
@@ -456,6 +492,7 @@ int main(int argc, char** argv) {
   test_window(log, seed);
   test_functional_reset(log, seed);
   test_reset_mid_window(log, seed);
+  test_por_mid_transfer(log, seed);
   test_apb_core_same_cycle(log, seed);
   test_w1c_against_fault(log, seed);
   test_w1c_in_write_cycle(log, seed);
