@@ -289,7 +289,7 @@ def command_recovery(args):
         (run_dir / f"{name}.log").write_text(result.stdout + result.stderr)
         (run_dir / "golden").unlink(missing_ok=True)
         print(result.stdout, end="")
-        match = re.search(r"recovery: LAST_RECOVERY (\d+) cycles", result.stdout)
+        match = re.search(r"recovery: LAST_RECOVERY \d+ cycles, alarm to first retirement (\d+) cycles", result.stdout)
         results[name] = (result.returncode, int(match.group(1)) if match else None)
 
     code, figure = results["full"]
