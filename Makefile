@@ -7,7 +7,7 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage pnr gate-xstart gate-top
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage pnr gate-xstart gate-top rtl-xstart
 
 all: ci
 
@@ -120,10 +120,18 @@ gate-xstart:
 gate-top:
 	bash dv/gate/run_top.sh $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v $(BUILD)/gate/top
 
+# the same smoke program on the RTL of each build in Icarus, from x and with 4-state values,
+# which finds sensitivity and x faults that the 2-state Verilator runs cannot
+rtl-xstart:
+	@set -e; for b in $(BUILDS); do \
+	  echo "rtl-xstart: $$b"; \
+	  bash dv/gate/run_top.sh --rtl rtl/cw_$$b.f $(BUILD)/rtl-xstart/$$b; \
+	done
+
 model:
 	bash dv/murphi/run_models.sh $(BUILD)/murphi
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/unit $(BUILD)/sim $(BUILD)/synth $(BUILD)/murphi $(BUILD)/safety \
 	  $(BUILD)/split $(BUILD)/campaign $(BUILD)/formal $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/pnr \
-	  $(BUILD)/gate
+	  $(BUILD)/gate $(BUILD)/rtl-xstart

@@ -1,28 +1,60 @@
 #!/usr/bin/env bash
 # usage: dv/gate/run_top.sh <netlist> <out dir> [program]
+#        dv/gate/run_top.sh --rtl <file list> <out dir> [program]
 set -u
 
+rtl=0
+if [ "${1:-}" = "--rtl" ]; then
+  rtl=1
+  shift
+fi
 if [ $# -lt 2 ]; then
-  echo "usage: $0 <netlist> <out dir> [program]" >&2
+  echo "usage: $0 [--rtl] <netlist or file list> <out dir> [program]" >&2
   exit 2
 fi
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-netlist=$(realpath -m "$1")
+design=$(realpath -m "$1")
 out=$(mkdir -p "$2" && cd "$2" && pwd)
 program=${3:-smoke}
 cases="$root/dv/tests/cases"
-: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
-cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
 
-if [ ! -s "$netlist" ]; then
-  echo "gate-top: FAIL, netlist $netlist missing"
-  exit 1
-fi
-models=("$cells"/asap7sc7p5t_*_RVT_TT_*.v)
-if [ "${#models[@]}" -ne 5 ] || [ ! -s "${models[0]}" ]; then
-  echo "gate-top: FAIL, ASAP7 cell models not found in $cells"
-  exit 1
+# Icarus resolves a nested -f against the including list, so the lists,
+# written relative to the repository root, are expanded here.
+expand_list() {
+  local line
+  while read -r line || [ -n "$line" ]; do
+    case "$line" in
+      -f\ *) expand_list "$root/${line#-f }" ;;
+      +incdir+*) echo "-I$root/${line#+incdir+}" ;;
+      +define+*) echo "-D${line#+define+}" ;;
+      "") ;;
+      *) echo "$root/$line" ;;
+    esac
+  done <"$1"
+}
+
+if [ "$rtl" -eq 1 ]; then
+  label=rtl-xstart
+  if [ ! -s "$design" ]; then
+    echo "$label: FAIL, file list $design missing"
+    exit 1
+  fi
+  mapfile -t sources < <(expand_list "$design")
+else
+  label=gate-top
+  : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD-flow-scripts flow folder}"
+  cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+  if [ ! -s "$design" ]; then
+    echo "$label: FAIL, netlist $design missing"
+    exit 1
+  fi
+  models=("$cells"/asap7sc7p5t_*_RVT_TT_*.v)
+  if [ "${#models[@]}" -ne 5 ] || [ ! -s "${models[0]}" ]; then
+    echo "$label: FAIL, ASAP7 cell models not found in $cells"
+    exit 1
+  fi
+  sources=("$design" "$root/dv/gate/fakeram_models.v" "${models[@]}")
 fi
 
 # program image as 32-bit words from the base of each tcm
@@ -30,7 +62,7 @@ cd "$out"
 if ! riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib \
   -nostartfiles -O2 -I "$cases/common" -I "$root/include" -T "$cases/common/link.ld" \
   "$cases/common/crt0.S" "$cases/top/$program.c" -o "$program.elf"; then
-  echo "gate-top: FAIL, $program does not compile"
+  echo "$label: FAIL, $program does not compile"
   exit 1
 fi
 riscv64-unknown-elf-objcopy -O binary -j .text.init -j .text.debug -j .text -j .rodata \
@@ -41,14 +73,18 @@ for tcm in itcm dtcm; do
 done
 cp "$cases/top/$program.axi" expect.axi
 
-if ! iverilog -g2005 -I "$root/rtl/include" -s tb_top -o top.vvp "$root/dv/gate/tb_top.v" "$netlist" \
-  "$root/dv/gate/fakeram_models.v" "${models[@]}" >build.log 2>&1; then
-  grep -v "^$cells" build.log | tail -n 20
-  echo "gate-top: FAIL, does not build"
+if ! iverilog -g2005 -I "$root/rtl/include" -s tb_top -o top.vvp "$root/dv/gate/tb_top.v" \
+  "${sources[@]}" >build.log 2>&1; then
+  if [ "$rtl" -eq 1 ]; then
+    tail -n 20 build.log
+  else
+    grep -v "^$cells" build.log | tail -n 20
+  fi
+  echo "$label: FAIL, does not build"
   exit 1
 fi
 start=$SECONDS
 vvp -n top.vvp +itcm_words="$(wc -l <itcm.hex)" +dtcm_words="$(wc -l <dtcm.hex)" >top.log 2>&1
 echo "gate-top: simulation took $((SECONDS - start)) s" >>top.log
-grep "^gate-top:" top.log
+grep "^gate-top:" top.log | sed "s/^gate-top:/$label:/"
 grep -q "^gate-top: PASS" top.log

@@ -238,28 +238,25 @@ module cw_core_ctrl (
   // load-use and late-result hazards
   assign e_live = de_valid && !redirect_q;
 
-  // a late result may be in writeback when its consumer leaves decode, execute then waits for it
-  function hazard_on;
-    input [CW_REG_IDX_W-1:0] source;
-    input use_source;
-    begin
-      hazard_on = use_source && (source != 5'd0) && (
-          (e_live && de_rd_we && de_late && de_rd == source) ||
-          (em_valid && em_rd_we && em_late && em_rd == source));
-    end
-  endfunction
+  // A late result may be in writeback when its consumer leaves decode, and execute then waits
+  // for it. Keep these terms as expressions rather than functions, because a continuous assignment
+  // that calls a function is not re-evaluated when a signal read inside the function changes.
+  wire e_late_rd = e_live && de_rd_we && de_late;
+  wire m_late_rd = em_valid && em_rd_we && em_late;
+  wire m_early_rd = em_valid && em_rd_we && !em_late;
+  wire w_late_rd = mw_valid && mw_rd_we && mw_late && !w_rf_write;
 
-  function late_wait_on;
-    input [CW_REG_IDX_W-1:0] source;
-    input use_source;
-    begin
-      late_wait_on = use_source && (source != 5'd0) && mw_valid && mw_rd_we && mw_late && mw_rd == source &&
-          !w_rf_write && !(em_valid && em_rd_we && !em_late && em_rd == source);
-    end
-  endfunction
+  wire d_rs1_hazard = dec_rs1_use && (dec_rs1 != 5'd0) &&
+      ((e_late_rd && de_rd == dec_rs1) || (m_late_rd && em_rd == dec_rs1));
+  wire d_rs2_hazard = dec_rs2_use && (dec_rs2 != 5'd0) &&
+      ((e_late_rd && de_rd == dec_rs2) || (m_late_rd && em_rd == dec_rs2));
+  wire d_hazard = !fd_fault && (d_rs1_hazard || d_rs2_hazard);
 
-  wire d_hazard = !fd_fault && (hazard_on(dec_rs1, dec_rs1_use) || hazard_on(dec_rs2, dec_rs2_use));
-  assign e_late_wait = late_wait_on(de_rs1, de_rs1_use) || late_wait_on(de_rs2, de_rs2_use);
+  wire e_rs1_late_wait = de_rs1_use && (de_rs1 != 5'd0) && w_late_rd && mw_rd == de_rs1 &&
+      !(m_early_rd && em_rd == de_rs1);
+  wire e_rs2_late_wait = de_rs2_use && (de_rs2 != 5'd0) && w_late_rd && mw_rd == de_rs2 &&
+      !(m_early_rd && em_rd == de_rs2);
+  assign e_late_wait = e_rs1_late_wait || e_rs2_late_wait;
 
   // stage moves
   wire trap_block = ckpt_freeze || ckpt_req || ctl_halt;
