@@ -440,7 +440,7 @@ as given in the table.
      - ``RB_WINDOW``, ``ESCALATED``
    * - 2
      - The rollback has not reached its first retirement after 400 counted
-       cycles (see `Recovery time`_).
+       cycles (see `Recovery time`_). Test ``rb_limit``.
      - ``RB_LIMIT``, ``ESCALATED``
    * - 3
      - An uncorrectable undo entry read by the unwind.
@@ -450,6 +450,7 @@ as given in the table.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 5
      - An uncorrectable word of the gate record read to answer an access.
+       Test ``rb_record_uncorrectable``.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 6
      - An uncorrectable word of the target CSR buffer or of the shadow's
@@ -465,7 +466,8 @@ as given in the table.
        or cannot take the entry there.
      - ``RB_MISMATCH``, ``ESCALATED``
    * - 9
-     - Replay reaches the horizon with entries not consumed.
+     - Replay reaches the horizon with entries not consumed. Test
+       ``rb_replay_short``.
      - ``RB_MISMATCH``, ``ESCALATED``
    * - 10
      - While the gate record is armed, the first event after the resume is

@@ -116,6 +116,7 @@ void Bench::power_on(int low_cycles) {
   err_edges_.clear();
   valid_rises_.clear();
   irq_ext = 0;
+  debug_req = 0;
   // from random initial state a flop whose reset net already reads low sees no falling edge, so
   // it is only cleared at the first clock edge: assertions stay off for the first edges
   bool first = (cycle_ == 0);
@@ -174,7 +175,7 @@ void Bench::tick() {
   t->irq_ext = irq_ext;
   t->irq_timer = 0;
   t->irq_soft = 0;
-  t->debug_req = 0;
+  t->debug_req = debug_req;
   t->mtime = cycle_ / 4;
   t->eval();
 

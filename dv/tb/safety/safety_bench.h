@@ -35,6 +35,7 @@ class Bench {
   bool run_until(const std::function<bool()> &done, uint64_t limit, const char *what);
   std::vector<std::function<void()>> monitors;
   uint8_t irq_ext = 0;
+  uint8_t debug_req = 0;
 
   // assertion failures after a flip belong to the fault, not to the design
   void set_flipped() { flipped_ = true; }
@@ -164,6 +165,7 @@ enum ProgramMode : uint32_t {
   kModeWfiWait = 6,
   kModeSlowRuns = 7,
   kModeOpenLoad = 8,
+  kModeInputReads = 9,
 };
 
 bool boot_program(Bench &bench, ProgramMode mode, const std::function<void()> &before_run = nullptr);

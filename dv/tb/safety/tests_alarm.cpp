@@ -330,8 +330,115 @@ void irq_with_alarm(Bench &bench) {
   }
 }
 
+// a storage word outside the cores whose hierarchical name holds every part given
+size_t find_storage(const DesignState &state, std::initializer_list<const char *> parts) {
+  for (size_t i = 0; i < state.words.size(); i++) {
+    bool match = true;
+    for (const char *part : parts) match = match && state.words[i].name.find(part) != std::string::npos;
+    if (match) return i;
+  }
+  std::string wanted;
+  for (const char *part : parts) wanted += std::string(" ") + part;
+  fail("vpi: no storage word named with%s", wanted.c_str());
+  return state.words.size();
+}
+
+// the fault registers after a fatal fault that the model does not see, checked against the specification
+void expect_fatal(Bench &bench, int source, uint64_t earliest, uint64_t latest, const char *what) {
+  const Probe *valid = bench.core_signal(0, "ret_valid");
+  uint64_t last_retire = 0;
+  bench.monitors.push_back([&bench, valid, &last_retire] {
+    if (bench.value(valid)) last_retire = bench.cycle();
+  });
+  bench.run(200);
+  bench.monitors.pop_back();
+  if (!bench.safe_state_seen()) {
+    fail("%s: no safe_state", what);
+    return;
+  }
+  if (bench.safe_state_cycle() < earliest || bench.safe_state_cycle() > latest)
+    fail("%s: safe_state in cycle %lu, expected in cycles %lu to %lu", what, bench.safe_state_cycle(), earliest, latest);
+  uint32_t status = bench.read(reg(kFaultStatus));
+  uint32_t first = bench.read(reg(kFaultFirst));
+  if (!(status & (1u << source))) fail("%s: FAULT_STATUS 0x%05x without bit %d", what, status, source);
+  if (first != (1u << source)) fail("%s: FAULT_FIRST 0x%05x, expected 0x%05x", what, first, 1u << source);
+  if (!(bench.read(reg(kStatus)) & (1u << 5))) fail("%s: STATUS.SAFE_STATE clear", what);
+  if (last_retire > bench.safe_state_cycle() + 10)
+    fail("%s: main core retired in cycle %lu, safe_state since %lu", what, last_retire, bench.safe_state_cycle());
+  if (bench.axi_valid_rises_after(bench.safe_state_cycle() + 10))
+    fail("%s: AXI request after the safe state", what);
+}
+
+// Comparator A's registered rail is set for one cycle while B's stays clear. The invalid pair
+// is registered in t+5 and sets CMP_PAIR and safe_state in t+6, with the rail at t+4.
+void comparator_pair(Bench &bench) {
+  bench.power_on();
+  DesignState state;
+  state.collect();
+  size_t rail = find_storage(state, {".u_cmp.", "g_side[0]", "cmp_rail_q"});
+  if (rail == state.words.size()) return;
+  if (!boot_program(bench, kModeTraffic, [&] {
+        bench.set_word(program(), "iterations", 1000000);
+        bench.check_write(reg(kSelftestPeriod), 0, "SELFTEST_PERIOD");
+      }))
+    return;
+  bench.run(3000);
+  if (bench.safe_state_seen() || (bench.read(reg(kFaultStatus)) & kFaultMask)) {
+    fail("fault before the rail flip, FAULT_STATUS 0x%05x", bench.read(reg(kFaultStatus)));
+    return;
+  }
+  std::vector<uint32_t> before = state.read(rail);
+  bench.set_flipped();
+  state.flip(rail, 0);
+  bench.top()->eval();
+  if (state.read(rail) == before) {
+    fail("vpi: %s does not keep a flip", state.words[rail].name.c_str());
+    return;
+  }
+  uint64_t rail_cycle = bench.cycle();
+  note("%s set in cycle %lu", state.words[rail].name.c_str(), rail_cycle);
+  expect_fatal(bench, cw_tlm::kFaultCmpPair, rail_cycle + 2, rail_cycle + 2, "invalid dual-rail pair");
+  if (!(bench.read(reg(kFaultStatus)) & (1u << cw_tlm::kFaultAlarm))) fail("no ALARM with the true rail set");
+}
+
+// The mismatch flop of comparator B's retire lane is held clear from power-on, so that lane
+// cannot fire in its step of the boot round.
+void selftest_dead_lane(Bench &bench) {
+  DesignState state;
+  state.collect();
+  size_t lane = find_storage(state, {".u_cmp.", "g_side[1]", "u_lane_retire", "lane_mismatch_q"});
+  if (lane == state.words.size()) return;
+  std::vector<uint32_t> clear(state.read(lane).size(), 0);
+  bench.monitors.push_back([&] {
+    state.write(lane, clear);
+    bench.top()->eval();
+  });
+  bench.set_flipped();
+  bench.power_on();
+  bench.run(120);
+  uint32_t status = bench.read(reg(kSelftestStatus));
+  uint32_t expected = (1u << 1) | (3u << 4) | (1u << 7);
+  if ((status & 0xF2u) != expected)
+    fail("SELFTEST_STATUS 0x%08x, expected FAIL with FAIL_LANE 3 and FAIL_SIDE 1 (0x%02x in bits 7:0 without 0)", status,
+         expected);
+  if (!bench.safe_state_seen()) {
+    fail("no safe_state after a dead self-test lane");
+    bench.monitors.clear();
+    return;
+  }
+  // the boot round starts in cycle 2 with four cycles a step, and B3 is its eleventh step
+  uint64_t step_end = bench.functional_release_cycle() + 2 + 4 * 11;
+  note("safe_state in cycle %lu, %lu cycles after the functional reset", bench.safe_state_cycle(),
+       bench.safe_state_cycle() - bench.functional_release_cycle());
+  expect_fatal(bench, cw_tlm::kFaultSelftest, step_end, step_end + 4, "dead self-test lane");
+  bench.monitors.clear();
+}
+
+
 Register alarm_campaign("alarm_campaign", campaign, 8000000);
 Register alarm_reaction("alarm_reaction", reaction, 1000000);
 Register alarm_irq_same_cycle("alarm_irq_same_cycle", irq_with_alarm, 1000000);
+Register alarm_comparator_pair("alarm_comparator_pair", comparator_pair, 400000);
+Register alarm_selftest_lane("alarm_selftest_lane", selftest_dead_lane, 400000);
 
 }  // namespace

@@ -327,6 +327,17 @@ void window_after_replay(Bench &bench) {
   run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbWindow), "alarm after replay", second + 1, second + 2);
 }
 
+// a storage word by the end of its hierarchical name
+size_t find_word(const DesignState &state, const char *suffix) {
+  std::string end(suffix);
+  for (size_t i = 0; i < state.words.size(); i++) {
+    const std::string &name = state.words[i].name;
+    if (name.size() >= end.size() && name.compare(name.size() - end.size(), end.size(), end) == 0) return i;
+  }
+  fail("vpi: no storage word named *%s", suffix);
+  return state.words.size();
+}
+
 // storage of one log, found as the words that change after a validation
 std::vector<size_t> fresh_words(Run &run, const std::vector<size_t> &candidates, uint64_t cycles) {
   uint64_t taps = run.watch->taps.size();
@@ -342,8 +353,25 @@ std::vector<size_t> fresh_words(Run &run, const std::vector<size_t> &candidates,
   return changed_words(before, run.state.snapshot(candidates), candidates);
 }
 
-void uncorrectable(Bench &bench, int depth, const char *what) {
+void expect_recovered(Run &run, const char *what);
+
+// a rollback that reads a word with one bit in error corrects it, reports LOG_CORR and recovers
+void expect_corrected(Run &run, const char *what) {
+  Bench &bench = run.bench;
+  if (!run.wait_first_retirement()) return;
+  bench.run(10);
+  uint32_t status = bench.read(reg(kFaultStatus));
+  if (!(status & bit(cw_tlm::kFaultLogCorr))) fail("%s: FAULT_STATUS 0x%05x without LOG_CORR", what, status);
+  bench.check_read(reg(kCorrCount), what);
+  expect_recovered(run, what);
+  run.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 400000, "the end of the program");
+  if (bench.axi().end_code()) fail("%s: program ended with code 0x%lx", what, bench.axi().end_code());
+  run.watch->finish(what);
+}
+
+void storage_error(Bench &bench, int depth, int bits, const char *what) {
   Run run(bench);
+  run.check_dtcm = bits == 1;
   if (!run.start(kModeRecover)) return;
   run.state.collect();
   std::vector<size_t> candidates = run.state.arrays_of_depth(depth);
@@ -358,25 +386,31 @@ void uncorrectable(Bench &bench, int depth, const char *what) {
     return;
   }
   const StorageWord &word = run.state.words[fresh[0]];
-  note("two bits flipped in %s[%zu] of %d bits, %zu words changed", word.name.c_str(), word.row, word.width,
+  note("%d bits flipped in %s[%zu] of %d bits, %zu words changed", bits, word.name.c_str(), word.row, word.width,
        fresh.size());
-  run.state.flip(fresh[0], 0);
-  run.state.flip(fresh[0], 1);
+  for (int i = 0; i < bits; i++) run.state.flip(fresh[0], i);
   if (depth == 256)
-    run.model().flip_undo(0, 2);
+    run.model().flip_undo(0, bits);
   else
-    run.model().flip_replay(0, 2);
+    run.model().flip_replay(0, bits);
   if (!run.alarm()) return;
   uint64_t alarm = run.alarm_cycle();
+  if (bits == 1) {
+    expect_corrected(run, what);
+    if (run.dtcm_checks != 1) fail("%s: %d DTCM checks at the resume, expected 1", what, run.dtcm_checks);
+    return;
+  }
   run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
   run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), what, alarm + 2, alarm + 400);
 }
 
-void undo_uncorrectable(Bench &bench) { uncorrectable(bench, 256, "undo log"); }
-void replay_uncorrectable(Bench &bench) { uncorrectable(bench, 64, "replay log"); }
+void undo_uncorrectable(Bench &bench) { storage_error(bench, 256, 2, "undo log"); }
+void replay_uncorrectable(Bench &bench) { storage_error(bench, 64, 2, "replay log"); }
+void undo_corrected(Bench &bench) { storage_error(bench, 256, 1, "undo entry with one bit in error"); }
+void replay_corrected(Bench &bench) { storage_error(bench, 64, 1, "replay entry with one bit in error"); }
 
 // words written by the tap and left alone until the next one are the new checkpoint buffer
-void buffer_uncorrectable(Bench &bench) {
+void buffer_error(Bench &bench, int bits) {
   Run run(bench);
   if (!run.start(kModeRecover)) return;
   run.state.collect();
@@ -411,16 +445,22 @@ void buffer_uncorrectable(Bench &bench) {
     return;
   }
   const StorageWord &word = run.state.words[picked[0]];
-  note("two bits flipped in %s[%zu] of %d bits, %zu candidates", word.name.c_str(), word.row, word.width,
+  note("%d bits flipped in %s[%zu] of %d bits, %zu candidates", bits, word.name.c_str(), word.row, word.width,
        picked.size());
-  run.state.flip(picked[0], 0);
-  run.state.flip(picked[0], 1);
-  run.model().flip_buffer(true, 2);
+  for (int i = 0; i < bits; i++) run.state.flip(picked[0], i);
+  run.model().flip_buffer(true, bits);
   if (!run.alarm()) return;
   uint64_t alarm = run.alarm_cycle();
+  if (bits == 1) {
+    expect_corrected(run, "checkpoint buffer word with one bit in error");
+    return;
+  }
   run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
   run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "checkpoint buffer", alarm + 2, alarm + 400);
 }
+
+void buffer_uncorrectable(Bench &bench) { buffer_error(bench, 2); }
+void buffer_corrected(Bench &bench) { buffer_error(bench, 1); }
 
 // gate record words: written by the commit, holding the access address and steady while it waits
 std::vector<size_t> record_words(Run &run, const std::vector<size_t> &candidates, const DesignState::Snapshot &before,
@@ -465,6 +505,16 @@ uint32_t secded_column(int bit) {
   return pattern;
 }
 
+// lowest bit position at which a stored word holds the given 32-bit value, or -1
+int address_shift(const std::vector<uint32_t> &data, int width, uint32_t address) {
+  for (int at = 0; at + 32 <= width; at++) {
+    uint64_t low = data[at / 32] >> (at % 32);
+    if (at % 32 && at / 32 + 1 < int(data.size())) low |= uint64_t(data[at / 32 + 1]) << (32 - at % 32);
+    if (uint32_t(low) == address) return at;
+  }
+  return -1;
+}
+
 // moves the address field of a stored record request word from one address to another
 bool retarget_record_word(Run &run, size_t word, uint32_t from, uint32_t to) {
   const StorageWord &storage = run.state.words[word];
@@ -496,14 +546,20 @@ bool retarget_record_word(Run &run, size_t word, uint32_t from, uint32_t to) {
   return true;
 }
 
-void record_case(Bench &bench, bool mismatch) {
+enum RecordFault { kRecordCorrected, kRecordUncorrectable, kRecordMismatch };
+
+void record_case(Bench &bench, RecordFault fault) {
+  bool mismatch = fault == kRecordMismatch;
   Run run(bench);
   if (!run.start(kModeSlowLoads)) return;
   run.state.collect();
   std::vector<size_t> candidates;
   for (size_t i = 0; i < run.state.words.size(); i++) {
     const StorageWord &word = run.state.words[i];
-    if (word.width >= 39 && word.depth < 1024 && word.depth != 64 && word.depth != 256) candidates.push_back(i);
+    bool record = word.name.find(".g_record.") != std::string::npos;
+    if ((word.width >= 39 || (record && word.width >= 32)) && word.depth < 1024 && word.depth != 64 &&
+        word.depth != 256)
+      candidates.push_back(i);
   }
   DesignState::Snapshot before = run.state.snapshot(candidates);
 
@@ -543,12 +599,17 @@ void record_case(Bench &bench, bool mismatch) {
     stale.size = 3;
     run.model().replace_record(stale);
   } else {
-    // a net that follows the storage snaps back at once, so the first word that keeps the flip is stored
+    // Only the record's own storage is flipped. The register shadow can hold the same address, and
+    // an error there escalates by rule 6 in the restore with the same fault bits.
+    int bits = fault == kRecordCorrected ? 1 : 2;
     size_t stored = run.state.words.size();
     for (size_t i : first) {
+      const std::string &name = run.state.words[i].name;
+      if (name.find(".g_record.") == std::string::npos || name.compare(name.size() - 2, 2, "_q") != 0) continue;
       std::vector<uint32_t> old = run.state.read(i);
-      run.state.flip(i, 0);
-      run.state.flip(i, 1);
+      int shift = address_shift(old, run.state.words[i].width, kSlowBase);
+      if (shift < 0) continue;
+      for (int b = 0; b < bits; b++) run.state.flip(i, shift + 4 + b);
       bench.top()->eval();
       if (run.state.read(i) != old) {
         stored = i;
@@ -556,27 +617,39 @@ void record_case(Bench &bench, bool mismatch) {
       }
     }
     if (stored == run.state.words.size()) {
-      fail("vpi: none of the %zu words holding the address keeps a flip", first.size());
+      fail("vpi: none of the %zu words holding the address is gate record storage that keeps a flip", first.size());
       return;
     }
     const StorageWord &word = run.state.words[stored];
-    note("two bits flipped in %s of %d bits, %zu words hold the address", word.name.c_str(), word.width, first.size());
-    run.model().flip_record(2);
+    note("%d bits flipped in %s of %d bits, %zu words hold the address", bits, word.name.c_str(), word.width,
+         first.size());
+    run.model().flip_record(bits);
   }
   bench.run(10);
   if (!run.alarm()) return;
   uint64_t alarm = run.alarm_cycle();
   if (!run.model().rollbacks().back().record_armed) fail("the model did not arm the record for the rollback target");
+  if (fault == kRecordCorrected) {
+    expect_corrected(run, "gate record word with one bit in error");
+    return;
+  }
   run.run_until([&] { return bench.safe_state_seen(); }, 2000, "the escalation");
-  if (mismatch)
+  if (mismatch) {
     run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbMismatch), "changed gate record", alarm + 2, alarm + 1200);
-  else
-    run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "uncorrectable gate record", alarm + 2,
-                          alarm + 1200);
+    return;
+  }
+  const std::vector<Recovery::Escalation> &escalations = run.model().escalations();
+  if (escalations.empty() || escalations[0].rule != 5)
+    fail("the model escalates by rule %d, expected rule 5 for the armed record", escalations.empty() ? 0 : escalations[0].rule);
+  if (!run.watch->resumes.empty() && bench.safe_state_seen())
+    note("safe_state in cycle %lu, resume in cycle %lu", bench.safe_state_cycle(), run.watch->resumes.back());
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "uncorrectable gate record", alarm + 2,
+                        alarm + 1200);
 }
 
-void record_uncorrectable(Bench &bench) { record_case(bench, false); }
-void record_mismatch(Bench &bench) { record_case(bench, true); }
+void record_uncorrectable(Bench &bench) { record_case(bench, kRecordUncorrectable); }
+void record_mismatch(Bench &bench) { record_case(bench, kRecordMismatch); }
+void record_corrected(Bench &bench) { record_case(bench, kRecordCorrected); }
 
 // A replay entry overwritten by the codeword its row held two turns of the log earlier. Log
 // positions count modulo twice the depth, so that codeword is valid for the row and position.
@@ -944,10 +1017,166 @@ void unarmed_behind_response(Bench &bench) {
   });
 }
 
-// Escalation rule 2 has no test. The flush comes at most seven cycles after the alarm, the unwind of
-// a full undo log with the restore beside it takes about 270 cycles, the slowest first instruction
-// (a divide) adds about 66, and every wait for a bus response or a wfi wakeup is left out, so no
-// sequence at the ports passes the 400-cycle limit.
+// The replay log is filled by back-to-back time reads at the longest interval, so the replay
+// high-water mark ends the first interval. A flip in a later interval with about 60 entries
+// reserved rolls back over a nearly full log.
+void replay_high_mark(Bench &bench) {
+  compare_safety_outputs(bench);
+  Run run(bench);
+  constexpr uint32_t kReads = 600;
+  if (!run.start(kModeInputReads, kReads, [&] { bench.check_write(reg(kCkptInterval), 4096, "CKPT_INTERVAL"); }))
+    return;
+  size_t most = 0;
+  bench.monitors.push_back([&] { most = std::max(most, run.model().replay_reserved()); });
+  if (!run.run_until([&] { return run.model().checkpoint_count() >= 1; }, 50000, "the high-water checkpoint")) return;
+  if (most < 62) fail("the first checkpoint came with %zu replay entries reserved, expected the high-water mark of 62", most);
+  bench.check_read(reg(kCkptCount), "CKPT_COUNT after the high-water checkpoint");
+
+  uint32_t count = run.model().checkpoint_count();
+  if (!run.run_until([&] { return run.model().checkpoint_count() > count && run.model().replay_reserved() >= 58; }, 50000,
+                     "58 replay entries in the second interval"))
+    return;
+  if (!run.alarm()) return;
+  const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+  note("alarm in cycle %lu, %zu replay entries to replay, %zu reserved at most", rollback.alarm_cycle,
+       rollback.to_replay.size(), most);
+  if (rollback.to_replay.size() < 56) fail("%zu entries to replay, expected a nearly full log", rollback.to_replay.size());
+  if (!run.wait_first_retirement()) return;
+  run.run_until([&] { return !run.model().replay_active() || bench.safe_state_seen(); }, 5000, "the horizon");
+  bench.run(10);
+  expect_recovered(run, "rollback over a nearly full replay log");
+  run.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 400000, "the end of the program");
+  if (bench.axi().end_code()) fail("program ended with code 0x%lx", bench.axi().end_code());
+  if (most > 63) fail("%zu replay entries reserved, above the hold level of 63", most);
+  if (read_dtcm(bench, "result", 0) != 1) fail("time reads went backwards");
+  if (read_dtcm(bench, "result", 2) != kReads) fail("%u time reads, expected %u", read_dtcm(bench, "result", 2), kReads);
+  bench.check_read(reg(kCkptCount), "CKPT_COUNT at the end");
+  run.watch->finish("replay log at its high-water mark");
+}
+
+// A debug request just after a validation is recorded, and a flip later in the same interval
+// rolls back over it, so the debug entry is replayed at its step count.
+void replay_debug(Bench &bench) {
+  compare_safety_outputs(bench);
+  Run run(bench);
+  run.check_dtcm = true;
+  if (!run.start(kModeRecover)) return;
+  if (!run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints")) return;
+  uint32_t count = run.model().checkpoint_count();
+  if (!run.run_until([&] { return run.model().checkpoint_count() > count; }, 50000, "a validation")) return;
+  uint64_t debug_step = 0;
+  run.watch->on_retire = [&](uint64_t, const Recovery::Event &event) {
+    if (event.kind == Recovery::kDebug && !debug_step) {
+      debug_step = event.step;
+      bench.debug_req = 0;
+    }
+  };
+  bench.run(5);
+  bench.debug_req = 1;
+  if (!run.run_until([&] { return debug_step != 0; }, 200, "the debug entry")) return;
+  bench.run(40);
+  if (run.model().checkpoint_count() != count + 1) note("a checkpoint was validated after the debug entry");
+  if (!run.alarm()) return;
+  const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+  bool recorded = false;
+  for (const Recovery::ReplayEntry &entry : rollback.to_replay)
+    recorded |= entry.kind == Recovery::kDebug && entry.step == debug_step;
+  if (!recorded) {
+    fail("the debug entry at step %lu is not among the %zu entries to replay", debug_step, rollback.to_replay.size());
+    return;
+  }
+  uint64_t replayed = 0;
+  run.watch->on_retire = [&](uint64_t cycle, const Recovery::Event &event) {
+    if (event.kind == Recovery::kDebug && run.model().replay_active()) {
+      if (event.step != debug_step) fail("debug entry replayed at step %lu, recorded at %lu", event.step, debug_step);
+      replayed = cycle;
+    }
+  };
+  if (!run.wait_first_retirement()) return;
+  run.run_until([&] { return !run.model().replay_active() || bench.safe_state_seen(); }, 5000, "the horizon");
+  if (!replayed) fail("no debug entry retired during replay");
+  bench.run(10);
+  expect_recovered(run, "replayed debug entry");
+  run.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 400000, "the end of the program");
+  if (bench.axi().end_code()) fail("program ended with code 0x%lx", bench.axi().end_code());
+  expect_program_results(bench, kIterations);
+  if (read_dtcm(bench, "cw_debug_count") != 1)
+    fail("the debug entry ran %u times to completion, expected once", read_dtcm(bench, "cw_debug_count"));
+  run.watch->finish("replayed debug entry");
+}
+
+// The rollback controller's latched horizon is set back to the step of an entry that is still to
+// be replayed, so replay ends with entries left (escalation rule 9).
+void replay_short(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.state.collect();
+  size_t horizon = find_word(run.state, ".u_rb_ctl.horizon_q");
+  if (horizon == run.state.words.size()) return;
+  if (!run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints")) return;
+  bench.run(300);
+  if (!run.alarm()) return;
+  const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+  std::vector<uint32_t> value = run.state.read(horizon);
+  uint64_t latched = value[0] | (value.size() > 1 ? uint64_t(value[1]) << 32 : 0);
+  if (latched != rollback.horizon) fail("latched horizon %lu, the model's horizon is %lu", latched, rollback.horizon);
+  if (rollback.to_replay.size() < 4) {
+    fail("%zu entries to replay, at least 4 needed", rollback.to_replay.size());
+    return;
+  }
+  uint64_t early = rollback.to_replay[rollback.to_replay.size() - 3].step;
+  value[0] = uint32_t(early);
+  if (value.size() > 1) value[1] = uint32_t(early >> 32);
+  bench.set_flipped();
+  run.state.write(horizon, value);
+  bench.top()->eval();
+  note("horizon %lu set to %lu in cycle %lu, target step %lu, alarm in cycle %lu", latched, early, bench.cycle(),
+       rollback.target_step, rollback.alarm_cycle);
+  run.run_until([&] { return bench.safe_state_seen(); }, 3000, "the escalation");
+  bench.run(10);
+  uint32_t wanted = bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbMismatch);
+  uint32_t status = bench.read(reg(kFaultStatus)), first = bench.read(reg(kFaultFirst));
+  if ((status & wanted) != wanted) fail("FAULT_STATUS 0x%05x lacks 0x%05x", status, wanted & ~status);
+  if (first != wanted) fail("FAULT_FIRST 0x%05x, expected 0x%05x", first, wanted);
+}
+
+// No core flip passes the 400-cycle limit, because a full unwind with the restore beside it takes
+// about 270 cycles and the slowest first instruction about 66 more. The controller's unwind-busy
+// flop is set again once the unwind has finished, so the rollback waits for an unwind that never
+// ends and must escalate by its cycle limit (rule 2).
+void rollback_limit(Bench &bench) {
+  Run run(bench);
+  if (!run.start(kModeRecover)) return;
+  run.state.collect();
+  size_t busy = find_word(run.state, ".u_rb_ctl.unwind_busy_q");
+  if (busy == run.state.words.size()) return;
+  if (!run.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints")) return;
+  bench.run(300);
+  if (!run.alarm()) return;
+  uint64_t alarm = run.alarm_cycle();
+  bool seen = false;
+  if (!run.run_until([&] {
+        bool now = run.state.read(busy)[0] & 1;
+        if (now) seen = true;
+        return seen && !now;
+      }, 400, "the end of the unwind"))
+    return;
+  bench.set_flipped();
+  run.state.write(busy, {1});
+  bench.top()->eval();
+  note("unwind busy set again in cycle %lu, alarm in cycle %lu", bench.cycle(), alarm);
+  run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
+  bench.run(10);
+  uint32_t wanted = bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultRbLimit);
+  uint32_t status = bench.read(reg(kFaultStatus)), first = bench.read(reg(kFaultFirst));
+  if ((status & wanted) != wanted) fail("FAULT_STATUS 0x%05x lacks 0x%05x", status, wanted & ~status);
+  if (first != wanted) fail("FAULT_FIRST 0x%05x, expected 0x%05x", first, wanted);
+  if (bench.safe_state_seen() && (bench.safe_state_cycle() < alarm + kRecoveryLimit || bench.safe_state_cycle() > alarm + kRecoveryLimit + 4))
+    fail("safe_state in cycle %lu, expected within 4 cycles after cycle %lu, 400 cycles after the alarm",
+         bench.safe_state_cycle(), alarm + kRecoveryLimit);
+}
+
+
 Register rb_recovered("rb_recovered", recovered, 2000000);
 Register rb_reaction_expiry("rb_reaction_expiry", reaction_expiry, 400000);
 Register rb_window_rollback("rb_window_rollback", window_rollback, 400000);
@@ -957,10 +1186,18 @@ Register rb_undo_uncorrectable("rb_undo_uncorrectable", undo_uncorrectable, 4000
 Register rb_replay_uncorrectable("rb_replay_uncorrectable", replay_uncorrectable, 400000);
 Register rb_buffer_uncorrectable("rb_buffer_uncorrectable", buffer_uncorrectable, 400000);
 Register rb_record_uncorrectable("rb_record_uncorrectable", record_uncorrectable, 400000);
+Register rb_undo_corrected("rb_undo_corrected", undo_corrected, 600000);
+Register rb_replay_corrected("rb_replay_corrected", replay_corrected, 600000);
+Register rb_buffer_corrected("rb_buffer_corrected", buffer_corrected, 600000);
+Register rb_record_corrected("rb_record_corrected", record_corrected, 600000);
 Register rb_replay_mismatch("rb_replay_mismatch", replay_mismatch, 1000000);
 Register rb_record_mismatch("rb_record_mismatch", record_mismatch, 400000);
 Register rb_rst_interrupted("rb_rst_interrupted", rst_in_rollback, 400000);
 Register rb_por_interrupted("rb_por_interrupted", por_in_rollback, 400000);
+Register rb_replay_high_mark("rb_replay_high_mark", replay_high_mark, 1000000);
+Register rb_replay_debug("rb_replay_debug", replay_debug, 2000000);
+Register rb_replay_short("rb_replay_short", replay_short, 400000);
+Register rb_limit("rb_limit", rollback_limit, 400000);
 Register rb_first_wfi_wait("rb_first_wfi_wait", first_wfi_wait, 400000);
 Register rb_first_access_slow("rb_first_access_slow", first_access_slow, 400000);
 Register rb_unarmed_behind_response("rb_unarmed_behind_response", unarmed_behind_response, 600000);

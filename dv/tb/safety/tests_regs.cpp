@@ -251,11 +251,40 @@ void fault_clear_race(Bench &bench) {
   if (read_dtcm(bench, "trap_cause") != 5) fail("access fault cause %u, expected 5", read_dtcm(bench, "trap_cause"));
 }
 
+// the key write to SAFE_REQ while a program runs
+void safe_request(Bench &bench) {
+  compare_safety_outputs(bench);
+  bench.power_on();
+  if (!boot_program(bench, kModeTraffic, [&] { bench.set_word(program(), "iterations", 1000000); })) return;
+  bench.run(2000);
+  bench.check_write(reg(kSafeReq), 0x12345678, "SAFE_REQ other value");
+  bench.run(10);
+  if (bench.safe_state_seen()) {
+    fail("safe_state in cycle %lu after a SAFE_REQ write without the key", bench.safe_state_cycle());
+    return;
+  }
+  bench.check_write(reg(kSafeReq), kSafeReqKey, "SAFE_REQ key");
+  bench.run(20);
+  if (!bench.safe_state_seen()) {
+    fail("no safe_state after the SAFE_REQ key");
+    return;
+  }
+  if (bench.safe_state_cycle() != bench.model().safe_state_cycle())
+    fail("safe_state in cycle %lu, the model expects %lu", bench.safe_state_cycle(), bench.model().safe_state_cycle());
+  bench.check_read(reg(kFaultStatus), "FAULT_STATUS after SAFE_REQ");
+  bench.check_read(reg(kFaultFirst), "FAULT_FIRST after SAFE_REQ");
+  bench.check_read(reg(kStatus), "STATUS after SAFE_REQ");
+  if (bench.read(reg(kFaultFirst)) != (1u << cw_tlm::kFaultSafeReq))
+    fail("FAULT_FIRST 0x%05x, expected SAFE_REQ alone", bench.read(reg(kFaultFirst)));
+  if (bench.axi_valid_rises_after(bench.safe_state_cycle() + 10)) fail("AXI request after the safe state");
+}
+
 Register reg_reset_values("reg_reset_values", reset_values);
 Register reg_selftest_pending("reg_selftest_pending", selftest_pending);
 Register reg_access_types("reg_access_types", access_types);
 Register reg_lock("reg_lock", lock_sequence);
 Register reg_core_same_cycle("reg_core_same_cycle", core_same_cycle);
 Register reg_fault_clear_race("reg_fault_clear_race", fault_clear_race);
+Register reg_safe_request("reg_safe_request", safe_request, 400000);
 
 }  // namespace

@@ -29,6 +29,7 @@ uint64_t cw_trap(struct cw_frame *frame, uint64_t mcause, uint64_t mepc, uint64_
 void wfi_after_run(void);
 void loads_after_runs(uintptr_t base, uintptr_t stride);
 void open_load_runs(void);
+uint64_t input_reads(uint32_t count);
 
 static void delay(unsigned count) {
   for (volatile unsigned i = 0; i < count; i++) {
@@ -113,6 +114,10 @@ int main(void) {
       result[1] = trap_cause;
       // the open transaction must close before the end store
       delay(iterations);
+      break;
+    case 9:
+      result[0] = input_reads(iterations);
+      result[1] = iterations;
       break;
     default:
       for (;;) counter[0]++;

@@ -44,3 +44,22 @@ open_load_runs:
   ld ra, 8(sp)
   addi sp, sp, 16
   ret
+
+  # back-to-back time reads with no device access, a0 of them, returning 1 when they never went
+  # backwards
+  .globl input_reads
+input_reads:
+  li a1, 0
+  li a2, 1
+1:
+  beqz a0, 3f
+  csrr t0, time
+  bgeu t0, a1, 2f
+  li a2, 0
+2:
+  mv a1, t0
+  addi a0, a0, -1
+  j 1b
+3:
+  mv a0, a2
+  ret

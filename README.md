@@ -131,7 +131,7 @@ a time (`CI_JOBS`).
 | commit gate proofs | all properties of `doc/formal.rst` proved unbounded (abc pdr), every cover point reached | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 44 rows across every unit, 42 killed, 2 waived (M08, M16) | `make mutants` |
-| code coverage | 98.7% of the RTL's line points (684 of 693) and 98.1% of its branch points (937 of 955), target 90% each, met; 59 of the 71 cover points of the test plan hit; 17 points excluded by 3 rules (`dv/coverage/exclusions.tsv`); 17 minutes with `COVERAGE_JOBS=3` | `make coverage` |
+| code coverage | 98.7% of the RTL's line points (684 of 693) and 98.2% of its branch points (938 of 955), target 90% each, met; 70 of the 71 cover points of the test plan hit (`c_replay_full` missed, see Known issues); 17 points excluded by 3 rules (`dv/coverage/exclusions.tsv`); 25 minutes with `COVERAGE_JOBS=3`. In that run `alarm_campaign` failed (see Known issues), so the run failed | `make coverage` |
 
 Synthesis times every path except those through the unbuffered reset nets
 (`func_rst_n`, the checker's reset, `por_rst_n`), which it lists in
@@ -147,8 +147,8 @@ are timed only after placement, and `make pnr` has not been run.
 | fast-corner hold -1.9 ps before placement | flop-to-macro data pins of the undo log RAM; hold repair in the placed flow is expected to fix it, but `make pnr` has not been run |
 | `make pnr` not run | no placement, routing or gate-level X-start check of the island yet |
 | rollback limit counts an unarmed wait | after a rollback, a first device access that is not answered from the record and waits behind a response committed before the alarm counts toward the 400-cycle limit, which the specification excludes; no test reaches this case |
-| escalation rule 2 has no test | no sequence at the ports makes a rollback run past 400 cycles |
-| cover points not hit | `make coverage` fails on 12 of its 71 cover points: no test reports a single-bit log, record or buffer error (`c_src_log_corr`), an invalid dual-rail pair (`c_src_cmp_pair`), a dead self-test lane (`c_src_selftest`) or a `SAFE_REQ` write (`c_src_safe_req`); escalation rule 2 has no test (`c_src_rb_limit`, `c_esc_limit`); `rb_replay_high_water` stops at 58 replay entries, short of the high-water mark (`c_cause_replay_high`, `c_replay_high`, `c_replay_full`); no rollback replays a debug entry (`c_replay_debug`) or reaches the horizon with entries left (`c_replay_short`, rule 9); and no rollback reads an uncorrectable gate record (`c_esc_record_uncorr`, rule 5), because `rb_record_uncorrectable` flipped a register shadow word that holds the load address instead of a record word, and the restore escalated by rule 6 before the record was armed (the model predicts rule 5, and both set the same fault bits) |
+| replay log hold level not reached | `make coverage` fails on `c_replay_full`. `rb_replay_high_mark` takes the replay log to its high-water mark of 62 reserved entries, but no test reaches the hold level of 63, and debug requests raised at 30 successive cycles near the mark did not either. The retire port carries one event per cycle and no trap is entered from the first held cycle, so it is open whether the hold level can be reached |
+| `alarm_campaign` failed under `make coverage` | in the coverage build the campaign saw an AXI request two cycles after a validation with no access presented (cycle 404,912). The same test passed in the plain safety run before the safety program gained its input-read mode, and it has not been run again without coverage since |
 | coverage wall time | `make coverage` takes about 17 minutes with `COVERAGE_JOBS=3` on a shared machine, above the aim of about 10 minutes, because four model builds (two for the top-level list, one each for the safety suite and the split testbench) take 3 to 6 minutes each |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
