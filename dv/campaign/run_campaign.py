@@ -309,7 +309,8 @@ def command_overhead(args):
     # faults, resets, other builds and event-relative pulses are not modelled by the driver
     skip = {"inject", "reset_at", "expect_safe", "filelist", "pulse"}
     tests = [test for test in run_tests.parse_tests(ROOT / "dv" / "tests" / "tests.txt")
-             if not skip & set(test["options"])]
+             if not skip & set(test["options"])
+             and {"default", "all"} & set(test["options"].get("builds", "default").split(","))]
     elves = build_programs(args, [test["program"] for test in tests])
     run_dir = args.build_dir / "overhead"
     run_dir.mkdir(parents=True, exist_ok=True)
