@@ -114,41 +114,46 @@ a time (`CI_JOBS`).
 | `make campaign` | the 20,000-flip fault campaign (outside CI) |
 | `make model` | Murphi models of the recovery protocol (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at 2,600 ps of the island (outside CI); `make synth TOP=cw_core` for the core alone |
+| `make pnr` | the OpenROAD flow to routing and final reports, unit by unit (`PNR_UNITS`, outside CI), checking routed nets, router DRC and setup and hold slack at both corners |
+| `make gate-xstart`, `make gate-top` | Icarus runs of the synthesized island netlist and of the laid-out units from X through reset, and the `smoke` program on the island netlist (outside CI) |
+| `make coverage` | line, branch and cover-point coverage of the top-level, safety and split runs (outside CI) |
+| `make rtl-xstart` | the smoke program on the RTL of each of the four builds in Icarus Verilog, started from X (outside CI) |
 
 ## Measured results
 
 | result | figure | measured by |
 |---|---|---|
-| detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 138 of 138 alarms in the 200-flip campaign sample, 1,304 of 1,304 in the first 2,000 flips of the campaign's draw | `make campaign-ci`, `python3 dv/campaign/run_campaign.py campaign --flips 2000` |
-| fault outcome | first 2,000 flips of the campaign's draw: 696 masked, 1,304 rolled back to the fault-free final state, 0 safe state, 0 escapes (100%, target at least 99%); 200-flip sample: 62 masked, 138 rolled back (100%). The full 20,000-flip campaign has not been run | `python3 dv/campaign/run_campaign.py campaign --flips 2000`, `make campaign-ci` |
-| recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer | `make recovery-time` |
+| detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,995 of 12,995 alarms of the 20,000-flip campaign, and every alarm of the 200-flip sample that CI runs | `make campaign`, `make campaign-ci` |
+| fault outcome | 20,000 flips: 7,005 masked, 12,992 rolled back to the fault-free final state, 0 safe state, 3 escapes, so 99.98% masked or rolled back (target at least 99%, met). The escapes are listed in Known issues. The campaign ran on the RTL before two later changes, a rewrite of the core's hazard terms that Yosys proves equivalent and the APB slave's answer to an access phase without its setup phase, which the campaign never presents | `make campaign` |
+| recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted | `make recovery-time` |
 | checkpoint overhead | 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
-| island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement: worst setup slack +136 ps at the slow corner once the reset-synchronizer path below is set aside, worst hold slack +47.9 ps (slow) and -1.9 ps (fast), 288,666 cells, 93,576 um2. The reset synchronizer's feedback path read -468 ps and has been fixed in the RTL since; that change has not been synthesized yet | `make synth` |
+| island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement: worst setup slack +17.2 ps at the slow corner (APB window address into the checker's fetch address), worst hold slack +47.9 ps (slow) and -1.9 ps (fast). Synthesized before the same two later changes | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +71.0 ps at the slow corner (fetch redirect into the next-address adder), hold +71.5 ps (slow) and +32.6 ps (fast), 90,483 cells | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench | `make test` |
+| unit layouts | `cw_rb_ctl` 2,020 cells, `cw_undo_log` 2,206 cells and 3 macros, `cw_gate` 5,338 cells: every net routed, 0 router DRC violations, worst setup slack +1,082.9 ps (slow) and +1,341.6 ps (fast), worst hold slack +14.0 ps (slow) and +35.6 ps (fast), with recovery and removal checks. The comparator, the replay log, the fault collection and the checkpoint engine were not laid out | `make pnr` |
+| gate-level X-start | the three laid-out unit netlists leave reset with every control output known. The island netlist passed the same check and ran the `smoke` program to its end code in Icarus, on a netlist synthesized before the checkpoint, rollback-limit and reset-synchronizer changes; neither has been run on the current netlist | `make gate-xstart`, `make gate-top` |
 | commit gate proofs | all properties of `doc/formal.rst` proved unbounded (abc pdr), every cover point reached | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 44 rows across every unit, 42 killed, 2 waived (M08, M16) | `make mutants` |
-| code coverage | 98.7% of the RTL's line points (684 of 693) and 98.2% of its branch points (938 of 955), target 90% each, met; 70 of the 71 cover points of the test plan hit (`c_replay_full` missed, see Known issues); 17 points excluded by 3 rules (`dv/coverage/exclusions.tsv`); 25 minutes with `COVERAGE_JOBS=3`. In that run `alarm_campaign` failed (see Known issues), so the run failed | `make coverage` |
+| code coverage | 98.7% of the RTL's line points (684 of 693) and 98.2% of its branch points (938 of 955), target 90% each, met; 70 of the 71 cover points of the test plan hit; 17 points excluded by 3 rules (`dv/coverage/exclusions.tsv`); 25 minutes with `COVERAGE_JOBS=3`. The run failed on `c_replay_full` and on `alarm_campaign` (see Known issues) | `make coverage` |
 
 Synthesis times every path except those through the unbuffered reset nets
 (`func_rst_n`, the checker's reset, `por_rst_n`), which it lists in
 `synth_skipped_nets.txt`, and it leaves out recovery and removal checks; they
-are timed only after placement, and `make pnr` has not been run.
+are timed only after placement, which `make pnr` does for the units it lays out.
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| full fault campaign not run | `make campaign` (20,000 flips, about half an hour on eight threads) was not run; the figures above come from the 200-flip sample and the first 2,000 flips of the same draw |
+| campaign escapes | 3 of 20,000 flips: `u_wb.ret_valid` bit 0 at cycle 16,799 of `random_2`, `u_wb.ret_step` bit 12 at cycle 6,765 of `isa_alu` and `u_wb.ret_step` bit 6 at cycle 2,687 of `isa_mem`, all in the main core (seed 20260). Each raised its alarm at 4 cycles and rolled back, but the retired stream the testbench rebuilds from the retire port differs from the fault-free run, because the flipped retire event is seen before the alarm. Whether the final state also differs has not been separated out |
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
-| fast-corner hold -1.9 ps before placement | flop-to-macro data pins of the undo log RAM; hold repair in the placed flow is expected to fix it, but `make pnr` has not been run |
-| `make pnr` not run | no placement, routing or gate-level X-start check of the island yet |
-| rollback limit counts an unarmed wait | after a rollback, a first device access that is not answered from the record and waits behind a response committed before the alarm counts toward the 400-cycle limit, which the specification excludes; no test reaches this case |
+| fast-corner hold -1.9 ps before placement | flop-to-macro data pins of the undo log RAM in the island synthesis; the laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out |
+| layout covers three units | `make pnr` lays out `cw_rb_ctl`, `cw_undo_log` and `cw_gate`. The island (about 289,000 cells) and the core (about 90,000) are too large for the flow here, and the comparator (its detailed routing did not converge at the shared utilization), the replay log, the fault collection and the checkpoint engine were not laid out |
 | replay log hold level not reached | `make coverage` fails on `c_replay_full`. `rb_replay_high_mark` takes the replay log to its high-water mark of 62 reserved entries, but no test reaches the hold level of 63, and debug requests raised at 30 successive cycles near the mark did not either. The retire port carries one event per cycle and no trap is entered from the first held cycle, so it is open whether the hold level can be reached |
-| `alarm_campaign` failed under `make coverage` | in the coverage build the campaign saw an AXI request two cycles after a validation with no access presented (cycle 404,912). The same test passed in the plain safety run before the safety program gained its input-read mode, and it has not been run again without coverage since |
+| `alarm_campaign` failed under `make coverage` | in the coverage build the campaign saw an AXI request in cycle 404,912, two cycles after a validation, while the reference model held no presented access. The same test with the same program passes in the plain safety run, whose flips land differently. Not yet traced to the design or the testbench |
 | coverage wall time | `make coverage` takes about 17 minutes with `COVERAGE_JOBS=3` on a shared machine, above the aim of about 10 minutes, because four model builds (two for the top-level list, one each for the safety suite and the split testbench) take 3 to 6 minutes each |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
