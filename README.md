@@ -133,7 +133,7 @@ a time (`CI_JOBS`).
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench | `make test` |
 | unit layouts | `cw_rb_ctl` 2,020 cells, `cw_undo_log` 2,206 cells and 3 macros, `cw_gate` 5,338 cells: every net routed, 0 router DRC violations, worst setup slack +1,082.9 ps (slow) and +1,341.6 ps (fast), worst hold slack +14.0 ps (slow) and +35.6 ps (fast), with recovery and removal checks. The comparator, the replay log, the fault collection and the checkpoint engine were not laid out | `make pnr` |
-| gate-level X-start | the three laid-out unit netlists and the island netlist of the synthesis above leave reset with every control output known and stay known for 200 cycles. The `smoke` program ran to its end code in Icarus on an island netlist synthesized before this release's checkpoint, rollback-limit and reset-synchronizer changes | `make gate-xstart`, `make gate-top` |
+| gate-level checks | the three laid-out unit netlists and the island netlist of the synthesis above leave reset with every control output known and stay known for 200 cycles; the `smoke` program runs to its end code on that island netlist in Icarus (cycle 4,438, 20 minutes) | `make gate-xstart`, `make gate-top` |
 | commit gate proofs | all properties of `doc/formal.rst` proved unbounded (abc pdr), every cover point reached | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 44 rows across every unit, 42 killed, 2 waived (M08, M16) | `make mutants` |
