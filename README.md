@@ -154,7 +154,7 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | layout covers three units | `make pnr` lays out `cw_rb_ctl`, `cw_undo_log` and `cw_gate`. The island (about 289,000 cells) and the core (about 90,000) are too large for the flow here, and the comparator (its detailed routing did not converge at the shared utilization), the replay log, the fault collection and the checkpoint engine were not laid out |
 | replay log hold level not reached | `make coverage` fails on `c_replay_full`. `rb_replay_high_mark` takes the replay log to its high-water mark of 62 reserved entries, but no test reaches the hold level of 63, and debug requests raised at 30 successive cycles near the mark did not either. The retire port carries one event per cycle and no trap is entered from the first held cycle, so it is open whether the hold level can be reached |
 | `alarm_campaign` failed under `make coverage` | in the coverage build the campaign saw an AXI request in cycle 404,912, two cycles after a validation, while the reference model held no presented access. The same test with the same program passes in the plain safety run, whose flips land differently. Not yet traced to the design or the testbench |
-| coverage wall time | `make coverage` takes about 17 minutes with `COVERAGE_JOBS=3` on a shared machine, above the aim of about 10 minutes, because four model builds (two for the top-level list, one each for the safety suite and the split testbench) take 3 to 6 minutes each |
+| CI time and coverage | `make ci` took 38 minutes from a clean clone on a shared machine, above the half-hour aim. `make coverage` is not part of it, because it fails on `c_replay_full` and takes another 25 minutes with `COVERAGE_JOBS=3`, most of it in four model builds (two for the top-level list, one each for the safety suite and the split testbench) |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | some multi-bit differences of the tap can cancel |
