@@ -17,14 +17,32 @@ CI_JOBS ?= 4
 ci:
 	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget lint elab test formal mutants
 
+# sources checked by verible
+RTL_SOURCES = $(sort $(shell find rtl -name '*.v' -o -name '*.vh'))
+FORMAT_SOURCES = $(RTL_SOURCES) $(sort $(wildcard dv/sva/*.sv dv/formal/*.sv))
+
 lint:
 	python3 dv/tests/check_regs_header.py
+	@echo "lint: verible-verilog-format"
+	@command -v verible-verilog-format >/dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@test -n "$(RTL_SOURCES)" || { echo "lint: no rtl files found"; exit 1; }
+	@bad=0; for f in $(FORMAT_SOURCES); do \
+	  verible-verilog-format $$f | cmp -s - $$f || { echo "lint: $$f is not as verible-verilog-format writes it"; bad=1; }; \
+	done; [ $$bad = 0 ]
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
 	  verilator --lint-only -Wall -f rtl/cw_$$b.f --top-module $(TOP); \
 	  echo "lint: slang $$b"; \
 	  slang -q -f rtl/cw_$$b.f --top $(TOP); \
 	done
+
+# verible-verilog-lint on the rtl, failing on any finding
+.PHONY: lint-style
+
+lint-style:
+	@command -v verible-verilog-lint >/dev/null || { echo "lint-style: verible-verilog-lint not found"; exit 1; }
+	@test -n "$(RTL_SOURCES)" || { echo "lint-style: no rtl files found"; exit 1; }
+	verible-verilog-lint --rules_config=.rules.verible_lint $(RTL_SOURCES)
 
 elab:
 	@mkdir -p $(BUILD)/elab
