@@ -446,17 +446,35 @@ the edges of ``clk`` counted from the fall of ``rst_n``:
    * - 4
      - The functional reset is asserted from a flop.
 
+Until edge 4 the island keeps running. The cores, the commit gate and the AXI
+master work as before, and the APB slave serves every access whose setup phase
+is sampled at edge 4 or earlier as it would without the reset, even when its
+access phase falls after edge 4. A write to a functional register made in that
+way is then cleared by the reset. A core register access takes effect if it
+reaches the register block before edge 4, and is dropped with the rest of the
+functional state otherwise.
+
 A store merge whose write falls in the quiesce cycle or earlier is completed,
 and one whose write would fall later is dropped with the rest of the functional
-state. ``rst_n`` must be low for at least two rising edges, because a pulse
-seen at one edge only gives a one-cycle reset that the quiesce does not cover.
-The release is synchronized in the same way: the functional domain leaves reset
-on the third rising edge after ``rst_n`` rises, and the quiesce ends with it.
+state. The same holds for the write-back of a window write and of a scrub. A
+window write that completes without PSLVERR has been written. One whose access
+phase has not completed by edge 4 completes with PSLVERR, and the addressed
+word then holds either its old or its new value with valid check bits.
+
+``rst_n`` must be low for at least two rising edges, because a pulse seen at
+one edge only gives a one-cycle reset that the quiesce does not cover. The
+release is synchronized in the same way: the functional domain leaves reset on
+the third rising edge after ``rst_n`` rises, and the quiesce ends with it. A
+pulse seen at exactly two edges therefore asserts the functional reset for one
+cycle, from edge 4 to edge 5, and it resets the functional domain as fully as
+a long one.
 
 The SoC must reset or drain the AXI interconnect path together with
 ``rst_n``, so that no response to a transaction issued before the reset
 arrives after its release. The island may complete AXI handshakes between the
-fall of ``rst_n`` and edge 4.
+fall of ``rst_n`` and edge 4, and it may also raise a valid in those cycles. At
+edge 4 every valid and ready of the master falls, whether or not its handshake
+has completed.
 
 TCM initialization
 ~~~~~~~~~~~~~~~~~~
@@ -522,6 +540,10 @@ No port accepts a transfer while the logic behind it is in reset.
 
 After ``por_n`` the power-on domain leaves reset one cycle before the
 functional domain, and in that cycle the ports behave as in the middle column.
+An APB access belongs to the cycle of its setup phase. The power-on reset ends
+every transfer, so a transfer whose access phase is still open when ``por_n``
+is released, with its setup phase before or during the reset, is answered with
+PSLVERR and zero read data once the power-on domain has left reset.
 
 Memory map
 ----------
@@ -1163,7 +1185,9 @@ The lock is set by two register writes in a row, from either port:
    fails, disarms the sequence.
 
 Once set, ``LOCK.LOCKED`` is cleared only by ``por_n``, and further writes to
-``LOCK`` are ignored.
+``LOCK`` are ignored. The armed sequence is held in the power-on domain, so a
+functional reset between the two writes does not disarm it, but a write refused
+during the reset does.
 
 Boot hold and RUN
 ~~~~~~~~~~~~~~~~~
@@ -2160,7 +2184,8 @@ The two gates share the register block and the AXI master:
   that channel is granted, and core 0 wins the first one after a functional
   reset. The order in which the accesses of the two cores to one device
   address reach the device is free, and the accesses of one core stay in
-  program order.
+  program order. Write data follow the order in which the write addresses
+  were accepted, as AXI4 requires.
 * Bus timeouts and error responses of either core are reported as in
   lockstep. When both cores time out, or both receive an error response, in
   the same cycle, ``BUS_ERR_ADDR`` takes core 0's address.
@@ -2250,9 +2275,11 @@ the outcome is as follows.
        TCM bank
      - The bank goes to the first in the order of `Bank arbitration`_, and
        the others wait.
-   * - A read-modify-write read and a merge write to the same word in the
-       next cycle
-     - The read takes the merged data, so the later write-back carries it.
+   * - A read-modify-write read (store, AMO, window write or scrub) and the
+       pending write-back of another one to the same word in the next cycle
+     - The read takes the written-back data, so the later write-back carries
+       it. A window write and a scrub of one word therefore leave the
+       window's data with fresh check bits in either order.
    * - A core load and an older store or AMO merging into the same word
      - The load returns the merged data.
    * - An AXI response handshake and a bus timeout
@@ -2280,6 +2307,14 @@ the outcome is as follows.
      - They are merged and served by one boundary. A cause that arrives
        while a checkpoint awaits validation is served by the next boundary.
    * - A functional reset and a window access in flight
-     - The window access completes with PSLVERR.
+     - The window access completes with PSLVERR. A window write leaves the
+       word with its old or its new value (see `Functional reset`_).
+   * - A functional reset and an APB register access set up by edge 4
+     - The access is served as without the reset (see `Functional reset`_).
+   * - A functional reset and a core register access
+     - The access takes effect if it reaches the register block before
+       edge 4, and is dropped otherwise.
+   * - A power-on reset and an APB transfer in flight
+     - The transfer completes with PSLVERR after the release.
    * - A functional reset and a fault report from the functional domain
      - A report made in the quiesce cycle or later is ignored.
