@@ -12,6 +12,12 @@ uncompared access out, issue an I/O access twice, break a stated target or
 turn a recoverable fault into a fatal one. Minor findings break a corner case
 or a budget and have a local fix.
 
+Unit tests run under ``make unit``, top-level tests under ``make top`` and
+safety tests under ``make safety``. Formal properties are proved by ``make
+formal``. The bound checkers of ``dv/sva/cw_sva.f``, which hold the named
+assertions, are compiled into the top-level, safety, split-mode and lockstep
+smoke runs.
+
 Review of the architecture
 --------------------------
 
@@ -33,9 +39,9 @@ Review of the architecture
        entry until the access retires or faults, and no trap is entered
        during a checkpoint freeze. The gate commits only a request that the
        core still presents.
-     - Core hold-off: ``dev_irq_window`` top-level test (interrupt and debug
-       request in every cycle of each device load's wait, each access seen once
-       on AXI), and ``gate_irq_during_access``.
+     - Top-level tests ``dev_irq_window`` (interrupt and debug request in
+       every cycle of each device load's wait, each access seen once on AXI)
+       and ``gate_irq_during_access``.
    * - DR-2
      - With the undo position latched at validation, stores performed after
        the boundary are freed as older than the checkpoint, so a DTCM counter
@@ -89,8 +95,8 @@ Review of the architecture
      - serious
      - Each core drives a 64-bit signature of all architectural state on a
        compared output every cycle.
-     - Core unit tests, flip run (every architectural state bit must move
-       the signature).
+     - The ``alu +flip`` run of the core unit tests (every architectural
+       state bit must move the signature).
    * - DR-7
      - An alarm while a committed device access waits for a slow device makes
        the rollback wait for the device, and the rollback cycle limit then
@@ -100,9 +106,9 @@ Review of the architecture
        re-execution waits at the gate for the record, and the rollback limit
        does not count that wait. A bus timeout completes the access with a
        recorded error.
-     - Top-level tests ``rb_record_irq_holdoff``, ``rb_store_outstanding``,
-       ``rb_bus_timeout``, ``rb_first_access_slow`` and
-       ``rb_unarmed_behind_response``.
+     - Top-level tests ``rb_record_irq_holdoff``, ``rb_store_outstanding``
+       and ``rb_bus_timeout``, and the safety tests
+       ``rb_first_access_slow`` and ``rb_unarmed_behind_response``.
    * - DR-8
      - The TCMs are never initialized. The first partial window write, scrub
        read or store reads a word whose address-folded check bits are
@@ -111,8 +117,9 @@ Review of the architecture
      - After power-on reset the controller writes a zero codeword to every
        word. The window, the scrubbers and the release from boot hold wait
        for it.
-     - TCM unit tests ``init`` and ``init_reset``, and the top-level
-       reset tests.
+     - TCM unit tests ``init`` and ``init_reset``, the top-level tests
+       ``reset_functional_traffic`` and ``reset_power_on_traffic``, and the
+       safety tests ``reg_reset_values`` and ``reset_during_init``.
    * - DR-9
      - A real mismatch during a comparator self-test step is flagged by the
        covering comparator but not by the one under test. The dual-rail pair
@@ -120,8 +127,8 @@ Review of the architecture
      - serious
      - During the checked cycle of a step the alarm comes from the covering
        comparator alone and the pair check is suspended.
-     - Comparator unit tests, ``test_periodic`` (real mismatches in the
-       checked cycle of a step).
+     - The ``test_periodic`` case of the comparator unit test ``cmp`` (real
+       mismatches in the checked cycle of a step).
    * - DR-10
      - ``rst_n`` in the middle of a rollback clears the alarm and the half
        unwound undo log. The DTCM keeps uncompared stores and nothing records
@@ -130,10 +137,8 @@ Review of the architecture
      - Alarms are reported to the power-on domain fault status at detection,
        and a functional reset during a rollback leaves a sticky
        rollback-interrupted fault.
-     - The ``rst_n`` cases of the lockstep smoke test and
-       ``reset_functional_traffic``, the top-level test
-       ``rb_reset_interrupted``, and the safety tests ``rb_rst_interrupted``
-       and ``rb_por_interrupted``.
+     - The top-level test ``rb_reset_interrupted``, and the safety tests
+       ``rb_rst_interrupted`` and ``rb_por_interrupted``.
    * - DR-11
      - A periodic boundary falls just before a device access, whose forced
        checkpoint arrives while the periodic one is still unvalidated, and
@@ -193,9 +198,12 @@ Review of the architecture
      - minor
      - SECDED on the record, and restore data decoded separately for each
        core.
-     - Gate record SECDED in the bus unit tests. Restore words decoded once per
-       core: ``tb_recovery`` in the rollback unit tests, and the safety test
-       ``rb_buffer_uncorrectable``.
+     - Gate record SECDED: ``record_secded`` in the gate unit tests. Restore
+       data: the rollback unit test ``tb_recovery`` checks that every restore
+       word leaves the recovery unit as a codeword, and the safety test
+       ``rb_buffer_uncorrectable`` that an uncorrectable buffer word
+       escalates. No test flips a restore word after the decoder of one
+       core.
    * - DR-19
      - Load-use through SECDED correction (about 3.45 ns), PMP on the
        execute-stage address (about 3.05 ns) and the store merge from read to
@@ -247,8 +255,8 @@ Second review of the plan
      - After a timeout the AXI transaction stays open and its late response
        is discarded. Until it drains, new AXI accesses complete with an error
        without being issued.
-     - Gate unit tests, and the formal properties ``a_rsp_source`` and
-       ``a_mst_single``.
+     - ``timeout_late_response`` in the gate unit tests, and the formal
+       properties ``a_rsp_source`` and ``a_mst_single``.
    * - DR-23
      - ``rst_n`` asserted asynchronously in the cycle of a TCM write leaves a
        retained word, or a power-on domain flop, half written.
@@ -257,7 +265,8 @@ Second review of the plan
        TCM macros are disabled for one quiesce cycle before the functional
        reset asserts from a flop. ``por_n`` stays asynchronous, because the
        TCMs are initialized again after it.
-     - ``reset_traffic`` in the TCM unit tests, and ``tb_rst``.
+     - ``reset_traffic`` in the TCM unit tests, and the reset synchronizer
+       test ``rst`` in the lockstep unit tests.
    * - DR-24
      - A device access at a forced checkpoint gets an error response and
        traps. The handler's first instruction is another device access, and
@@ -307,7 +316,7 @@ Review of the RTL
      - serious
      - The gate latches the request in its presentation cycle and issues,
        records and matches that copy.
-     - ``payload_latched_at_presentation`` in the bus unit tests, and the
+     - ``payload_latched_at_presentation`` in the gate unit tests, and the
        formal properties ``a_mst_request`` and ``a_reg_request``
        (``make formal``).
    * - DR-28
@@ -315,33 +324,33 @@ Review of the RTL
        although the response id is not to be checked there.
      - serious
      - The response id is ignored in lockstep mode.
-     - ``lockstep_response_id_ignored``
+     - ``lockstep_response_id_ignored`` in the AXI master unit tests.
    * - DR-29
      - A ``FAULT_STATUS`` clear took effect one cycle after its write.
      - minor
      - The clear takes effect in the write cycle and is visible from the
        next.
-     - ``w1c_takes_effect_in_write_cycle``
+     - ``w1c_takes_effect_in_write_cycle`` in the register unit tests.
    * - DR-30
      - The fault class masks were computed in a procedural block that an
        event-driven simulator never evaluates, so the fault classes were
        wrong in such a simulator.
      - minor
      - The masks are continuous assignments.
-     - ``iv_fault`` Icarus bench
+     - The Icarus bench ``iv_fault`` of the bus unit tests.
    * - DR-31
      - A timeout was reported for a committed access that the quiesced
        AXI master never issued.
      - minor
      - Such an access completes with an error in the timeout cycle,
        without a fault report or a change of ``BUS_ERR_ADDR``.
-     - ``quiesced_access_no_timeout``, and the formal property
-       ``a_timeout_report``.
+     - ``quiesced_access_no_timeout`` in the gate unit tests, and the formal
+       property ``a_timeout_report``.
    * - DR-32
      - With ``WDG_MAX`` at zero the watchdog timed out one cycle late.
      - minor
      - The timeout falls in the first cycle of the window.
-     - ``watchdog_small_max``
+     - ``watchdog_small_max`` in the fault collection unit tests.
    * - DR-33
      - A safe state raised by the watchdog left the cores running, and
        the gate committing, for one more cycle.
@@ -355,22 +364,22 @@ Review of the RTL
        ``SELFTEST_PERIOD``.
      - minor
      - Steps are exactly one period apart.
-     - ``test_period``
+     - The ``test_period`` case of the comparator unit test ``cmp``.
    * - DR-35
      - The flipped self-test bit walked past the top of the shorter lanes
        and stayed there, so their upper bits were never tested again.
      - minor
      - The bit is the number of completed rounds modulo the lane width.
-     - ``test_walk``
+     - The ``test_walk`` case of the comparator unit test ``cmp``.
    * - DR-36
      - The alarm was combined from the two rails in a single gate, so one
        stuck net could let an uncompared access be committed.
      - serious
      - The pass condition is derived twice from both rails, and the alarm
        reaction takes either copy.
-     - ``stuck_compare_nets``
+     - ``stuck_compare_nets`` in the lockstep smoke test.
    * - DR-37
      - ``apb_prdata`` was not zero in the access phase of a write.
      - minor
      - ``apb_prdata`` is zero for every write and every error.
-     - ``apb_prdata`` top-level test
+     - Top-level test ``apb_prdata``.
