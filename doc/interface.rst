@@ -457,9 +457,13 @@ functional state otherwise.
 A store merge whose write falls in the quiesce cycle or earlier is completed,
 and one whose write would fall later is dropped with the rest of the functional
 state. The same holds for the write-back of a window write and of a scrub. A
-window write that completes without PSLVERR has been written. One whose access
-phase has not completed by edge 4 completes with PSLVERR, and the addressed
-word then holds either its old or its new value with valid check bits.
+window access is answered from its TCM response, which the APB slave samples
+at a clock edge and returns with PREADY in the next cycle. A response sampled
+at edge 4 or earlier completes the access normally, so PREADY can rise in the
+cycle after edge 4 without PSLVERR, and such a write has been written. An
+access whose response has not been sampled by edge 4 completes with PSLVERR,
+and a write then leaves the addressed word with either its old or its new
+value and valid check bits.
 
 ``rst_n`` must be low for at least two rising edges, because a pulse seen at
 one edge only gives a one-cycle reset that the quiesce does not cover. The
@@ -2307,8 +2311,9 @@ the outcome is as follows.
      - They are merged and served by one boundary. A cause that arrives
        while a checkpoint awaits validation is served by the next boundary.
    * - A functional reset and a window access in flight
-     - The window access completes with PSLVERR. A window write leaves the
-       word with its old or its new value (see `Functional reset`_).
+     - The window access completes with PSLVERR unless its TCM response was
+       sampled at edge 4 or earlier. A window write cut in this way leaves
+       the word with its old or its new value (see `Functional reset`_).
    * - A functional reset and an APB register access set up by edge 4
      - The access is served as without the reset (see `Functional reset`_).
    * - A functional reset and a core register access

@@ -275,6 +275,11 @@ void functional_window_write(Bench &bench) {
         if (result.error || low != new_value)
           fail("%s: write completed in cycle %lu before edge 4 gave%s and left 0x%08x, expected 0x%08x", label,
                completed, result.error ? " PSLVERR" : " no error", low, new_value);
+      } else if (completed == fall + 4 && !result.error) {
+        // a response sampled at edge 4 is returned in the next cycle
+        if (low != new_value)
+          fail("%s: write completed without PSLVERR in the cycle after edge 4 left 0x%08x, expected 0x%08x", label,
+               low, new_value);
       } else {
         if (!result.error) fail("%s: write still open after edge 4 completed without PSLVERR", label);
         if (low != old_value && low != new_value)
