@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <csignal>
+#include <deque>
 #include <cstring>
 #include <fstream>
 #include <map>
@@ -114,6 +115,7 @@ class Bench {
   uint64_t state_hash() const;
   void snapshot(FinalState &state) const;
   void monitor();
+  void verify_events(uint64_t now, bool alarm);
   bool apply_flip(const Flip &flip);
   void follow(const Flip &flip, const GoldenRun &golden, uint64_t limit);
   std::string classify(const Flip &flip, const GoldenRun &golden);
@@ -156,6 +158,14 @@ class Bench {
   const GoldenRun *reference_ = nullptr;
   Observation seen_;
   std::vector<RetireEvent> trace_;
+  struct Unverified {
+    uint64_t cycle;
+    RetireEvent event;
+    bool end;
+    FinalState state;
+  };
+  std::deque<Unverified> unverified_;
+  bool last_alarm_ = false;
   FinalState final_;
   std::vector<uint32_t> main_words_, checker_words_;
   std::vector<FastRead> fast_[2];
@@ -585,6 +595,7 @@ void Bench::monitor() {
     seen_.safe = true;
     seen_.safe_cycle = now;
   }
+  bool alarm = value.value.integer != 0;
 
   // retire stream of the main core, rolled-back stretches removed
   if (probes_.read(*retire_[0])) {
@@ -610,18 +621,49 @@ void Bench::monitor() {
     }
     max_step_ = trace_started_ ? std::max(max_step_, event.step) : event.step;
     trace_started_ = true;
+    Unverified entry{now, event, false, {}};
+    if (event.pc == options_.end_pc && event.trap_kind == 0) {
+      entry.end = true;
+      snapshot(entry.state);
+    }
+    unverified_.push_back(entry);
+  }
+  verify_events(now, alarm);
+}
+
+// An event enters the trace four cycles after it retired, when its compare has passed. An alarm in
+// cycle a discards every event of cycle a-4 or later, as the design's verified stream does, so a
+// flipped retire port flop never sets the bounds of a rolled-back stretch.
+void Bench::verify_events(uint64_t now, bool alarm) {
+  if (alarm && now >= 4) {
+    bool dropped = false;
+    while (!unverified_.empty() && unverified_.back().cycle >= now - 4) {
+      unverified_.pop_back();
+      dropped = true;
+    }
+    if (dropped && !last_alarm_) {
+      max_step_ = trace_.empty() ? 0 : trace_.back().step;
+      for (const Unverified &entry : unverified_) max_step_ = std::max(max_step_, entry.event.step);
+    }
+  }
+  last_alarm_ = alarm;
+  while (!unverified_.empty() && unverified_.front().cycle + 4 <= now) {
+    Unverified entry = std::move(unverified_.front());
+    unverified_.pop_front();
+    const RetireEvent &event = entry.event;
+
     // a rollback across the end store takes the end back
     if (seen_.ended && event.step <= end_step_) seen_.ended = false;
-    if (!seen_.ended) {
-      while (!trace_.empty() && trace_.back().step >= event.step) trace_.pop_back();
-      trace_.push_back(event);
-      if (recording_ && event.trap_kind == 0) recording_->retired++;
-      if (event.pc == options_.end_pc && event.trap_kind == 0) {
-        seen_.ended = true;
-        seen_.end_cycle = now;
-        end_step_ = event.step;
-        snapshot(final_);
-      }
+    if (seen_.ended) continue;
+    while (!trace_.empty() && trace_.back().step >= event.step) trace_.pop_back();
+    trace_.push_back(event);
+    if (recording_ && event.trap_kind == 0) recording_->retired++;
+    if (entry.end) {
+      seen_.ended = true;
+      seen_.end_cycle = entry.cycle;
+      end_step_ = event.step;
+      final_ = std::move(entry.state);
+      final_.trace = trace_;
     }
   }
 }
@@ -630,6 +672,8 @@ bool Bench::run_golden(GoldenRun &golden) {
   recording_ = &golden;
   seen_ = Observation();
   trace_.clear();
+  unverified_.clear();
+  last_alarm_ = false;
   uint64_t limit = options_.timeout;
   while (!(seen_.ended && run_cycle() >= seen_.end_cycle + settings_.drain)) {
     tick();

@@ -25,6 +25,12 @@ PASSED_OPTIONS = {"seed", "lat", "ready", "slow", "irq_ext", "irq_soft", "debug_
 # flips of an unused DTCM word outside the population, which must come out as escapes
 PLANTED = [("P0001", "isa_alu", "dtcm", "5000", 3, 0.5), ("P0002", "dev_traffic", "dtcm", "5001", 70, 0.25)]
 
+# flips of the main core's retire port from the full draw, whose flipped event is on the port before the
+# alarm discards it; each must end masked or rolled back
+RETIRE_PORT = [("R02227", "random_2", "main", "u_wb.ret_valid", 0, 0.848941666837433),
+               ("R12243", "isa_alu", "main", "u_wb.ret_step", 12, 0.2712588655375139),
+               ("R16264", "isa_mem", "main", "u_wb.ret_step", 6, 0.805630399566481)]
+
 CAMPAIGN_SEED = 20260
 CAMPAIGN_FLIPS = 20000
 CI_SAMPLE = 200
@@ -240,15 +246,24 @@ def command_campaign(args):
 def command_ci(args):
     prepared = prepare(args)
     plan = draw(campaign_tests(), population(prepared[1]), CAMPAIGN_FLIPS, args.seed)[:CI_SAMPLE]
-    rows, failed = run_plan(args, prepared, plan + PLANTED, args.build_dir / "ci")
+    rows, failed = run_plan(args, prepared, plan + PLANTED + RETIRE_PORT, args.build_dir / "ci")
     planted = [row for row in rows if row["id"].startswith("P")]
-    rows = [row for row in rows if not row["id"].startswith("P")]
+    directed = [row for row in rows if row["id"].startswith("R")]
+    rows = [row for row in rows if row["id"][0].isdigit()]
     share, escapes, wrong, errors = summarize(rows, args.seed)
     caught = [row for row in planted if row["outcome"] == "escape" and "DTCM" in row["detail"]]
     print(f"classification check: {len(caught)} of {len(planted)} planted DTCM flips reported as escapes")
+    recovered = [row for row in directed if row["outcome"] in ("masked", "rolledback")
+                 and row["latency"] in ("-", str(LATENCY_TARGET))]
+    print(f"retire port flips: {len(recovered)} of {len(directed)} masked or rolled back")
+    for row in directed:
+        if row not in recovered:
+            print(f"  flip {row['id']} {row['test']} {row['core']} {row['flop']} bit {row['bit']} cycle {row['cycle']}: "
+                  f"{row['outcome']}, latency {row['latency']}, {row['detail']}")
     print(f"campaign sample: {share:.2f}% masked or rolled back, {len(escapes)} escapes, "
           f"{len(wrong)} alarms off {LATENCY_TARGET} cycles, {len(errors)} not run")
-    return 1 if failed or errors or wrong or escapes or len(caught) != len(planted) else 0
+    return 1 if (failed or errors or wrong or escapes or len(caught) != len(planted)
+                 or len(recovered) != len(RETIRE_PORT)) else 0
 
 
 def command_latency(args):
