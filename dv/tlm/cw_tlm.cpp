@@ -790,6 +790,7 @@ bool Recovery::commit(uint64_t cycle) {
     return false;
   }
   committed_ = true;
+  commit_cycle_ = cycle;
   record_ = Record();
   record_.exists = rollback_build_;
   record_.tag = buffers_[newest_].serial;

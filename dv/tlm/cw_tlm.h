@@ -350,6 +350,7 @@ class Recovery {
   uint64_t pending_causes() const { return causes_; }
   bool tap_pending() const { return tap_pending_; }
   uint64_t last_validation() const { return last_validation_; }
+  uint64_t commit_cycle() const { return commit_cycle_; }
   size_t undo_live() const { return undo_.size() - undo_freed_; }
   size_t replay_reserved() const { return reserved_; }
   size_t replay_log_size() const { return replay_log_.size() - replay_freed_; }
@@ -459,6 +460,7 @@ class Recovery {
   Request present_request_;
   uint64_t present_step_ = 0;
   bool committed_ = false;
+  uint64_t commit_cycle_ = 0;
   Record record_;
   bool record_armed_ = false;
   bool answered_ = false;

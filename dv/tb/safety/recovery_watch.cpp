@@ -184,7 +184,7 @@ bool RecoveryWatch::store_insn(uint32_t insn, uint64_t rd_value) const {
 void RecoveryWatch::sample() {
   if (!ready_ || bench_.functional_in_reset()) {
     last_dev_ = last_flush_ = last_checker_flush_ = held_ = device_open_ = false;
-    axi_open_ = axi_late_ = false;
+    axi_open_ = axi_late_ = awaiting_issue_ = false;
     return;
   }
   Recovery *model = this->model();
@@ -255,12 +255,13 @@ void RecoveryWatch::sample() {
     axi_open_ = true;
     open_address_ = arvalid && !last_arvalid_ ? top->axi_araddr : top->axi_awaddr;
     if (trace_) note("trace: AXI request, %u hold cycles", model->hold_cycles());
-    if (!model->can_commit(cycle - 2))
+    if (!awaiting_issue_ || model->commit_cycle() + 2 > cycle)
       fail("recovery: AXI request in cycle %lu without a compared access and a validated checkpoint two cycles "
-           "before (%s, validation in cycle %lu)",
-           cycle, model->gate_state().c_str(), model->last_validation());
-    else
-      model->commit(cycle - 2);
+           "before (%s, validation in cycle %lu, %s)",
+           cycle, model->gate_state().c_str(), model->last_validation(),
+           awaiting_issue_ ? ("commit in cycle " + std::to_string(model->commit_cycle())).c_str()
+                           : "no commit awaiting its request");
+    awaiting_issue_ = false;
   }
   last_arvalid_ = arvalid;
   last_awvalid_ = awvalid;
@@ -280,14 +281,16 @@ void RecoveryWatch::sample() {
       axi_open_ = false;
       axi_late_ = true;
     }
+    // behind an open late response an AXI access completes at once with an error and is not issued
+    if (awaiting_issue_) {
+      if (!axi_late_) fail("recovery: committed AXI access answered in cycle %lu without its request", cycle);
+      model->respond(cycle, {0, true});
+      awaiting_issue_ = false;
+    }
     model->returned(cycle);
   }
   if (device_open_ && bench_.value(dev_rsp_)) device_answered_ = true;
-  if (device_register_ && bench_.value(dev_rsp_)) {
-    if (model->can_commit(cycle)) model->commit(cycle);
-    model->respond(cycle, {0, false});
-    device_register_ = false;
-  }
+  if (device_register_ && bench_.value(dev_rsp_)) device_register_ = false;
 
   // model findings as they come, for the log
   while (noted_violations_ < model->violations().size()) note("model: %s", model->violations()[noted_violations_++].c_str());
@@ -317,6 +320,18 @@ void RecoveryWatch::sample() {
     last_retire = cycle;
     last_step = event.step;
     if (on_retire) on_retire(cycle, event);
+  }
+
+  // The gate commits in the first cycle the model allows, and an alarm after that cycle does not take
+  // the commit back, so it is decided here rather than when the AXI request shows. The register block
+  // answers a committed access at once.
+  model->advance(cycle);
+  if (model->can_commit(cycle)) {
+    model->commit(cycle);
+    if (device_register_)
+      model->respond(cycle, {0, false});
+    else
+      awaiting_issue_ = true;
   }
 }
 

@@ -84,6 +84,7 @@ class RecoveryWatch {
   bool awaiting_resume_ = false;
   bool last_arvalid_ = false, last_awvalid_ = false;
   bool axi_open_ = false, axi_late_ = false;
+  bool awaiting_issue_ = false;
   uint32_t open_address_ = 0;
   size_t noted_violations_ = 0;
   bool noted_escalation_ = false;

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <random>
 
 #include "recovery_watch.h"
@@ -434,11 +435,102 @@ void selftest_dead_lane(Bench &bench) {
   bench.monitors.clear();
 }
 
+// Alarms swept across one device access, from before its presentation to after its AXI request, so that
+// the alarm meets the presentation, the tap and validation of its forced checkpoint, the commit
+// decision and the request in turn. A flip of x31, which the program does not use, reaches the state
+// signature in the next cycle.
+void around_access(Bench &bench) {
+  std::mt19937_64 random(bench.options().seed + 7);
+  feed_divergence(bench);
+  auto watch = attach_watch(bench);
+  if (!watch) return;
+  const Probe *valid = bench.core_signal(0, "dev_req_valid");
+  const std::vector<Probe> &state = bench.probes().state[0];
+  size_t target = state.size();
+  for (size_t i = 0; i < state.size(); i++)
+    if (state[i].name.find("rf_gpr[31]") != std::string::npos) target = i;
+  if (!valid || target == state.size()) {
+    fail("vpi: dev_req_valid or x31 of the main core not found");
+    return;
+  }
+  std::vector<uint64_t> presentations, requests;
+  bool last_valid = false, last_request = false;
+  bench.monitors.push_back([&] {
+    bool now = bench.value(valid) != 0;
+    if (now && !last_valid) presentations.push_back(bench.cycle());
+    last_valid = now;
+    bool request = bench.top()->axi_arvalid || bench.top()->axi_awvalid;
+    if (request && !last_request) requests.push_back(bench.cycle());
+    last_request = request;
+  });
+
+  // the fault-free run places the access
+  bench.power_on();
+  boot_program(bench, kModeTraffic, [&] { bench.set_word(program(), "iterations", 1000000); });
+  presentations.clear();
+  requests.clear();
+  watch->taps.clear();
+  bench.run(3000);
+  uint64_t run = bench.run_cycle(), request = 0, presented = 0, tap = 0;
+  for (uint64_t cycle : requests)
+    if (!request && cycle > run + 1200) request = cycle;
+  for (uint64_t cycle : presentations)
+    if (cycle < request) presented = cycle;
+  for (uint64_t cycle : watch->taps)
+    if (cycle >= presented && cycle < request) tap = cycle;
+  if (!request || !presented || !tap) {
+    fail("fault-free run: no AXI request with a presentation and a tap before it (request %lu, presented %lu, tap %lu)",
+         request, presented, tap);
+    return;
+  }
+  note("fault-free run: access presented %lu cycles after RUN, tap %lu, validation %lu, AXI request %lu",
+       presented - run, tap - run, tap + 4 - run, request - run);
+
+  // the flip in cycle f shows in the signature in f+1, so the alarm comes in f+5
+  int dropped = 0, committed = 0;
+  for (uint64_t alarm = presented - 2; alarm <= request + 2; alarm++) {
+    Flip flip;
+    flip.core = 0;
+    flip.index = target;
+    flip.bit = int(alarm % 64);
+    flip.offset = alarm - 5 - run;
+    presentations.clear();
+    requests.clear();
+    Outcome outcome = flip_run(bench, flip, random);
+    char what[96];
+    snprintf(what, sizeof what, "alarm %ld cycles from the presentation", long(alarm) - long(presented));
+    if (!outcome.flipped || !outcome.diverged) {
+      fail("%s: the flip of x31 did not diverge", what);
+      continue;
+    }
+    uint64_t shift = bench.run_cycle() - run;
+    if (outcome.divergence + 4 != alarm + shift)
+      note("%s: divergence in cycle %lu of the run, alarm expected in %lu", what, outcome.divergence - bench.run_cycle(),
+           alarm - run);
+    check_rollback(bench, outcome, what);
+    if (Recovery *model = bench.model().recovery())
+      for (size_t i = 0; i < model->violations().size(); i++)
+        fail("%s: model rule broken at %s", what, model->violations()[i].c_str());
+
+    // every run is the fault-free one up to its flip
+    if (alarm > presented && std::find(presentations.begin(), presentations.end(), presented + shift) ==
+                                 presentations.end())
+      fail("%s: the access was not presented in cycle %lu of the run as in the fault-free run", what,
+           presented - run);
+    if (alarm + 2 > request)
+      committed++;
+    else
+      dropped++;
+  }
+  note("%d alarms before the commit of the access, %d after it", dropped, committed);
+}
+
 
 Register alarm_campaign("alarm_campaign", campaign, 8000000);
 Register alarm_reaction("alarm_reaction", reaction, 1000000);
 Register alarm_irq_same_cycle("alarm_irq_same_cycle", irq_with_alarm, 1000000);
 Register alarm_comparator_pair("alarm_comparator_pair", comparator_pair, 400000);
 Register alarm_selftest_lane("alarm_selftest_lane", selftest_dead_lane, 400000);
+Register alarm_around_access("alarm_around_access", around_access, 1000000);
 
 }  // namespace
