@@ -1,6 +1,6 @@
 #include <algorithm>
 
-#include "safety_bench.h"
+#include "recovery_watch.h"
 
 using namespace cw_tlm;
 
@@ -166,8 +166,10 @@ void lock_sequence(Bench &bench) {
 void core_same_cycle(Bench &bench) {
   const Probe *valid = bench.core_signal(0, "dev_req_valid");
   const Probe *write = bench.core_signal(0, "dev_req_write");
-  const Probe *tap = bench.core_signal(0, "ckpt_tap_valid");
-  if (!valid || !write || !tap) return;
+  const Probe *address = bench.core_signal(0, "dev_req_addr");
+  if (!valid || !write || !address) return;
+  std::unique_ptr<RecoveryWatch> watch;
+  if (bench.model().recovery()) watch.reset(new RecoveryWatch(bench));
 
   struct Case {
     int access;      // 0 the core store, 1 the first core load, 2 the second core load
@@ -176,46 +178,65 @@ void core_same_cycle(Bench &bench) {
     uint32_t first, second;
   };
 
-  // The core access is committed in cycle t+4, or with the rollback path in the cycle its forced
-  // checkpoint is validated (tap b, validation b+4), and reaches the register block one cycle later.
   // The offsets below are for a commit in t+4 and move with a later one.
   const Case cases[] = {
       {0, 4, 0x1234, 0x1234, 0x1234}, {0, 5, 0x1234, 0x1234, 0x1234}, {0, 6, 0x0777, 0x0777, 0x0777},
       {2, 5, 0x0777, 0x1234, 0x0777}, {2, 6, 0x0777, 0x1234, 0x1234},
   };
-  for (const Case &test : cases) {
-    // the end marker of the previous case must not end this one
+
+  // the accesses are told by address and direction, and each one's presentation
+  const uint64_t target = kRegsBase + kScrubInterval;
+  auto boot_and_find = [&](int wanted) -> uint64_t {
     bench.axi().clear_end();
     bench.power_on();
     boot_program(bench, kModeRegister);
-    int seen = 0;
+    int loads = 0;
     bool last = false;
     uint64_t presented = 0;
     bench.run_until(
         [&] {
           bool now = bench.value(valid) != 0;
-          if (now && !last && seen++ == test.access) presented = bench.cycle();
+          if (now && !last && bench.value(address) == target) {
+            int access = bench.value(write) ? 0 : ++loads;
+            if (access == wanted) presented = bench.cycle();
+          }
           last = now;
           return presented != 0;
         },
         20000, "the core register access");
+    return presented;
+  };
+
+  // A checkpoint that awaits validation near the access moves its commit with the program's layout,
+  // so a fault-free pass takes each commit cycle from the model.
+  uint64_t delay[3] = {4, 4, 4};
+  for (int access = 0; access < 3 && watch; access++) {
+    uint64_t presented = boot_and_find(access);
     if (!presented) return;
-    uint64_t commit = presented + 4;
-    while (bench.cycle() <= presented + 3) {
-      if (bench.value(tap)) commit = std::max(commit, bench.cycle() + 4);
-      bench.tick();
-    }
+    cw_tlm::Recovery *model = bench.model().recovery();
+    bench.run_until([&] { return model->commit_cycle() >= presented; }, 200, "the commit of the register access");
+    delay[access] = model->commit_cycle() - presented;
+    if (delay[access] < 4) fail("access %d: the model commits it %lu cycles after its presentation", access,
+                                delay[access]);
+  }
+  note("register accesses committed %lu, %lu and %lu cycles after their presentation", delay[0], delay[1], delay[2]);
+
+  for (const Case &test : cases) {
+    uint64_t presented = boot_and_find(test.access);
+    if (!presented) return;
+    uint64_t commit = presented + delay[test.access];
     Bench::Result apb = bench.access(true, reg(kScrubInterval), 0x0777, 0xF, commit + test.offset - 4);
     if (apb.error) fail("APB write to SCRUB_INTERVAL answered PSLVERR");
     bench.run_until([&] { return bench.axi().end_seen(); }, 20000, "end of the register program");
     uint32_t final = bench.read(reg(kScrubInterval));
     uint32_t first = read_dtcm(bench, "result", 0), second = read_dtcm(bench, "result", 2);
     if (final != test.final || first != test.first || second != test.second)
-      fail("access %d, APB write at t+%d: SCRUB_INTERVAL 0x%x, core reads 0x%x 0x%x (%u traps, cause %u), expected "
-           "0x%x, 0x%x 0x%x",
-           test.access, test.offset, final, first, second, read_dtcm(bench, "trap_count"),
+      fail("access %d, APB write at t+%d with the commit in cycle t+%lu: SCRUB_INTERVAL 0x%x, core reads 0x%x 0x%x "
+           "(%u traps, cause %u), expected 0x%x, 0x%x 0x%x",
+           test.access, test.offset, delay[test.access], final, first, second, read_dtcm(bench, "trap_count"),
            read_dtcm(bench, "trap_cause"), test.final, test.first, test.second);
   }
+  if (watch) watch->finish("register access");
 }
 
 // a W1C write in the cycle of a new bus timeout report
