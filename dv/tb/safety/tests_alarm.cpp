@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstring>
 #include <random>
 
 #include "recovery_watch.h"
@@ -203,6 +204,18 @@ void check_reaction(Bench &bench, const Outcome &outcome, const char *what) {
   if (bench.top()->err_pin) fail("%s: err_pin high in the safe state", what);
 }
 
+// The model takes the main core's retire port as it comes, so an event that the alarm will discard can
+// break its order rules. Any other broken rule fails the flip.
+void check_model_rules(Bench &bench, const Outcome &outcome) {
+  Recovery *model = bench.model().recovery();
+  if (!model) return;
+  for (const std::string &text : model->violations()) {
+    uint64_t cycle = strtoull(text.c_str() + strlen("cycle "), nullptr, 10);
+    if (outcome.diverged && cycle >= outcome.divergence && cycle <= outcome.divergence + 4) continue;
+    fail("flip of %s: model rule broken at %s", outcome.flop.c_str(), text.c_str());
+  }
+}
+
 Flip draw(Bench &bench, std::mt19937_64 &random, int core) {
   Flip flip;
   flip.core = core;
@@ -228,6 +241,7 @@ void campaign(Bench &bench) {
     Outcome outcome = flip_run(bench, flip, random);
     if (!outcome.flipped) continue;
     done++;
+    check_model_rules(bench, outcome);
     if (!outcome.diverged) {
       masked[core]++;
       if (outcome.safe) fail("flip of %s: safe_state in cycle %lu without a divergent output", outcome.flop.c_str(),
@@ -437,7 +451,7 @@ void selftest_dead_lane(Bench &bench) {
 
 // Alarms swept across one device access, from before its presentation to after its AXI request, so that
 // the alarm meets the presentation, the tap and validation of its forced checkpoint, the commit
-// decision and the request in turn. A flip of x31, which the program does not use, reaches the state
+// decision and the request in turn. A flip of x31, which the traffic loop does not use, reaches the state
 // signature in the next cycle.
 void around_access(Bench &bench) {
   std::mt19937_64 random(bench.options().seed + 7);
