@@ -1522,8 +1522,8 @@ split into seven lanes. The lane numbers are used by the self-test and in
    * - 5
      - checkpoint
      - 66
-     - Checkpoint hold, state tap valid, and a 64-bit XOR fold of the state
-       tap data.
+     - Checkpoint hold, state tap valid, and the 64-bit fold of the state
+       tap data (see `State tap fold`_).
    * - 6
      - status
      - 5
@@ -1533,6 +1533,25 @@ split into seven lanes. The lane numbers are used by the self-test and in
 The state tap is compared as a fold rather than bit by bit, and the state
 signature of the tap cycle covers the same words. The checker core leaves
 reset two cycles after the main core, like every other checker input.
+
+State tap fold
+~~~~~~~~~~~~~~
+
+The state tap holds 27 words of 64 bits. Word 0 is the PC, word 1 the mode
+word, word 2 the step count, and words 3 to 26 hold, in this order,
+``mstatus``, ``mtvec``, ``mepc``, ``mcause``, ``mtval``, ``mscratch``,
+``mie``, ``mcounteren``, ``mcountinhibit``, ``pmpcfg0``, ``pmpaddr0`` to
+``pmpaddr7``, ``mcycle``, ``minstret``, the reservation address, ``dcsr``,
+``dpc`` and ``dscratch0``. The mode word carries the privilege in bits 1:0,
+debug mode in bit 2 and the reservation valid bit in bit 3. Every word is
+zero in a cycle without a tap.
+
+Each word w is rotated left by w bit positions and the 27 rotated words are
+combined by XOR. Bit i of the fold is therefore the XOR of bit
+(i - w) mod 64 of every word w. Because the rotations differ, no difference
+in one tap bit, in the same bit of two neighbouring words or in two
+neighbouring bits of one word can leave the fold unchanged. Other multi-bit
+differences can cancel.
 
 Detection timing
 ~~~~~~~~~~~~~~~~

@@ -13,12 +13,15 @@ module cw_tap_fold (
   output reg [CW_XLEN-1:0] fold_value;
 
   integer word;
+  reg [CW_XLEN-1:0] fold_word;
 
-  // every tap bit reaches exactly one fold bit, so any single difference shows
+  // each word is rotated left by its index before the XOR, so the same bit of
+  // two neighbouring words lands on two different fold bits and cannot cancel
   always @(*) begin
     fold_value = {CW_XLEN{1'b0}};
     for (word = 0; word < CW_TAP_WORDS; word = word + 1) begin
-      fold_value = fold_value ^ fold_tap[word*CW_XLEN+:CW_XLEN];
+      fold_word  = fold_tap[word*CW_XLEN+:CW_XLEN];
+      fold_value = fold_value ^ ((fold_word << word) | (fold_word >> (CW_XLEN - word)));
     end
   end
 

@@ -30,6 +30,7 @@ declare -A build_value=([default]=7 [no_split]=6 [no_rollback]=5 [no_periodic_se
 # one build at a time, each on two compile jobs
 status=0
 verilate skew -Irtl/include -GWIDTH=100 rtl/lockstep/cw_skew.v $here/tb_skew.cpp -o tb_skew || status=1
+verilate fold -Irtl/include rtl/lockstep/cw_tap_fold.v $here/tb_fold.cpp -o tb_fold || status=1
 verilate rst rtl/common/cw_rst_sync.v rtl/common/cw_sync.v $here/tb_rst.cpp -o tb_rst || status=1
 verilate cmp "${harness[@]}" || status=1
 verilate cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST "${harness[@]}" || status=1
@@ -59,6 +60,7 @@ run() {
 }
 
 run skew skew "$out/skew/tb_skew"
+run fold fold "$out/fold/tb_fold"
 run rst rst "$out/rst/tb_rst"
 run cmp cmp "$out/cmp/tb_cmp" +seed=1
 run cmp_seed2 cmp "$out/cmp/tb_cmp" +seed=2
