@@ -12,9 +12,24 @@ out=$(mkdir -p "$1" && cd "$1" && pwd)
 here=dv/unit/lockstep
 cd "$root"
 
+# CW_BENCHES, when set, names the unit benches to build and run, so a mutant of one unit is run
+# without building the others
+benches="skew fold rst cmp cmp_no_periodic"
+for bench in ${CW_BENCHES:-}; do
+  if [[ " $benches " != *" $bench "* ]]; then
+    echo "unknown bench $bench in CW_BENCHES, known: $benches" >&2
+    exit 2
+  fi
+done
+
+wanted() {
+  [ -z "${CW_BENCHES:-}" ] || [[ " $CW_BENCHES " == *" $1 "* ]]
+}
+
 verilate() {
   local name=$1
   shift
+  wanted "$name" || return 0
   rm -f "$out/$name.built"
   verilator --cc --exe --build -j 2 -Wall -Wno-fatal --assert -CFLAGS -O1 -Mdir "$out/$name" "$@" \
     >"$out/$name.log" 2>&1 || { echo "build of $name failed, see $out/$name.log"; return 1; }
@@ -36,7 +51,9 @@ verilate cmp "${harness[@]}" || status=1
 verilate cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST "${harness[@]}" || status=1
 # CW_UNIT_ONLY leaves out the top-level smoke builds, for quick reruns of the unit benches
 smoke_builds=("${!build_value[@]}")
-[ -n "${CW_UNIT_ONLY:-}" ] && smoke_builds=()
+if [ -n "${CW_UNIT_ONLY:-}" ] || [ -n "${CW_BENCHES:-}" ]; then
+  smoke_builds=()
+fi
 for build in "${smoke_builds[@]}"; do
   verilate "smoke_$build" -f rtl/cw_$build.f -f dv/sva/cw_sva.f $here/smoke.vlt --top-module cw_dcls_top \
     $here/tb_smoke.cpp -o tb_smoke || status=1
@@ -47,6 +64,7 @@ run() {
   local name=$1
   local build=$2
   shift 2
+  wanted "$build" || return 0
   if [ ! -e "$out/$build.built" ]; then
     echo "FAIL $name, not built"
     status=1
