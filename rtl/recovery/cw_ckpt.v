@@ -47,6 +47,9 @@ module cw_ckpt (
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter UNDO_POS_W = CW_UNDO_POS_W;
+  parameter REPLAY_POS_W = CW_REPLAY_POS_W;
+
   localparam CFG_W = 32;
 
   // the interval count saturates well above the largest interval
@@ -96,14 +99,14 @@ module cw_ckpt (
   input wire [CW_XLEN-1:0] vfy_rd_data;
 
   // log positions
-  input wire [CW_UNDO_POS_W-1:0] undo_head;
-  input wire [CW_REPLAY_POS_W-1:0] replay_vpos;
+  input wire [UNDO_POS_W-1:0] undo_head;
+  input wire [REPLAY_POS_W-1:0] replay_vpos;
 
   // validation
   output wire valid_pulse;
   output wire [CW_STEP_W-1:0] valid_step;
-  output wire [CW_UNDO_POS_W-1:0] valid_undo;
-  output wire [CW_REPLAY_POS_W-1:0] valid_replay;
+  output wire [UNDO_POS_W-1:0] valid_undo;
+  output wire [REPLAY_POS_W-1:0] valid_replay;
 
   // commit gate
   output wire gate_ckpt_done;
@@ -113,8 +116,8 @@ module cw_ckpt (
   input wire rb_start;
   output wire [CW_STEP_W-1:0] target_step;
   output wire [CW_CKPT_TAG_W-1:0] target_serial;
-  output wire [CW_UNDO_POS_W-1:0] target_undo;
-  output wire [CW_REPLAY_POS_W-1:0] target_replay;
+  output wire [UNDO_POS_W-1:0] target_undo;
+  output wire [REPLAY_POS_W-1:0] target_replay;
   input wire [CW_ARCH_IDX_W-1:0] rst_index;
   output wire [CW_RESTORE_CODE_W-1:0] rst_code;
   input wire rb_restore_done;
@@ -137,12 +140,12 @@ module cw_ckpt (
   reg interval_armed_q;
   reg [CW_CKPT_TAG_W-1:0] tap_serial_q;
   reg [CW_STEP_W-1:0] tap_step_q;
-  reg [CW_UNDO_POS_W-1:0] tap_undo_q;
+  reg [UNDO_POS_W-1:0] tap_undo_q;
   reg newest_q;
   reg [CW_STEP_W-1:0] target_step_q;
   reg [CW_CKPT_TAG_W-1:0] target_serial_q;
-  reg [CW_UNDO_POS_W-1:0] target_undo_q;
-  reg [CW_REPLAY_POS_W-1:0] target_replay_q;
+  reg [UNDO_POS_W-1:0] target_undo_q;
+  reg [REPLAY_POS_W-1:0] target_replay_q;
   reg [CW_RESTORE_CODE_W-1:0] rst_code_q;
 
   wire validate;
@@ -288,12 +291,12 @@ module cw_ckpt (
     if (!rst_n) begin
       tap_serial_q <= {CW_CKPT_TAG_W{1'b0}};
       tap_step_q <= {CW_STEP_W{1'b0}};
-      tap_undo_q <= {CW_UNDO_POS_W{1'b0}};
+      tap_undo_q <= {UNDO_POS_W{1'b0}};
       newest_q <= 1'b0;
       target_step_q <= {CW_STEP_W{1'b0}};
       target_serial_q <= {CW_CKPT_TAG_W{1'b0}};
-      target_undo_q <= {CW_UNDO_POS_W{1'b0}};
-      target_replay_q <= {CW_REPLAY_POS_W{1'b0}};
+      target_undo_q <= {UNDO_POS_W{1'b0}};
+      target_replay_q <= {REPLAY_POS_W{1'b0}};
     end else begin
       if (tap_taken && !tap_reuse) begin
         tap_serial_q <= tap_serial_q + 1'b1;

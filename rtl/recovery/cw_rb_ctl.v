@@ -74,7 +74,13 @@ module cw_rb_ctl (
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter UNDO_POS_W = CW_UNDO_POS_W;
+  parameter REPLAY_POS_W = CW_REPLAY_POS_W;
+  parameter LIMIT = CW_RB_LIMIT;
+  parameter COUNT_W = CW_RB_COUNT_W;
+
   localparam REG_DATA_W = 32;
+  localparam [COUNT_W-1:0] COUNT_LIMIT = LIMIT;
 
   // sequence states
   localparam STATE_W = 3;
@@ -105,7 +111,6 @@ module cw_rb_ctl (
   localparam [DRAIN_W-1:0] SETTLE_CYCLES = 3'd2;
 
   localparam [CW_ARCH_IDX_W-1:0] LAST_WORD = CW_ARCH_WORDS - 1;
-  localparam [CW_RB_COUNT_W-1:0] LIMIT = CW_RB_LIMIT;
   localparam [CW_STEP_W-1:0] STEP_ONE = {{(CW_STEP_W - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -137,14 +142,14 @@ module cw_rb_ctl (
   // checkpoint engine
   input wire [CW_STEP_W-1:0] target_step;
   input wire [CW_CKPT_TAG_W-1:0] target_serial;
-  input wire [CW_UNDO_POS_W-1:0] target_undo;
-  input wire [CW_REPLAY_POS_W-1:0] target_replay;
+  input wire [UNDO_POS_W-1:0] target_undo;
+  input wire [REPLAY_POS_W-1:0] target_replay;
   input wire valid_pulse;
   input wire [CW_STEP_W-1:0] valid_step;
 
   // undo log
   output reg unwind_start;
-  output wire [CW_UNDO_POS_W-1:0] unwind_to;
+  output wire [UNDO_POS_W-1:0] unwind_to;
   input wire unwind_done;
   input wire undo_err_corr;
   input wire undo_err_uncorr;
@@ -162,7 +167,7 @@ module cw_rb_ctl (
   // replay log
   output reg replay_start;
   input wire replay_active;
-  output wire [CW_REPLAY_POS_W-1:0] replay_from;
+  output wire [REPLAY_POS_W-1:0] replay_from;
   output wire [CW_STEP_W-1:0] replay_step;
   output wire [CW_STEP_W-1:0] replay_horizon;
   input wire replay_end;
@@ -202,7 +207,7 @@ module cw_rb_ctl (
   reg stop_q;
   reg flushed_q;
   reg [DRAIN_W-1:0] delay_q;
-  reg [CW_RB_COUNT_W-1:0] count_q;
+  reg [COUNT_W-1:0] count_q;
   reg unwind_busy_q;
   reg restore_busy_q;
   reg [CW_ARCH_IDX_W-1:0] word_q;
@@ -251,7 +256,7 @@ module cw_rb_ctl (
       (gate_rsp_wait || (main_stat_wfi && !replay_active));
   assign counted = !outside_wait;
   assign first_retire = (rb_state_q == ST_RESUME) && main_ret_valid;
-  assign over_limit = stat_rollback && counted && (count_q == LIMIT);
+  assign over_limit = stat_rollback && counted && (count_q == COUNT_LIMIT);
 
   // restore sequence
   assign rst_index = word_q;
@@ -303,7 +308,7 @@ module cw_rb_ctl (
       stop_q <= 1'b0;
       flushed_q <= 1'b0;
       delay_q <= {DRAIN_W{1'b0}};
-      count_q <= {CW_RB_COUNT_W{1'b0}};
+      count_q <= {COUNT_W{1'b0}};
       unwind_busy_q <= 1'b0;
       restore_busy_q <= 1'b0;
       word_q <= CW_ARCH_PC;
@@ -359,7 +364,7 @@ module cw_rb_ctl (
             stop_q <= 1'b1;
             flushed_q <= 1'b0;
             delay_q <= {DRAIN_W{1'b0}};
-            count_q <= {CW_RB_COUNT_W{1'b0}};
+            count_q <= {COUNT_W{1'b0}};
           end
         end
         ST_HALT: begin
@@ -458,7 +463,7 @@ module cw_rb_ctl (
       stat_recovery_valid <= complete;
       flt_recovered <= complete;
       if (complete) begin
-        stat_recovery_cycles <= {{(REG_DATA_W - CW_RB_COUNT_W) {1'b0}}, count_q + 1'b1};
+        stat_recovery_cycles <= {{(REG_DATA_W - COUNT_W) {1'b0}}, count_q + 1'b1};
       end
       flt_log_corr <= undo_err_corr || replay_err_corr || (restore_valid && restore_single) ||
           (rec_armed_q && gate_replay_armed && gate_rec_single);

@@ -92,6 +92,15 @@ module cw_recovery (
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter UNDO_DEPTH = CW_UNDO_DEPTH;
+  parameter UNDO_HIGH = CW_UNDO_HIGH;
+  parameter UNDO_POS_W = CW_UNDO_POS_W;
+  parameter REPLAY_DEPTH = CW_REPLAY_DEPTH;
+  parameter REPLAY_HIGH = CW_REPLAY_HIGH;
+  parameter REPLAY_POS_W = CW_REPLAY_POS_W;
+  parameter RB_LIMIT = CW_RB_LIMIT;
+  parameter RB_COUNT_W = CW_RB_COUNT_W;
+
   localparam REG_DATA_W = 32;
 
   input wire clk;
@@ -228,29 +237,29 @@ module cw_recovery (
   wire undo_high;
   wire replay_high;
   wire replay_full;
-  wire [CW_UNDO_POS_W-1:0] undo_head;
-  wire [CW_REPLAY_POS_W-1:0] replay_vpos;
+  wire [UNDO_POS_W-1:0] undo_head;
+  wire [REPLAY_POS_W-1:0] replay_vpos;
   wire valid_pulse;
   wire [CW_STEP_W-1:0] valid_step;
-  wire [CW_UNDO_POS_W-1:0] valid_undo;
-  wire [CW_REPLAY_POS_W-1:0] valid_replay;
+  wire [UNDO_POS_W-1:0] valid_undo;
+  wire [REPLAY_POS_W-1:0] valid_replay;
   wire [CW_STEP_W-1:0] target_step;
   wire [CW_CKPT_TAG_W-1:0] target_serial;
-  wire [CW_UNDO_POS_W-1:0] target_undo;
-  wire [CW_REPLAY_POS_W-1:0] target_replay;
+  wire [UNDO_POS_W-1:0] target_undo;
+  wire [REPLAY_POS_W-1:0] target_replay;
   wire [CW_ARCH_IDX_W-1:0] rst_index;
   wire [CW_RESTORE_CODE_W-1:0] rst_code;
   wire restore_done;
 
   wire unwind_start;
-  wire [CW_UNDO_POS_W-1:0] unwind_to;
+  wire [UNDO_POS_W-1:0] unwind_to;
   wire unwind_busy;
   wire unwind_done;
   wire undo_err_corr;
   wire undo_err_uncorr;
 
   wire replay_start;
-  wire [CW_REPLAY_POS_W-1:0] replay_from;
+  wire [REPLAY_POS_W-1:0] replay_from;
   wire [CW_STEP_W-1:0] replay_step;
   wire [CW_STEP_W-1:0] replay_horizon;
   wire replay_end;
@@ -309,7 +318,10 @@ module cw_recovery (
   assign vfy_trap  = (vfy_trap_kind_q != CW_TRAP_NONE);
 
   // checkpoint engine and register shadow
-  cw_ckpt u_ckpt (
+  cw_ckpt #(
+      .UNDO_POS_W  (UNDO_POS_W),
+      .REPLAY_POS_W(REPLAY_POS_W)
+  ) u_ckpt (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_active     (cfg_active),
@@ -352,9 +364,9 @@ module cw_recovery (
 
   // undo log
   cw_undo_log #(
-      .DEPTH(CW_UNDO_DEPTH),
-      .HIGH (CW_UNDO_HIGH),
-      .POS_W(CW_UNDO_POS_W)
+      .DEPTH(UNDO_DEPTH),
+      .HIGH (UNDO_HIGH),
+      .POS_W(UNDO_POS_W)
   ) u_undo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -381,9 +393,9 @@ module cw_recovery (
 
   // replay log
   cw_replay_log #(
-      .DEPTH(CW_REPLAY_DEPTH),
-      .HIGH (CW_REPLAY_HIGH),
-      .POS_W(CW_REPLAY_POS_W)
+      .DEPTH(REPLAY_DEPTH),
+      .HIGH (REPLAY_HIGH),
+      .POS_W(REPLAY_POS_W)
   ) u_replay (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -424,7 +436,12 @@ module cw_recovery (
   );
 
   // rollback controller
-  cw_rb_ctl u_rb_ctl (
+  cw_rb_ctl #(
+      .UNDO_POS_W  (UNDO_POS_W),
+      .REPLAY_POS_W(REPLAY_POS_W),
+      .LIMIT       (RB_LIMIT),
+      .COUNT_W     (RB_COUNT_W)
+  ) u_rb_ctl (
       .clk                 (clk),
       .rst_n               (rst_n),
       .por_rst_n           (por_rst_n),
