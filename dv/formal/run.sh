@@ -3,7 +3,10 @@ set -uo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
+# usage: run.sh [BUILD_DIR [SBY_NAME [TASK...]]], every task of every .sby file by default
 build="$(realpath -m "${1:-$root/build/formal}")"
+only_job="${2:-}"
+only_tasks="${*:3}"
 limit="${FORMAL_TIME_LIMIT:-900}"
 mkdir -p "$build"
 # abc can hang when TMPDIR is a long path
@@ -22,13 +25,29 @@ fi
 
 # sby resolves [files] against the working directory
 cd "$here"
+if [ -n "$only_job" ] && [ ! -f "$only_job.sby" ]; then
+  echo "formal: no $only_job.sby in $here"
+  exit 1
+fi
 for sby_file in *.sby; do
   job="${sby_file%.sby}"
+  if [ -n "$only_job" ] && [ "$job" != "$only_job" ]; then
+    continue
+  fi
   prefix="$build/$job"
   rm -rf "$prefix" "${prefix}"_*
   tasks="$(sby --dumptasks "$sby_file")"
+  if [ -n "$only_tasks" ]; then
+    for task in $only_tasks; do
+      if ! grep -qx "$task" <<<"$tasks"; then
+        echo "$job: no task $task"
+        exit 1
+      fi
+    done
+    tasks="$only_tasks"
+  fi
 
-  timeout "$limit" sby -f --prefix "$prefix" "$sby_file" >"$build/$job.log" 2>&1
+  timeout "$limit" sby -f --prefix "$prefix" "$sby_file" $tasks >"$build/$job.log" 2>&1
   rc=$?
   if [ "$rc" -eq 124 ]; then
     echo "$job: stopped after $limit s, see $build/$job.log"

@@ -1,0 +1,63 @@
+[tasks]
+sequence
+target
+replay
+escalate
+unwind
+restore
+cover
+cover_limit
+
+[options]
+sequence: mode prove
+target: mode prove
+replay: mode prove
+escalate: mode prove
+unwind: mode prove
+restore: mode prove
+cover: mode cover
+cover: depth 120
+cover_limit: mode cover
+cover_limit: depth 40
+
+[engines]
+sequence: abc pdr
+target: abc pdr
+replay: abc pdr
+escalate: abc pdr
+unwind: abc pdr
+restore: abc pdr
+cover: smtbmc yices
+cover_limit: smtbmc yices
+
+[script]
+sequence: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=0 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+target: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=5 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+replay: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=6 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+escalate: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=1 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+unwind: read_slang -I . -G PROOF=2 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+restore: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=3 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+cover: read_slang -I . -G PROOF=4 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+cover_limit: read_slang -I . -G PROOF=4 -G LOG_ERRORS=1 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+prep -top cw_recovery_formal
+opt_dff
+dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE
+opt_dff
+opt_clean
+
+[files]
+cw_recovery_formal.sv
+cw_ram_sp_flip.sv
+../../rtl/recovery/cw_recovery.v
+../../rtl/recovery/cw_ckpt.v
+../../rtl/recovery/cw_ckpt_shadow.v
+../../rtl/recovery/cw_ckpt_csr.v
+../../rtl/recovery/cw_undo_log.v
+../../rtl/recovery/cw_replay_log.v
+../../rtl/recovery/cw_rb_ctl.v
+../../rtl/common/cw_secded_enc.v
+../../rtl/common/cw_secded_dec.v
+../../rtl/include/cw_params.vh
+../../rtl/include/cw_arch.vh
+../../rtl/include/cw_tcm_defs.vh
+../../rtl/include/cw_recovery.vh
