@@ -1,5 +1,6 @@
 module cw_rb_ctl_chk #(
-    parameter COUNT_W = 10
+    parameter COUNT_W = 10,
+    parameter LIMIT   = 400
 ) (
     input wire clk,
     input wire rst_n,
@@ -78,7 +79,7 @@ module cw_rb_ctl_chk #(
   a_recovery_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       stat_recovery_valid |-> (stat_recovery_cycles != 32'd0) &&
-      (stat_recovery_cycles <= CW_RB_LIMIT));
+      (stat_recovery_cycles <= LIMIT));
   a_rollback_status :
   assert property (@(posedge clk) disable iff (!rst_n) stat_rollback |-> rb_halt || !cmp_mask);
 
@@ -106,7 +107,8 @@ module cw_rb_ctl_chk #(
 endmodule
 
 bind cw_rb_ctl cw_rb_ctl_chk #(
-    .COUNT_W(CW_RB_COUNT_W)
+    .COUNT_W(COUNT_W),
+    .LIMIT  (LIMIT)
 ) u_rb_ctl_chk (
     .clk(clk),
     .rst_n(rst_n),

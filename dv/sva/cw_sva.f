@@ -16,4 +16,5 @@ dv/sva/cw_undo_log_chk.sv
 dv/sva/cw_replay_log_chk.sv
 dv/sva/cw_rb_ctl_chk.sv
 dv/sva/cw_recovery_chk.sv
+dv/sva/cw_recovery_formal_chk.sv
 dv/sva/cw_cover_chk.sv

@@ -9,6 +9,19 @@ module cw_top_chk (
     main_dmem_req_valid,
     main_dmem_req_region,
     main_ctl_halt,
+    main_imem_req_valid,
+    main_imem_req_ready,
+    main_imem_rsp_valid,
+    main_dmem_req_ready,
+    main_dmem_rsp_valid,
+    check_imem_req_valid,
+    check_imem_req_ready,
+    check_imem_rsp_valid,
+    check_dmem_req_valid,
+    check_dmem_req_ready,
+    check_dmem_rsp_valid,
+    rb_flush,
+    check_ctl_flush,
     rb_halt,
     stat_rollback,
     core_parked,
@@ -53,6 +66,19 @@ module cw_top_chk (
   input wire main_dmem_req_valid;
   input wire [CW_ADDR_W-CW_TCM_OFFSET_W-1:0] main_dmem_req_region;
   input wire main_ctl_halt;
+  input wire main_imem_req_valid;
+  input wire main_imem_req_ready;
+  input wire main_imem_rsp_valid;
+  input wire main_dmem_req_ready;
+  input wire main_dmem_rsp_valid;
+  input wire check_imem_req_valid;
+  input wire check_imem_req_ready;
+  input wire check_imem_rsp_valid;
+  input wire check_dmem_req_valid;
+  input wire check_dmem_req_ready;
+  input wire check_dmem_rsp_valid;
+  input wire rb_flush;
+  input wire check_ctl_flush;
   input wire rb_halt;
   input wire stat_rollback;
   input wire core_parked;
@@ -114,6 +140,44 @@ module cw_top_chk (
   end
 
   assign chk_passed = chk_passed_q || (chk_presented_q && (chk_age_q == AGE_ALARM) && chk_armed_q && !cmp_alarm);
+
+  // tcm accesses accepted and not yet answered, for each port of each core
+  localparam OPEN_W = 3;
+  localparam [OPEN_W-1:0] OPEN_ONE = 1;
+
+  reg [OPEN_W-1:0] chk_main_fetch_open_q;
+  reg [OPEN_W-1:0] chk_main_data_open_q;
+  reg [OPEN_W-1:0] chk_check_fetch_open_q;
+  reg [OPEN_W-1:0] chk_check_data_open_q;
+  wire [OPEN_W-1:0] chk_main_fetch_open = chk_main_fetch_open_q +
+      (main_imem_req_valid && main_imem_req_ready ? OPEN_ONE : '0) - (main_imem_rsp_valid ? OPEN_ONE : '0);
+  wire [OPEN_W-1:0] chk_main_data_open = chk_main_data_open_q +
+      (main_dmem_req_valid && main_dmem_req_ready ? OPEN_ONE : '0) - (main_dmem_rsp_valid ? OPEN_ONE : '0);
+  wire [OPEN_W-1:0] chk_check_fetch_open = chk_check_fetch_open_q +
+      (check_imem_req_valid && check_imem_req_ready ? OPEN_ONE : '0) - (check_imem_rsp_valid ? OPEN_ONE : '0);
+  wire [OPEN_W-1:0] chk_check_data_open = chk_check_data_open_q +
+      (check_dmem_req_valid && check_dmem_req_ready ? OPEN_ONE : '0) - (check_dmem_rsp_valid ? OPEN_ONE : '0);
+
+  always @(posedge clk or negedge func_rst_n) begin
+    if (!func_rst_n) begin
+      chk_main_fetch_open_q  <= '0;
+      chk_main_data_open_q   <= '0;
+      chk_check_fetch_open_q <= '0;
+      chk_check_data_open_q  <= '0;
+    end else begin
+      chk_main_fetch_open_q  <= chk_main_fetch_open;
+      chk_main_data_open_q   <= chk_main_data_open;
+      chk_check_fetch_open_q <= chk_check_fetch_open;
+      chk_check_data_open_q  <= chk_check_data_open;
+    end
+  end
+
+  // the rollback flush goes out with no tcm access of either core outstanding, because the
+  // forced flush after seven halted cycles does not wait for one
+  a_flush_tcm_idle :
+  assert property (@(posedge clk) disable iff (!func_rst_n || cfg_split)
+      !(rb_flush && ((chk_main_fetch_open != '0) || (chk_main_data_open != '0))) &&
+      !(check_ctl_flush && ((chk_check_fetch_open != '0) || (chk_check_data_open != '0))));
 
   // nothing leaves the island before its compare has passed
   a_ar_after_compare :
@@ -226,6 +290,19 @@ bind cw_dcls_top cw_top_chk u_top_chk (
     .main_dmem_req_valid (main_dmem_req_valid),
     .main_dmem_req_region(main_dmem_req_addr[CW_ADDR_W-1:CW_TCM_OFFSET_W]),
     .main_ctl_halt       (main_ctl_halt),
+    .main_imem_req_valid (main_imem_req_valid),
+    .main_imem_req_ready (main_imem_req_ready),
+    .main_imem_rsp_valid (main_imem_rsp_valid),
+    .main_dmem_req_ready (main_dmem_req_ready),
+    .main_dmem_rsp_valid (main_dmem_rsp_valid),
+    .check_imem_req_valid(u_pair.check_imem_req_valid),
+    .check_imem_req_ready(u_pair.check_imem_req_ready),
+    .check_imem_rsp_valid(u_pair.check_imem_rsp_valid),
+    .check_dmem_req_valid(u_pair.check_dmem_req_valid),
+    .check_dmem_req_ready(u_pair.check_dmem_req_ready),
+    .check_dmem_rsp_valid(u_pair.check_dmem_rsp_valid),
+    .rb_flush            (rb_flush),
+    .check_ctl_flush     (u_pair.check_ctl_flush),
     .rb_halt             (rb_halt),
     .stat_rollback       (stat_rollback),
     .core_parked         (core_parked),

@@ -1,0 +1,623 @@
+module cw_recovery_formal_chk (
+    clk,
+    rst_n,
+    cfg_active,
+    cfg_boot_addr,
+    safe_state,
+    cmp_alarm,
+    cmp_mask,
+    main_ret_valid,
+    main_ret_step,
+    main_ckpt_tap_valid,
+    main_ckpt_tap_data,
+    rb_halt,
+    rb_flush,
+    rb_replay_active,
+    rb_restore_valid,
+    rb_restore_index,
+    rb_restore_code,
+    rst_index,
+    restore_uncorr_main,
+    restore_uncorr_check,
+    gate_replay_arm,
+    gate_replay_armed,
+    gate_replay_mismatch,
+    gate_rec_double,
+    undo_valid,
+    undo_addr,
+    undo_data,
+    unwind_valid,
+    unwind_addr,
+    unwind_data,
+    unwind_ready,
+    flt_escalated,
+    flt_rb_window,
+    flt_rb_limit,
+    flt_rb_mismatch,
+    flt_log_uncorr,
+    rb_start,
+    vfy_valid,
+    vfy_step,
+    vfy_trap,
+    vfy_rd,
+    vfy_rd_we,
+    vfy_rd_data,
+    vfy_event,
+    valid_pulse,
+    valid_step,
+    target_step,
+    target_undo,
+    target_newest,
+    tap_write,
+    tap_buffer,
+    core_ckpt_req,
+    unwind_start,
+    unwind_done,
+    unwind_to,
+    restore_done,
+    replay_start,
+    replay_end,
+    replay_horizon,
+    replay_remain,
+    replay_lost,
+    undo_write,
+    undo_head,
+    undo_busy,
+    undo_err_uncorr,
+    replay_err_uncorr,
+    replay_mismatch,
+    esc_limit
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_arch.vh"
+  `include "cw_tcm_defs.vh"
+  `include "cw_recovery.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter UNDO_DEPTH = CW_UNDO_DEPTH;
+  parameter UNDO_POS_W = CW_UNDO_POS_W;
+  parameter REPLAY_POS_W = CW_REPLAY_POS_W;
+  parameter LIMIT = CW_RB_LIMIT;
+  parameter COUNT_W = CW_RB_COUNT_W;
+
+  localparam UNDO_INDEX_W = UNDO_POS_W - 1;
+  localparam TAP_STEP_WORD = CW_ARCH_STEP - CW_ARCH_MODE + 1;
+  localparam [CW_STEP_W-1:0] STEP_ONE = 1;
+  localparam [UNDO_POS_W-1:0] UNDO_ONE = 1;
+  localparam [REPLAY_POS_W-1:0] REPLAY_ONE = 1;
+  localparam [CW_ARCH_IDX_W:0] WORDS = CW_ARCH_WORDS;
+  localparam [COUNT_W-1:0] COUNT_LIMIT = LIMIT;
+  localparam AGE_W = 2;
+  localparam [AGE_W-1:0] AGE_VALIDATE = 2'd3;
+  localparam [CW_XLEN-1:0] RESET_MODE = {{(CW_XLEN - CW_MODE_PRIV_W) {1'b0}}, CW_PRIV_M};
+  localparam [CW_XLEN-1:0] RESET_MSTATUS = 64'h0000_0002_0000_0000;
+  localparam [CW_XLEN-1:0] RESET_DCSR = 64'h0000_0000_4000_0003;
+
+  input wire clk;
+  // disable iff reads the reset as a level
+  /* verilator lint_off SYNCASYNCNET */
+  input wire rst_n;
+  input wire cfg_active;
+  /* verilator lint_on SYNCASYNCNET */
+  input wire [CW_ADDR_W-1:0] cfg_boot_addr;
+  input wire safe_state;
+  input wire cmp_alarm;
+  input wire cmp_mask;
+  input wire main_ret_valid;
+  input wire [CW_STEP_W-1:0] main_ret_step;
+  input wire main_ckpt_tap_valid;
+  input wire [CW_TAP_W-1:0] main_ckpt_tap_data;
+  input wire rb_halt;
+  input wire rb_flush;
+  input wire rb_replay_active;
+  input wire rb_restore_valid;
+  input wire [CW_ARCH_IDX_W-1:0] rb_restore_index;
+  input wire [CW_RESTORE_CODE_W-1:0] rb_restore_code;
+  input wire [CW_ARCH_IDX_W-1:0] rst_index;
+  input wire restore_uncorr_main;
+  input wire restore_uncorr_check;
+  input wire gate_replay_arm;
+  input wire gate_replay_armed;
+  input wire gate_replay_mismatch;
+  input wire gate_rec_double;
+  input wire undo_valid;
+  input wire [CW_TCM_WORD_ADDR_W-1:0] undo_addr;
+  input wire [CW_TCM_DATA_W-1:0] undo_data;
+  input wire unwind_valid;
+  input wire [CW_TCM_WORD_ADDR_W-1:0] unwind_addr;
+  input wire [CW_TCM_DATA_W-1:0] unwind_data;
+  input wire unwind_ready;
+  input wire flt_escalated;
+  input wire flt_rb_window;
+  input wire flt_rb_limit;
+  input wire flt_rb_mismatch;
+  input wire flt_log_uncorr;
+  input wire rb_start;
+  input wire vfy_valid;
+  input wire [CW_STEP_W-1:0] vfy_step;
+  input wire vfy_trap;
+  input wire [CW_REG_IDX_W-1:0] vfy_rd;
+  input wire vfy_rd_we;
+  input wire [CW_XLEN-1:0] vfy_rd_data;
+  input wire vfy_event;
+  input wire valid_pulse;
+  input wire [CW_STEP_W-1:0] valid_step;
+  input wire [CW_STEP_W-1:0] target_step;
+  input wire [UNDO_POS_W-1:0] target_undo;
+  input wire target_newest;
+  input wire tap_write;
+  input wire tap_buffer;
+  input wire core_ckpt_req;
+  input wire unwind_start;
+  input wire unwind_done;
+  input wire [UNDO_POS_W-1:0] unwind_to;
+  input wire restore_done;
+  input wire replay_start;
+  input wire replay_end;
+  input wire [CW_STEP_W-1:0] replay_horizon;
+  input wire [REPLAY_POS_W-1:0] replay_remain;
+  input wire replay_lost;
+  input wire undo_write;
+  input wire [UNDO_POS_W-1:0] undo_head;
+  input wire undo_busy;
+  input wire undo_err_uncorr;
+  input wire replay_err_uncorr;
+  input wire replay_mismatch;
+  input wire esc_limit;
+
+  // rollback phases seen from the ports
+  reg chk_seq_q;
+  reg chk_flushed_q;
+  reg chk_unwind_started_q;
+  reg chk_unwind_ended_q;
+  reg chk_restore_ended_q;
+  reg chk_replay_started_q;
+  reg [CW_ARCH_IDX_W:0] chk_words_q;
+  reg chk_window_q;
+  reg chk_retired_q;
+  reg chk_stopped_q;
+  reg chk_safe_stop_q;
+  reg chk_mask_q;
+  reg chk_arm_q;
+  reg [COUNT_W-1:0] chk_halt_count_q;
+  reg [CW_STEP_W-1:0] chk_horizon_live_q;
+  reg [CW_STEP_W-1:0] chk_horizon_q;
+  reg [REPLAY_POS_W-1:0] chk_events_q;
+  reg [REPLAY_POS_W-1:0] chk_events_at_alarm_q;
+  reg chk_at_horizon_q;
+  reg [1:0] chk_flat_q;
+  wire chk_resume = chk_seq_q && !rb_halt;
+  wire chk_busy = chk_seq_q || chk_window_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_seq_q <= 1'b0;
+      chk_flushed_q <= 1'b0;
+      chk_unwind_started_q <= 1'b0;
+      chk_unwind_ended_q <= 1'b0;
+      chk_restore_ended_q <= 1'b0;
+      chk_replay_started_q <= 1'b0;
+      chk_words_q <= '0;
+      chk_window_q <= 1'b0;
+      chk_retired_q <= 1'b0;
+      chk_stopped_q <= 1'b0;
+      chk_safe_stop_q <= 1'b0;
+      chk_mask_q <= 1'b0;
+      chk_arm_q <= 1'b0;
+      chk_at_horizon_q <= 1'b0;
+      chk_flat_q <= 2'b00;
+      chk_halt_count_q <= '0;
+      chk_horizon_live_q <= '0;
+      chk_horizon_q <= '0;
+      chk_events_q <= '0;
+      chk_events_at_alarm_q <= '0;
+    end else begin
+      chk_mask_q <= cmp_mask;
+      chk_arm_q <= gate_replay_arm;
+      chk_at_horizon_q <= rb_replay_active && main_ret_valid && (main_ret_step + STEP_ONE == chk_horizon_q);
+      chk_flat_q <= {chk_flat_q[0], replay_start && (target_step >= chk_horizon_q)};
+      if (rb_start) begin
+        chk_seq_q <= 1'b1;
+        chk_flushed_q <= 1'b0;
+        chk_unwind_started_q <= 1'b0;
+        chk_unwind_ended_q <= 1'b0;
+        chk_restore_ended_q <= 1'b0;
+        chk_replay_started_q <= 1'b0;
+        chk_words_q <= '0;
+        chk_halt_count_q <= '0;
+        chk_horizon_q <= chk_horizon_live_q;
+        chk_events_at_alarm_q <= chk_events_q;
+      end else if (chk_resume) begin
+        chk_seq_q <= 1'b0;
+        chk_window_q <= 1'b1;
+        chk_retired_q <= 1'b0;
+      end else begin
+        if (chk_seq_q && (chk_halt_count_q != {COUNT_W{1'b1}})) begin
+          chk_halt_count_q <= chk_halt_count_q + 1'b1;
+        end
+        chk_flushed_q <= chk_flushed_q || rb_flush;
+        chk_unwind_started_q <= chk_unwind_started_q || unwind_start;
+        chk_unwind_ended_q <= chk_unwind_ended_q || unwind_done;
+        chk_restore_ended_q <= chk_restore_ended_q || restore_done;
+        chk_replay_started_q <= chk_replay_started_q || replay_start;
+        if (rb_restore_valid) begin
+          chk_words_q <= chk_words_q + 1'b1;
+        end
+      end
+      if (chk_window_q && main_ret_valid) begin
+        chk_retired_q <= 1'b1;
+      end
+      if (chk_window_q && chk_retired_q && valid_pulse && (valid_step >= chk_horizon_q)) begin
+        chk_window_q <= 1'b0;
+      end
+      chk_stopped_q   <= chk_stopped_q || flt_escalated;
+      chk_safe_stop_q <= chk_safe_stop_q || (safe_state && (chk_busy || rb_start));
+      if (vfy_valid) begin
+        chk_horizon_live_q <= vfy_step + STEP_ONE;
+      end
+      if (valid_pulse) begin
+        chk_events_q <= '0;
+      end else if (vfy_event) begin
+        chk_events_q <= chk_events_q + REPLAY_ONE;
+      end
+    end
+  end
+
+  // checkpoint model
+  reg chk_req_out_q;
+  reg chk_pend_q;
+  reg [AGE_W-1:0] chk_pend_age_q;
+  reg [CW_STEP_W-1:0] chk_pend_step_q;
+  reg [UNDO_POS_W-1:0] chk_pend_undo_q;
+  reg [CW_STEP_W-1:0] chk_tgt_step_q;
+  reg [UNDO_POS_W-1:0] chk_tgt_undo_q;
+  reg chk_tgt_buffer_q;
+  reg [UNDO_POS_W-1:0] chk_head_q;
+  wire [UNDO_POS_W-1:0] chk_head = chk_head_q + {{(UNDO_POS_W - 1) {1'b0}}, undo_valid && cfg_active};
+  wire [CW_STEP_W-1:0] chk_tap_step = main_ckpt_tap_data[TAP_STEP_WORD*CW_XLEN+:CW_XLEN];
+  wire chk_tap_taken = main_ckpt_tap_valid && chk_req_out_q && !rb_start;
+  wire chk_tap_new = chk_tap_taken && (chk_tap_step != chk_tgt_step_q) && !cmp_alarm;
+  wire chk_validate = chk_pend_q && (chk_pend_age_q == AGE_VALIDATE) && !cmp_alarm && !rb_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_req_out_q <= 1'b0;
+      chk_pend_q <= 1'b0;
+      chk_pend_age_q <= '0;
+      chk_pend_step_q <= '0;
+      chk_pend_undo_q <= '0;
+      chk_tgt_step_q <= '0;
+      chk_tgt_undo_q <= '0;
+      chk_tgt_buffer_q <= 1'b0;
+      chk_head_q <= '0;
+    end else begin
+      if (main_ckpt_tap_valid || rb_start) begin
+        chk_req_out_q <= 1'b0;
+      end else if (core_ckpt_req) begin
+        chk_req_out_q <= 1'b1;
+      end
+      if (rb_start) begin
+        chk_pend_q <= 1'b0;
+      end else if (chk_tap_new) begin
+        chk_pend_q <= 1'b1;
+        chk_pend_age_q <= '0;
+        chk_pend_step_q <= chk_tap_step;
+        chk_pend_undo_q <= chk_head;
+      end else if (chk_pend_q) begin
+        chk_pend_q <= !cmp_alarm && (chk_pend_age_q != AGE_VALIDATE);
+        chk_pend_age_q <= chk_pend_age_q + 1'b1;
+      end
+      if (chk_validate) begin
+        chk_tgt_step_q   <= chk_pend_step_q;
+        chk_tgt_undo_q   <= chk_pend_undo_q;
+        chk_tgt_buffer_q <= !chk_tgt_buffer_q;
+      end
+      chk_head_q <= unwind_start ? chk_tgt_undo_q : chk_head;
+    end
+  end
+
+  // undo entries by position, and the unwind walk
+  reg [CW_TCM_WORD_ADDR_W-1:0] chk_entry_addr[0:UNDO_DEPTH-1];
+  reg [CW_TCM_DATA_W-1:0] chk_entry_data[0:UNDO_DEPTH-1];
+  reg chk_unwinding_q;
+  reg [UNDO_POS_W-1:0] chk_unwind_pos_q;
+  reg [UNDO_POS_W-1:0] chk_unwind_end_q;
+  wire chk_unwind_write = unwind_valid && unwind_ready;
+  wire [UNDO_POS_W-1:0] chk_unwind_next = chk_unwind_pos_q - UNDO_ONE;
+  wire [UNDO_INDEX_W-1:0] chk_unwind_index = chk_unwind_next[UNDO_INDEX_W-1:0];
+
+  always @(posedge clk) begin
+    if (undo_valid && cfg_active) begin
+      chk_entry_addr[chk_head_q[UNDO_INDEX_W-1:0]] <= undo_addr;
+      chk_entry_data[chk_head_q[UNDO_INDEX_W-1:0]] <= undo_data;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_unwinding_q  <= 1'b0;
+      chk_unwind_pos_q <= '0;
+      chk_unwind_end_q <= '0;
+    end else if (unwind_start) begin
+      chk_unwinding_q  <= 1'b1;
+      chk_unwind_pos_q <= chk_head_q;
+      chk_unwind_end_q <= chk_tgt_undo_q;
+    end else begin
+      if (chk_unwind_write) begin
+        chk_unwind_pos_q <= chk_unwind_next;
+      end
+      if (unwind_done) begin
+        chk_unwinding_q <= 1'b0;
+      end
+    end
+  end
+
+  // restore words: both buffers, and the checkpoint and current views of every register
+  reg [CW_XLEN-1:0] chk_buffer[0:1][0:CW_TAP_WORDS-1];
+  reg chk_image_q;
+  reg [CW_XLEN-1:0] chk_gpr_ckpt[1:31];
+  reg [CW_XLEN-1:0] chk_gpr_live[1:31];
+  reg [CW_RESTORE_CODE_W-1:0] chk_expect_code_q;
+  reg [CW_XLEN-1:0] chk_expect_value;
+  wire [CW_TCM_CHECK_W-1:0] chk_expect_check;
+  wire chk_gpr_write = vfy_valid && vfy_rd_we && !vfy_trap && (vfy_rd != 5'd0);
+  integer chk_word;
+
+  always @(*) begin
+    if ((rst_index >= CW_ARCH_GPR_FIRST) && (rst_index <= CW_ARCH_GPR_LAST)) begin
+      chk_expect_value = chk_gpr_ckpt[rst_index[CW_REG_IDX_W-1:0]];
+    end else if (chk_image_q && !chk_tgt_buffer_q) begin
+      case (rst_index)
+        CW_ARCH_PC: chk_expect_value = {{(CW_XLEN - CW_ADDR_W) {1'b0}}, cfg_boot_addr};
+        CW_ARCH_MODE: chk_expect_value = RESET_MODE;
+        CW_ARCH_MSTATUS: chk_expect_value = RESET_MSTATUS;
+        CW_ARCH_DCSR: chk_expect_value = RESET_DCSR;
+        default: chk_expect_value = '0;
+      endcase
+    end else if (rst_index == CW_ARCH_PC) begin
+      chk_expect_value = chk_buffer[chk_tgt_buffer_q][0];
+    end else begin
+      chk_expect_value = chk_buffer[chk_tgt_buffer_q][rst_index-CW_ARCH_MODE+1];
+    end
+  end
+
+  cw_secded_enc #(
+      .ADDR_W(CW_ARCH_IDX_W)
+  ) u_chk_enc (
+      .enc_data (chk_expect_value),
+      .enc_addr (rst_index),
+      .enc_check(chk_expect_check)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_image_q <= 1'b1;
+      for (chk_word = 1; chk_word < 32; chk_word = chk_word + 1) begin
+        chk_gpr_ckpt[chk_word] <= '0;
+        chk_gpr_live[chk_word] <= '0;
+      end
+    end else begin
+      if (main_ckpt_tap_valid && !chk_pend_q && !chk_tgt_buffer_q) begin
+        chk_image_q <= 1'b0;
+      end
+      for (chk_word = 1; chk_word < 32; chk_word = chk_word + 1) begin
+        if (restore_done) begin
+          chk_gpr_live[chk_word] <= chk_gpr_ckpt[chk_word];
+        end else if (chk_gpr_write && (vfy_rd == chk_word[CW_REG_IDX_W-1:0])) begin
+          chk_gpr_live[chk_word] <= vfy_rd_data;
+        end
+        if (chk_validate) begin
+          chk_gpr_ckpt[chk_word] <= (chk_gpr_write && (vfy_rd == chk_word[CW_REG_IDX_W-1:0])) ? vfy_rd_data :
+              chk_gpr_live[chk_word];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    chk_expect_code_q <= {chk_expect_check, chk_expect_value};
+    if (main_ckpt_tap_valid && !chk_pend_q) begin
+      for (chk_word = 0; chk_word < CW_TAP_WORDS; chk_word = chk_word + 1) begin
+        chk_buffer[!chk_tgt_buffer_q][chk_word] <= main_ckpt_tap_data[chk_word*CW_XLEN+:CW_XLEN];
+      end
+    end
+  end
+
+  // escalation causes, each in a cycle of a rollback that has not stopped
+  wire chk_live = chk_busy && !chk_stopped_q && !chk_safe_stop_q && !flt_escalated;
+  wire chk_record_uncorr = gate_rec_double && (gate_replay_armed || chk_arm_q);
+  wire chk_cause_window = chk_live && cmp_alarm && !chk_mask_q;
+  wire chk_cause_uncorr = chk_live && (undo_err_uncorr || replay_err_uncorr ||
+      restore_uncorr_main || restore_uncorr_check || chk_record_uncorr);
+  wire chk_cause_mismatch = chk_live && (replay_mismatch ||
+      (gate_replay_mismatch && !chk_record_uncorr) || (main_ret_valid && gate_replay_armed));
+  wire chk_cause_any = chk_cause_window || chk_cause_uncorr || chk_cause_mismatch || esc_limit;
+
+  // halt, mask and the order of the steps
+  a_start_on_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_start |-> cmp_alarm && rb_halt && cmp_mask);
+  a_alarm_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      cmp_alarm && !chk_busy && !safe_state && !chk_stopped_q && !chk_safe_stop_q |-> rb_start);
+  a_halt_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_halt |-> cmp_mask);
+  a_halt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_seq_q && !(chk_unwind_ended_q && chk_restore_ended_q && chk_replay_started_q) |-> rb_halt);
+  a_flush_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_flush |-> chk_seq_q && !chk_flushed_q);
+  a_unwind_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unwind_start |-> chk_seq_q && chk_flushed_q && !chk_unwind_started_q);
+  a_restore_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_restore_valid |-> chk_seq_q && chk_flushed_q);
+  a_restore_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_restore_valid |-> {1'b0, rb_restore_index} == chk_words_q);
+  a_restore_all :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_done |-> chk_words_q == WORDS);
+  a_replay_after_restore :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_start |-> chk_restore_ended_q && chk_unwind_ended_q);
+  a_unwind_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unwind_done |-> chk_unwind_started_q && !chk_unwind_ended_q);
+
+  // target selection
+  a_validate :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) valid_pulse == chk_validate);
+  a_target_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) target_step == chk_tgt_step_q);
+  a_target_undo :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) target_undo == chk_tgt_undo_q);
+  a_target_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) target_newest == chk_tgt_buffer_q);
+  a_tap_other_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      tap_write |-> tap_buffer != chk_tgt_buffer_q);
+  a_unwind_to_target :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_start |-> unwind_to == chk_tgt_undo_q);
+
+  // replay from the target to the horizon
+  a_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_seq_q |-> replay_horizon == chk_horizon_q);
+  a_replay_from :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_seq_q && chk_replay_started_q && rb_replay_active |-> replay_remain == chk_events_at_alarm_q);
+  a_replay_end_at_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_end |-> chk_at_horizon_q || chk_flat_q[1]);
+  a_replay_before_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_replay_active && main_ret_valid |-> main_ret_step < chk_horizon_q);
+  a_replay_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_replay_active |-> chk_window_q || chk_seq_q);
+
+  // unwind writes
+  a_unwind_only :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_valid |-> chk_unwinding_q);
+  a_unwind_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_unwind_write |-> chk_unwind_pos_q != chk_unwind_end_q);
+  a_unwind_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_unwind_write |-> unwind_addr == chk_entry_addr[chk_unwind_index] &&
+      unwind_data == chk_entry_data[chk_unwind_index]);
+  a_unwind_all :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_done |-> chk_unwind_pos_q == chk_unwind_end_q);
+  a_unwind_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_unwinding_q && chk_unwind_write && (chk_unwind_next != chk_unwind_end_q) |=> unwind_valid);
+
+  // restore data
+  a_restore_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_restore_valid |-> rb_restore_code == chk_expect_code_q);
+
+  // escalation
+  a_window_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_cause_window |=> flt_escalated && flt_rb_window);
+  a_uncorr_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_cause_uncorr |=> flt_escalated && flt_log_uncorr);
+  a_mismatch_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_cause_mismatch |=> flt_escalated && flt_rb_mismatch);
+  a_escalation_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_escalated || flt_rb_limit |-> $past(
+      chk_cause_any
+  ));
+  a_stopped_halted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_stopped_q |-> rb_halt && cmp_mask && !rb_replay_active && !rb_restore_valid && !replay_start &&
+      !rb_flush);
+
+  // progress and the logs
+  a_halt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_seq_q && !chk_stopped_q && !chk_safe_stop_q && !flt_escalated |-> chk_halt_count_q <= COUNT_LIMIT);
+  a_undo_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) undo_valid && cfg_active |-> undo_write);
+  a_undo_head :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) !undo_busy |-> undo_head == chk_head_q);
+  a_replay_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !replay_lost);
+
+endmodule
+
+bind cw_recovery cw_recovery_formal_chk #(
+    .UNDO_DEPTH  (UNDO_DEPTH),
+    .UNDO_POS_W  (UNDO_POS_W),
+    .REPLAY_POS_W(REPLAY_POS_W),
+    .LIMIT       (RB_LIMIT),
+    .COUNT_W     (RB_COUNT_W)
+) u_recovery_formal_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_active          (cfg_active),
+    .cfg_boot_addr       (cfg_boot_addr),
+    .safe_state          (safe_state),
+    .cmp_alarm           (cmp_alarm),
+    .cmp_mask            (cmp_mask),
+    .main_ret_valid      (main_ret_valid),
+    .main_ret_step       (main_ret_step),
+    .main_ckpt_tap_valid (main_ckpt_tap_valid),
+    .main_ckpt_tap_data  (main_ckpt_tap_data),
+    .rb_halt             (rb_halt),
+    .rb_flush            (rb_flush),
+    .rb_replay_active    (rb_replay_active),
+    .rb_restore_valid    (rb_restore_valid),
+    .rb_restore_index    (rb_restore_index),
+    .rb_restore_code     (rb_restore_code),
+    .rst_index           (rst_index),
+    .restore_uncorr_main (restore_uncorr_main),
+    .restore_uncorr_check(restore_uncorr_check),
+    .gate_replay_arm     (gate_replay_arm),
+    .gate_replay_armed   (gate_replay_armed),
+    .gate_replay_mismatch(gate_replay_mismatch),
+    .gate_rec_double     (gate_rec_double),
+    .undo_valid          (undo_valid),
+    .undo_addr           (undo_addr),
+    .undo_data           (undo_data),
+    .unwind_valid        (unwind_valid),
+    .unwind_addr         (unwind_addr),
+    .unwind_data         (unwind_data),
+    .unwind_ready        (unwind_ready),
+    .flt_escalated       (flt_escalated),
+    .flt_rb_window       (flt_rb_window),
+    .flt_rb_limit        (flt_rb_limit),
+    .flt_rb_mismatch     (flt_rb_mismatch),
+    .flt_log_uncorr      (flt_log_uncorr),
+    .rb_start            (rb_start),
+    .vfy_valid           (vfy_valid),
+    .vfy_step            (vfy_step_q),
+    .vfy_trap            (vfy_trap),
+    .vfy_rd              (vfy_rd_q),
+    .vfy_rd_we           (vfy_rd_we_q),
+    .vfy_rd_data         (vfy_rd_data_q),
+    .vfy_event           (u_replay.vfy_event),
+    .valid_pulse         (valid_pulse),
+    .valid_step          (valid_step),
+    .target_step         (target_step),
+    .target_undo         (target_undo),
+    .target_newest       (u_ckpt.newest_q),
+    .tap_write           (u_ckpt.tap_write),
+    .tap_buffer          (u_ckpt.tap_buffer),
+    .core_ckpt_req       (rb_ckpt_req),
+    .unwind_start        (unwind_start),
+    .unwind_done         (unwind_done),
+    .unwind_to           (unwind_to),
+    .restore_done        (restore_done),
+    .replay_start        (replay_start),
+    .replay_end          (replay_end),
+    .replay_horizon      (replay_horizon),
+    .replay_remain       (u_replay.remain_q),
+    .replay_lost         (u_replay.lost),
+    .undo_write          (u_undo.app_write),
+    .undo_head           (u_undo.head_q),
+    .undo_busy           (u_undo.busy_q),
+    .undo_err_uncorr     (undo_err_uncorr),
+    .replay_err_uncorr   (replay_err_uncorr),
+    .replay_mismatch     (replay_mismatch),
+    .esc_limit           (u_rb_ctl.esc_limit)
+);
