@@ -2,6 +2,7 @@ module cw_gate_formal (
     clk,
     rst_n,
     cfg_bus_timeout,
+    cfg_split,
     cmp_armed,
     cmp_alarm,
     gate_drop,
@@ -13,6 +14,10 @@ module cw_gate_formal (
     dev_req_priv,
     gate_ckpt_done,
     gate_ckpt_tag,
+    gate_replay_arm,
+    gate_replay_tag,
+    gate_rec_retire,
+    fault_sel,
     reg_req_ready,
     reg_rsp_valid,
     reg_rsp_rdata,
@@ -31,11 +36,19 @@ module cw_gate_formal (
   parameter TIMEOUT_MAX = 5;
   parameter PROOF = 0;
   parameter CORE_HOLDS = 1;
+  parameter FAULTS = 0;
+  parameter RECORD_PART = 1;
 
   localparam PROOF_SAFETY = 0;
   localparam PROOF_PROGRESS = 1;
   localparam PROOF_REPORT = 2;
-  localparam TAG_W = 1;
+  localparam PROOF_RECORD = 3;
+  localparam PROOF_CODE = 4;
+  localparam PART_STORED = 0;
+  localparam PART_REPLAY = 1;
+  localparam PART_CODE = 2;
+  localparam TAG_W = 2;
+  localparam FAULT_W = 8;
   localparam TIMER_W = 32;
   localparam REG_DATA_W = 32;
   localparam AGE_W = 5;
@@ -49,6 +62,7 @@ module cw_gate_formal (
   input wire clk;
   input wire rst_n;
   input wire [TIMER_W-1:0] cfg_bus_timeout;
+  input wire cfg_split;
   input wire cmp_armed;
   input wire cmp_alarm;
   input wire gate_drop;
@@ -60,6 +74,11 @@ module cw_gate_formal (
   input wire dev_req_priv;
   input wire gate_ckpt_done;
   input wire [TAG_W-1:0] gate_ckpt_tag;
+  input wire gate_replay_arm;
+  input wire [TAG_W-1:0] gate_replay_tag;
+  input wire gate_rec_retire;
+  // selects one stored record bit to flip, wired up by cw_gate_faults.tcl in the record task
+  input wire [FAULT_W-1:0] fault_sel;
   input wire reg_req_ready;
   input wire reg_rsp_valid;
   input wire [REG_DATA_W-1:0] reg_rsp_rdata;
@@ -85,15 +104,28 @@ module cw_gate_formal (
   wire mst_req_priv;
   wire gate_timeout;
   wire [CW_ADDR_W-1:0] gate_timeout_addr;
+  wire gate_replay_armed;
+  wire gate_replay_mismatch;
+  wire rec_valid;
+  wire rec_done;
+  wire [CW_ADDR_W-1:0] rec_addr;
+  wire [CW_SIZE_W-1:0] rec_size;
+  wire rec_write;
+  wire [CW_XLEN-1:0] rec_wdata;
+  wire rec_priv;
+  wire [CW_XLEN-1:0] rec_rdata;
+  wire rec_err;
+  wire [TAG_W-1:0] rec_tag;
+  wire rec_single;
+  wire rec_double;
 
-  // the record and its replay port are left open, so they are swept away
   cw_gate #(
       .TAG_W(TAG_W)
   ) u_gate (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_bus_timeout     (cfg_bus_timeout),
-      .cfg_split           (1'b0),
+      .cfg_split           (cfg_split),
       .cmp_armed           (cmp_armed),
       .cmp_alarm           (cmp_alarm),
       .gate_drop           (gate_drop),
@@ -109,26 +141,26 @@ module cw_gate_formal (
       .gate_ckpt_req       (gate_ckpt_req),
       .gate_ckpt_done      (gate_ckpt_done),
       .gate_ckpt_tag       (gate_ckpt_tag),
-      .gate_replay_arm     (1'b0),
-      .gate_replay_tag     ({TAG_W{1'b0}}),
-      .gate_replay_armed   (),
-      .gate_replay_mismatch(),
+      .gate_replay_arm     (gate_replay_arm),
+      .gate_replay_tag     (gate_replay_tag),
+      .gate_replay_armed   (gate_replay_armed),
+      .gate_replay_mismatch(gate_replay_mismatch),
       .gate_ckpt_wait      (),
       .gate_rsp_wait       (),
       .gate_dev_parked     (),
-      .gate_rec_retire     (1'b0),
-      .rec_valid           (),
-      .rec_done            (),
-      .rec_addr            (),
-      .rec_size            (),
-      .rec_write           (),
-      .rec_wdata           (),
-      .rec_priv            (),
-      .rec_rdata           (),
-      .rec_err             (),
-      .rec_tag             (),
-      .rec_single          (),
-      .rec_double          (),
+      .gate_rec_retire     (gate_rec_retire),
+      .rec_valid           (rec_valid),
+      .rec_done            (rec_done),
+      .rec_addr            (rec_addr),
+      .rec_size            (rec_size),
+      .rec_write           (rec_write),
+      .rec_wdata           (rec_wdata),
+      .rec_priv            (rec_priv),
+      .rec_rdata           (rec_rdata),
+      .rec_err             (rec_err),
+      .rec_tag             (rec_tag),
+      .rec_single          (rec_single),
+      .rec_double          (rec_double),
       .reg_req_valid       (reg_req_valid),
       .reg_req_ready       (reg_req_ready),
       .reg_req_addr        (reg_req_addr),
@@ -191,15 +223,22 @@ module cw_gate_formal (
 
   wire live = dev_req_valid && present_q;
   wire [AGE_W-1:0] age = present_q ? age_q : {AGE_W{1'b0}};
-  wire alarm = cmp_alarm || gate_drop;
+  wire alarm = gate_drop || (!cfg_split && cmp_alarm);
   wire in_compare = (age >= COMPARE_AGE);
   wire alarm_early = (present_q && alarm_early_q) || (alarm && !in_compare);
   wire alarm_compare = (present_q && alarm_compare_q) || (alarm && in_compare);
   wire ckpt_pending = (live && ckpt_pending_q) || gate_ckpt_req;
   wire ckpt_valid = (present_q && ckpt_valid_q) || gate_ckpt_done;
   wire compared = dev_req_valid && in_compare && !alarm_compare;
-  wire commit_ok = compared && !alarm_early && (ckpt_valid || (CW_HAS_ROLLBACK == 0));
+  wire commit_ok = (compared || (cfg_split && dev_req_valid)) && !alarm_early &&
+      (ckpt_valid || (CW_HAS_ROLLBACK == 0));
   wire commit_seen = present_q && commit_seen_q;
+
+  // an access presented while the record is armed may be answered from it
+  reg replay_seen_q;
+  reg mismatch_seen_q;
+  wire replay_seen = (present_q && replay_seen_q) || (dev_req_valid && gate_replay_armed);
+  wire mismatch_seen = present_q && (mismatch_seen_q || gate_replay_mismatch);
 
   // progress bounds from the largest timeout in use
   wire [LEFT_W-1:0] timeout_max = (cfg_bus_timeout[LEFT_W-1:0] > timeout_max_q) ?
@@ -265,6 +304,8 @@ module cw_gate_formal (
       issued_q <= 1'b0;
       answered_q <= 1'b0;
       second_q <= 1'b0;
+      replay_seen_q <= 1'b0;
+      mismatch_seen_q <= 1'b0;
       timeout_q <= {LEFT_W{1'b0}};
       timeout_max_q <= {LEFT_W{1'b0}};
     end else begin
@@ -283,6 +324,8 @@ module cw_gate_formal (
       issued_q <= issued;
       answered_q <= dev_rsp_valid;
       second_q <= second_q || (dev_rsp_valid && issued);
+      replay_seen_q <= replay_seen;
+      mismatch_seen_q <= mismatch_seen;
       timeout_q <= cfg_bus_timeout[LEFT_W-1:0];
       timeout_max_q <= timeout_max;
     end
@@ -346,6 +389,234 @@ module cw_gate_formal (
     end
   end
 
+  // record the bench expects, written at each commit that is not answered from the record
+  wire gate_commit = u_gate.gate_commit;
+
+  reg tag_ok_q;
+  reg [TAG_W-1:0] tag_q;
+  reg expect_armed_q;
+  reg replay_commit_q;
+  reg expect_mismatch_q;
+  reg replay_q;
+  reg mismatch_q;
+  reg expect_replay_q;
+  reg [CW_XLEN-1:0] expect_replay_rdata_q;
+  reg expect_replay_err_q;
+  reg fault_seen_q = 1'b0;
+  reg ref_present_q;
+  reg [PAYLOAD_W-1:0] ref_req_q;
+  reg [TAG_W-1:0] ref_tag_q;
+  reg ref_issue_q;
+  reg ref_mst_q;
+  reg ref_reg_q;
+  reg ref_upper_q;
+  reg ref_done_q;
+  reg [CW_XLEN-1:0] ref_rdata_q;
+  reg ref_err_q;
+
+  wire tag_ok = (present_q && tag_ok_q) || gate_ckpt_done;
+  wire [TAG_W-1:0] tag = (present_q && tag_ok_q) ? tag_q : gate_ckpt_tag;
+  wire ref_write = gate_commit && !expect_armed_q;
+  wire ref_mst = ref_mst_q || (ref_issue_q && mst_issue);
+  wire ref_mst_rsp = ref_mst && mst_rsp_valid && !mst_expired;
+  wire ref_mst_expire = ref_mst && mst_last && !mst_rsp_valid;
+  wire ref_reg_rsp = ref_reg_q && reg_rsp_valid;
+  wire ref_err_target = ref_issue_q && !mst_issue && !reg_issue;
+  wire ref_complete = ref_mst_rsp || ref_mst_expire || ref_reg_rsp || ref_err_target;
+  wire [CW_XLEN-1:0] ref_reg_lanes = ref_upper_q ? {reg_rsp_rdata, {REG_DATA_W{1'b0}}} :
+      {{REG_DATA_W{1'b0}}, reg_rsp_rdata};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_ok_q <= 1'b0;
+      tag_q <= {TAG_W{1'b0}};
+      ref_present_q <= 1'b0;
+      ref_req_q <= {PAYLOAD_W{1'b0}};
+      ref_tag_q <= {TAG_W{1'b0}};
+      ref_issue_q <= 1'b0;
+      ref_mst_q <= 1'b0;
+      ref_reg_q <= 1'b0;
+      ref_upper_q <= 1'b0;
+      ref_done_q <= 1'b0;
+      ref_rdata_q <= {CW_XLEN{1'b0}};
+      ref_err_q <= 1'b0;
+    end else begin
+      tag_ok_q <= tag_ok;
+      tag_q <= tag;
+      ref_issue_q <= ref_write;
+      if (ref_write) begin
+        ref_present_q <= 1'b1;
+        ref_req_q <= first;
+        ref_tag_q <= tag;
+        ref_done_q <= 1'b0;
+        ref_rdata_q <= {CW_XLEN{1'b0}};
+        ref_err_q <= 1'b0;
+      end else begin
+        if (gate_rec_retire) begin
+          ref_present_q <= 1'b0;
+        end
+        if (ref_complete) begin
+          ref_done_q <= 1'b1;
+          ref_rdata_q <= ref_reg_rsp ? ref_reg_lanes :
+              (ref_mst_rsp ? mst_rsp_rdata : {CW_XLEN{1'b0}});
+          ref_err_q <= ref_reg_rsp ? reg_rsp_err : (ref_mst_rsp ? mst_rsp_err : 1'b1);
+        end
+      end
+      ref_mst_q <= ref_mst && !ref_mst_rsp && !ref_mst_expire;
+      ref_reg_q <= (ref_reg_q && !reg_rsp_valid) || (ref_issue_q && reg_issue);
+      if (ref_issue_q && reg_issue) begin
+        ref_upper_q <= reg_req_addr[2];
+      end
+    end
+  end
+
+  // the gate reads the record through a registered decode, one cycle behind the stored words
+  reg view_present_q;
+  reg [PAYLOAD_W-1:0] view_req_q;
+  reg [TAG_W-1:0] view_tag_q;
+  reg view_done_q;
+  reg [CW_XLEN-1:0] view_rdata_q;
+  reg view_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_present_q <= 1'b0;
+      view_req_q <= {PAYLOAD_W{1'b0}};
+      view_tag_q <= {TAG_W{1'b0}};
+      view_done_q <= 1'b0;
+      view_rdata_q <= {CW_XLEN{1'b0}};
+      view_err_q <= 1'b0;
+    end else begin
+      view_present_q <= ref_present_q;
+      view_req_q <= ref_req_q;
+      view_tag_q <= ref_tag_q;
+      view_done_q <= ref_done_q;
+      view_rdata_q <= ref_rdata_q;
+      view_err_q <= ref_err_q;
+    end
+  end
+
+  // Lemmas on the stored record words. A check byte is the parity of its word, which the prover
+  // cannot learn as clauses, so it is stated here for every word, and each word is stated equal
+  // to the record of the model.
+  localparam REC_WORD_W = 64;
+  localparam REC_CHECK_W = 8;
+  localparam REC_REQ_W = CW_ADDR_W + CW_SIZE_W + 2 + TAG_W + 1;
+
+  wire stored_present;
+  wire stored_code_ok;
+  wire stored_ok;
+
+  // the record exists only with the rollback path
+  generate
+    if (CW_HAS_ROLLBACK != 0) begin : g_stored
+      assign stored_present = u_gate.g_record.u_rec.rec_present_q;
+      wire [REC_REQ_W-1:0] stored_req = u_gate.g_record.u_rec.rec_req_q;
+      wire [REC_WORD_W-1:0] stored_wdata = u_gate.g_record.u_rec.rec_wdata_q;
+      wire [REC_WORD_W-1:0] stored_rdata = u_gate.g_record.u_rec.rec_rdata_q;
+      wire [1:0] stored_rsp = u_gate.g_record.u_rec.rec_rsp_q;
+      wire [REC_CHECK_W-1:0] stored_req_check;
+      wire [REC_CHECK_W-1:0] stored_wdata_check;
+      wire [REC_CHECK_W-1:0] stored_rdata_check;
+      wire [REC_CHECK_W-1:0] stored_rsp_check;
+
+      cw_secded_enc #(
+          .ADDR_W(2)
+      ) u_code_req (
+          .enc_data ({{(REC_WORD_W - REC_REQ_W) {1'b0}}, stored_req}),
+          .enc_addr (2'd0),
+          .enc_check(stored_req_check)
+      );
+
+      cw_secded_enc #(
+          .ADDR_W(2)
+      ) u_code_wdata (
+          .enc_data (stored_wdata),
+          .enc_addr (2'd1),
+          .enc_check(stored_wdata_check)
+      );
+
+      cw_secded_enc #(
+          .ADDR_W(2)
+      ) u_code_rdata (
+          .enc_data (stored_rdata),
+          .enc_addr (2'd2),
+          .enc_check(stored_rdata_check)
+      );
+
+      cw_secded_enc #(
+          .ADDR_W(2)
+      ) u_code_rsp (
+          .enc_data ({{(REC_WORD_W - 2) {1'b0}}, stored_rsp}),
+          .enc_addr (2'd3),
+          .enc_check(stored_rsp_check)
+      );
+
+      assign stored_code_ok = (u_gate.g_record.u_rec.rec_req_check_q == stored_req_check) &&
+          (u_gate.g_record.u_rec.rec_wdata_check_q == stored_wdata_check) &&
+          (u_gate.g_record.u_rec.rec_rdata_check_q == stored_rdata_check) &&
+          (u_gate.g_record.u_rec.rec_rsp_check_q == stored_rsp_check);
+      assign stored_ok = (stored_req == {1'b1, ref_tag_q, ref_req_q[0], ref_req_q[CW_XLEN+1],
+          ref_req_q[CW_XLEN+2+:CW_SIZE_W], ref_req_q[PAYLOAD_W-1-:CW_ADDR_W]}) &&
+          (stored_wdata == ref_req_q[1+:CW_XLEN]) && (stored_rdata == ref_rdata_q) &&
+          (stored_rsp == {ref_err_q, ref_done_q});
+    end else begin : g_no_stored
+      assign stored_present = 1'b0;
+      assign stored_code_ok = 1'b1;
+      assign stored_ok = 1'b1;
+    end
+  endgenerate
+
+  wire [PAYLOAD_W-1:0] rec_req = {rec_addr, rec_size, rec_write, rec_wdata, rec_priv};
+  wire view_write = view_req_q[CW_XLEN+1];
+  wire view_match = (view_req_q[PAYLOAD_W-1:CW_XLEN+1] == first[PAYLOAD_W-1:CW_XLEN+1]) &&
+      (view_req_q[0] == first[0]) && (!view_write || (view_req_q[CW_XLEN:1] == first[CW_XLEN:1]));
+
+  // replay from the record as the specification states it
+
+  wire replay_commit = gate_commit && expect_armed_q;
+  wire replay = present_q && replay_q;
+  wire mismatch = present_q && mismatch_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_armed_q <= 1'b0;
+      replay_commit_q <= 1'b0;
+      expect_mismatch_q <= 1'b0;
+      replay_q <= 1'b0;
+      mismatch_q <= 1'b0;
+      expect_replay_q <= 1'b0;
+      expect_replay_rdata_q <= {CW_XLEN{1'b0}};
+      expect_replay_err_q <= 1'b0;
+    end else begin
+      if (gate_replay_arm) begin
+        expect_armed_q <= view_present_q && !rec_double && (view_tag_q == gate_replay_tag);
+      end else if (replay_commit) begin
+        expect_armed_q <= 1'b0;
+      end
+      replay_commit_q <= replay_commit;
+      expect_mismatch_q <= (gate_replay_arm && rec_double) ||
+          (replay_commit && (!view_match || !view_present_q || rec_double)) ||
+          (!gate_replay_arm && replay && dev_req_valid && !dev_rsp_valid && rec_double);
+      replay_q <= (replay && !(dev_req_valid && rec_double)) ||
+          (replay_commit && view_match && view_present_q && !rec_double);
+      mismatch_q <= mismatch || (replay_commit && (!view_match || !view_present_q || rec_double));
+      expect_replay_q <= replay && dev_req_valid && !dev_rsp_valid && view_done_q && !rec_double;
+      expect_replay_rdata_q <= view_rdata_q;
+      expect_replay_err_q <= view_err_q;
+    end
+  end
+
+  // neither flop is reset, so a flip can also land during a reset and the mode is seen across it
+  reg split_last_q = 1'b0;
+  reg run_last_q = 1'b0;
+
+  always @(posedge clk) begin
+    fault_seen_q <= fault_seen_q || (fault_sel != {FAULT_W{1'b0}});
+    split_last_q <= cfg_split;
+    run_last_q   <= rst_n;
+  end
+
   // environment
   always @* begin
     if (init_q) begin
@@ -358,9 +629,26 @@ module cw_gate_formal (
       u_ckpt_answers : assume (!gate_ckpt_done || ckpt_pending);
       u_mst_rsp_open : assume (!mst_rsp_valid || mst_accepted_q);
       u_reg_rsp_open : assume (!reg_rsp_valid || reg_accepted_q);
+      u_split_fixed :
+      assume (!run_last_q || (cfg_split == split_last_q) ||
+          (!dev_req_valid && !present_q && !mst_open_q && !reg_open_q));
+      u_arm_halted : assume (!gate_replay_arm || (!dev_req_valid && !present_q && !cfg_split));
+      u_retire_after :
+      assume (!gate_rec_retire ||
+          (!commit_seen && !gate_replay_arm && !gate_replay_armed && !cfg_split));
+    end
+    u_one_fault :
+    assume ((fault_sel == {FAULT_W{1'b0}}) || (!fault_seen_q && (FAULTS != 0)) ||
+        (PROOF == PROOF_CODE));
+    // the stored-word lemmas, proved in their own task without faults, are assumed by the
+    // replay properties
+    if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_REPLAY) && (FAULTS == 0)) begin
+      u_rec_stored_present : assume (stored_present == ref_present_q);
+      u_rec_stored : assume (!ref_present_q || stored_ok);
+      u_rec_stored_code : assume (!stored_present || stored_code_ok);
     end
     if (rst_n && (PROOF == PROOF_PROGRESS)) begin
-      u_armed : assume (cmp_armed);
+      u_armed : assume (cmp_armed || cfg_split);
       u_ckpt_bound : assume (!(ckpt_pending && (age > CKPT_MAX) && !gate_ckpt_done));
       u_reg_ready_bound : assume (!reg_hold_q || reg_req_ready);
       u_reg_rsp_next : assume (!reg_accepted_q || reg_rsp_valid);
@@ -373,8 +661,8 @@ module cw_gate_formal (
       a_reset_quiet : assert (!mst_req_valid && !reg_req_valid && !dev_rsp_valid);
     end
     if (rst_n && (PROOF == PROOF_SAFETY)) begin
-      a_mst_compared : assert (!mst_issue || compared_q);
-      a_reg_compared : assert (!reg_issue || compared_q);
+      a_mst_compared : assert (!mst_issue || compared_q || cfg_split);
+      a_reg_compared : assert (!reg_issue || compared_q || cfg_split);
       a_issue_validated :
       assert (!(mst_issue || reg_issue) || validated_q || (CW_HAS_ROLLBACK == 0));
       a_dropped_not_issued : assert (!(mst_issue || reg_issue) || !dropped_q);
@@ -392,8 +680,9 @@ module cw_gate_formal (
 
       a_rsp_presented : assert (!dev_rsp_valid || present_q);
       a_rsp_committed : assert (!dev_rsp_valid || commit_seen);
-      a_rsp_source : assert (!dev_rsp_valid || expect_q || dev_rsp_err);
-      a_rsp_error_data : assert (!dev_rsp_valid || expect_q || (dev_rsp_rdata == {CW_XLEN{1'b0}}));
+      a_rsp_source : assert (!dev_rsp_valid || expect_q || replay_seen || dev_rsp_err);
+      a_rsp_error_data :
+      assert (!dev_rsp_valid || expect_q || replay_seen || (dev_rsp_rdata == {CW_XLEN{1'b0}}));
       a_rsp_data :
       assert (!(dev_rsp_valid && expect_q) ||
           ((dev_rsp_rdata == expect_rdata_q) && (dev_rsp_err == expect_err_q)));
@@ -408,9 +697,74 @@ module cw_gate_formal (
     if (rst_n && (PROOF == PROOF_PROGRESS)) begin
       a_issue_bound :
       assert (!(live && (age == issue_limit) && !alarm_early && !alarm_compare &&
-          !issued && !dev_rsp_valid));
+          !issued && !dev_rsp_valid && !replay_seen));
       a_answer_bound :
-      assert (!(live && (age == answer_limit) && (issued || (!alarm_early && !alarm_compare))));
+      assert (!(live && (age == answer_limit) && (issued || (!alarm_early && !alarm_compare)) &&
+          !mismatch_seen));
+    end
+    if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_STORED)) begin
+      a_rec_stored_present : assert (stored_present == ref_present_q);
+      a_rec_stored : assert (!ref_present_q || stored_ok);
+    end
+    if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_CODE)) begin
+      a_rec_stored_code : assert (!stored_present || stored_code_ok);
+    end
+    if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_REPLAY)) begin
+      a_rec_view :
+      assert (!view_present_q || rec_double || (rec_valid && (rec_req == view_req_q) &&
+          (rec_tag == view_tag_q) && (rec_done == view_done_q) && (!view_done_q ||
+          ((rec_rdata == view_rdata_q) && (rec_err == view_err_q)))));
+      a_rec_absent : assert (view_present_q || !rec_valid);
+      a_rec_double : assert (!rec_double);
+      a_rec_single : assert (!rec_single || fault_seen_q);
+      a_replay_armed : assert (gate_replay_armed == expect_armed_q);
+      a_replay_mismatch : assert (gate_replay_mismatch == expect_mismatch_q);
+      a_replay_no_issue : assert (!(mst_issue || reg_issue) || !replay_commit_q);
+      a_replay_answer :
+      assert (!(dev_rsp_valid && replay) || (expect_replay_q &&
+          (dev_rsp_rdata == expect_replay_rdata_q) && (dev_rsp_err == expect_replay_err_q)));
+      a_replay_kept : assert (!expect_replay_q || dev_rsp_valid);
+      a_replay_silent : assert (!(dev_rsp_valid && mismatch));
+    end
+  end
+
+  // record code: any word with its index, and at most one of its 72 bits flipped
+  localparam CODE_W = 72;
+
+  wire [REC_CHECK_W-1:0] code_check;
+  wire [CODE_W-1:0] code_flip = (fault_sel == {FAULT_W{1'b0}}) ? {CODE_W{1'b0}} :
+      ({{(CODE_W - 1) {1'b0}}, 1'b1} << (fault_sel - 1'b1));
+  wire [REC_WORD_W-1:0] code_data;
+  wire code_single;
+  wire code_double;
+
+  cw_secded_enc #(
+      .ADDR_W(2)
+  ) u_code_enc (
+      .enc_data (dev_req_wdata),
+      .enc_addr (gate_replay_tag),
+      .enc_check(code_check)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cw_secded_dec #(
+      .ADDR_W(2)
+  ) u_code_dec (
+      .dec_code({code_check, dev_req_wdata} ^ code_flip),
+      .dec_addr(gate_replay_tag),
+      .dec_data(code_data),
+      .dec_single(code_single),
+      .dec_double(code_double),
+      .dec_syndrome()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @* begin
+    if (PROOF == PROOF_CODE) begin
+      u_code_one_bit : assume (fault_sel <= CODE_W);
+      a_code_corrected :
+      assert ((code_data == dev_req_wdata) && !code_double &&
+          (code_single == (fault_sel != {FAULT_W{1'b0}})));
     end
   end
 
@@ -439,8 +793,18 @@ module cw_gate_formal (
       c_withdrawn : cover (mst_open_q && !mst_owned && dev_req_valid && !present_q);
       c_back_to_back : cover (dev_req_valid && answered_q);
       c_second_issue : cover ((mst_issue || reg_issue) && second_q);
+      c_split_issue : cover (mst_issue && cfg_split);
+      c_split_reg_issue : cover (reg_issue && cfg_split && !compared_q);
     end
     c_reset_in_traffic : cover (!rst_n && traffic_q);
+    if (rst_n && (PROOF == PROOF_RECORD)) begin
+      c_replay_data : cover (dev_rsp_valid && replay && !dev_rsp_err);
+      c_replay_error : cover (dev_rsp_valid && replay && dev_rsp_err);
+      c_replay_outstanding : cover (replay && dev_req_valid && !view_done_q && mst_open_q);
+      c_replay_mismatch : cover (gate_replay_mismatch && present_q);
+      c_not_armed : cover (gate_replay_arm && view_present_q && (view_tag_q != gate_replay_tag));
+      c_fault_corrected : cover (dev_rsp_valid && replay && rec_single);
+    end
   end
 
 endmodule

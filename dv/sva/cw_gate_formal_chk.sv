@@ -16,8 +16,24 @@ module cw_gate_formal_chk (
     dev_rsp_rdata,
     dev_rsp_err,
     gate_ckpt_done,
+    gate_ckpt_tag,
+    gate_commit,
     gate_replay_arm,
+    gate_replay_tag,
+    gate_replay_armed,
     gate_replay_mismatch,
+    gate_rec_retire,
+    rec_valid,
+    rec_done,
+    rec_addr,
+    rec_size,
+    rec_write,
+    rec_wdata,
+    rec_priv,
+    rec_rdata,
+    rec_err,
+    rec_tag,
+    rec_double,
     reg_req_valid,
     reg_req_ready,
     reg_req_addr,
@@ -45,6 +61,8 @@ module cw_gate_formal_chk (
   `include "cw_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter TAG_W = 8;
+
   localparam TIMER_W = 32;
   localparam REG_DATA_W = 32;
   localparam AGE_W = TIMER_W + 2;
@@ -71,8 +89,24 @@ module cw_gate_formal_chk (
   input wire [CW_XLEN-1:0] dev_rsp_rdata;
   input wire dev_rsp_err;
   input wire gate_ckpt_done;
+  input wire [TAG_W-1:0] gate_ckpt_tag;
+  input wire gate_commit;
   input wire gate_replay_arm;
+  input wire [TAG_W-1:0] gate_replay_tag;
+  input wire gate_replay_armed;
   input wire gate_replay_mismatch;
+  input wire gate_rec_retire;
+  input wire rec_valid;
+  input wire rec_done;
+  input wire [CW_ADDR_W-1:0] rec_addr;
+  input wire [CW_SIZE_W-1:0] rec_size;
+  input wire rec_write;
+  input wire [CW_XLEN-1:0] rec_wdata;
+  input wire rec_priv;
+  input wire [CW_XLEN-1:0] rec_rdata;
+  input wire rec_err;
+  input wire [TAG_W-1:0] rec_tag;
+  input wire rec_double;
   input wire reg_req_valid;
   input wire reg_req_ready;
   input wire [CW_REG_OFFSET_W-1:0] reg_req_addr;
@@ -264,6 +298,141 @@ module cw_gate_formal_chk (
     end
   end
 
+  // record the checker expects, written at each commit that is not answered from the record
+  reg tag_ok_q;
+  reg [TAG_W-1:0] tag_q;
+  reg ref_present_q;
+  reg [PAYLOAD_W-1:0] ref_req_q;
+  reg [TAG_W-1:0] ref_tag_q;
+  reg ref_issue_q;
+  reg ref_mst_q;
+  reg ref_reg_q;
+  reg ref_upper_q;
+  reg ref_done_q;
+  reg [CW_XLEN-1:0] ref_rdata_q;
+  reg ref_err_q;
+  reg expect_armed_q;
+  reg from_record_q;
+  reg mismatch_q;
+  reg view_present_q;
+  reg [PAYLOAD_W-1:0] view_req_q;
+  reg [TAG_W-1:0] view_tag_q;
+  reg view_done_q;
+  reg [CW_XLEN-1:0] view_rdata_q;
+  reg view_err_q;
+
+  wire tag_ok = (present_q && tag_ok_q) || gate_ckpt_done;
+  wire [TAG_W-1:0] tag = (present_q && tag_ok_q) ? tag_q : gate_ckpt_tag;
+  wire ref_write = gate_commit && !expect_armed_q;
+  wire ref_mst = ref_mst_q || (ref_issue_q && mst_issue);
+  wire ref_mst_rsp = ref_mst && mst_rsp_valid && !mst_expired;
+  wire ref_mst_expire = ref_mst && mst_last && !mst_rsp_valid;
+  wire ref_reg_rsp = ref_reg_q && reg_rsp_valid;
+  wire ref_err_target = ref_issue_q && !mst_issue && !reg_issue;
+  wire ref_complete = ref_mst_rsp || ref_mst_expire || ref_reg_rsp || ref_err_target;
+  wire [CW_XLEN-1:0] ref_reg_lanes = ref_upper_q ? {reg_rsp_rdata, {REG_DATA_W{1'b0}}} :
+      {{REG_DATA_W{1'b0}}, reg_rsp_rdata};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_ok_q <= 1'b0;
+      tag_q <= {TAG_W{1'b0}};
+      ref_present_q <= 1'b0;
+      ref_req_q <= {PAYLOAD_W{1'b0}};
+      ref_tag_q <= {TAG_W{1'b0}};
+      ref_issue_q <= 1'b0;
+      ref_mst_q <= 1'b0;
+      ref_reg_q <= 1'b0;
+      ref_upper_q <= 1'b0;
+      ref_done_q <= 1'b0;
+      ref_rdata_q <= {CW_XLEN{1'b0}};
+      ref_err_q <= 1'b0;
+    end else begin
+      tag_ok_q <= tag_ok;
+      tag_q <= tag;
+      ref_issue_q <= ref_write;
+      if (ref_write) begin
+        ref_present_q <= 1'b1;
+        ref_req_q <= first;
+        ref_tag_q <= tag;
+        ref_done_q <= 1'b0;
+        ref_rdata_q <= {CW_XLEN{1'b0}};
+        ref_err_q <= 1'b0;
+      end else begin
+        if (gate_rec_retire) begin
+          ref_present_q <= 1'b0;
+        end
+        if (ref_complete) begin
+          ref_done_q <= 1'b1;
+          ref_rdata_q <= ref_reg_rsp ? ref_reg_lanes :
+              (ref_mst_rsp ? mst_rsp_rdata : {CW_XLEN{1'b0}});
+          ref_err_q <= ref_reg_rsp ? reg_rsp_err : (ref_mst_rsp ? mst_rsp_err : 1'b1);
+        end
+      end
+      ref_mst_q <= ref_mst && !ref_mst_rsp && !ref_mst_expire;
+      ref_reg_q <= (ref_reg_q && !reg_rsp_valid) || (ref_issue_q && reg_issue);
+      if (ref_issue_q && reg_issue) begin
+        ref_upper_q <= reg_req_addr[2];
+      end
+    end
+  end
+
+  // the gate reads the record through a registered decode, one cycle behind the stored words
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_present_q <= 1'b0;
+      view_req_q <= {PAYLOAD_W{1'b0}};
+      view_tag_q <= {TAG_W{1'b0}};
+      view_done_q <= 1'b0;
+      view_rdata_q <= {CW_XLEN{1'b0}};
+      view_err_q <= 1'b0;
+    end else begin
+      view_present_q <= ref_present_q && (CW_HAS_ROLLBACK != 0);
+      view_req_q <= ref_req_q;
+      view_tag_q <= ref_tag_q;
+      view_done_q <= ref_done_q;
+      view_rdata_q <= ref_rdata_q;
+      view_err_q <= ref_err_q;
+    end
+  end
+
+  wire [PAYLOAD_W-1:0] rec_req = {rec_addr, rec_size, rec_write, rec_wdata, rec_priv};
+  wire [PAYLOAD_W-1:0] view_req = view_req_q;
+  wire view_present = view_present_q;
+  wire [TAG_W-1:0] view_tag = view_tag_q;
+  wire view_done = view_done_q;
+  wire [CW_XLEN-1:0] view_rdata = view_rdata_q;
+  wire view_err = view_err_q;
+  wire view_write = view_req[CW_XLEN+1];
+  wire view_match = (view_req[PAYLOAD_W-1:CW_XLEN+1] == first[PAYLOAD_W-1:CW_XLEN+1]) &&
+      (view_req[0] == first[0]) && (!view_write || (view_req[CW_XLEN:1] == first[CW_XLEN:1]));
+
+  // replay from the record as the specification states it
+  wire replay_commit = gate_commit && expect_armed_q;
+  wire replay_live = present_q && from_record_q;
+  wire mismatch_live = present_q && mismatch_q;
+  wire replay_mismatch = (gate_replay_arm && rec_double) ||
+      (replay_commit && (!view_match || !view_present || rec_double)) ||
+      (!gate_replay_arm && replay_live && dev_req_valid && !dev_rsp_valid && rec_double);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_armed_q <= 1'b0;
+      from_record_q <= 1'b0;
+      mismatch_q <= 1'b0;
+    end else begin
+      if (gate_replay_arm) begin
+        expect_armed_q <= view_present && !rec_double && (view_tag == gate_replay_tag);
+      end else if (replay_commit) begin
+        expect_armed_q <= 1'b0;
+      end
+      from_record_q <= (replay_live && !(dev_req_valid && rec_double)) ||
+          (replay_commit && view_match && view_present && !rec_double);
+      mismatch_q <= mismatch_live ||
+          (replay_commit && (!view_match || !view_present || rec_double));
+    end
+  end
+
   // verilog_format: off
   // environment, checked as assumptions
   u_mst_rsp_open :
@@ -271,6 +440,18 @@ module cw_gate_formal_chk (
 
   u_reg_rsp_open :
   assume property (@(posedge clk) disable iff (!rst_n) reg_rsp_valid |-> reg_accepted_q);
+
+  u_split_fixed :
+  assume property (@(posedge clk) (rst_n && $past(rst_n) &&
+      (dev_req_valid || present_q || mst_open_q || reg_open_q)) |-> $stable(cfg_split));
+
+  u_arm_halted :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      gate_replay_arm |-> (!dev_req_valid && !present_q && !cfg_split));
+
+  u_retire_after :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      gate_rec_retire |-> (!commit_seen && !gate_replay_arm && !gate_replay_armed && !cfg_split));
 
   // reset
   a_reset_quiet :
@@ -348,6 +529,42 @@ module cw_gate_formal_chk (
       (gate_timeout == $past(mst_last && !mst_rsp_valid && !(gate_drop && mst_req_valid && !mst_req_ready))) &&
       (!gate_timeout || (gate_timeout_addr == mst_addr_q)));
 
+  // gate record and the first access after a resume
+  // checked where the record is read, because tests rewrite its storage as an injected fault
+  // some cycles before the flip that starts the rollback
+  a_rec_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (view_present && (gate_replay_arm || replay_live)) |-> (rec_double || (rec_valid &&
+      (rec_req == view_req) && (rec_tag == view_tag) && (rec_done == view_done) &&
+      (!view_done || ((rec_rdata == view_rdata) && (rec_err == view_err))))));
+
+  a_rec_absent :
+  assert property (@(posedge clk) disable iff (!rst_n) !view_present |-> !rec_valid);
+
+  a_replay_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_replay_armed == expect_armed_q);
+
+  a_replay_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> (gate_replay_mismatch == $past(replay_mismatch)));
+
+  a_replay_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_commit |=> !(mst_issue || reg_issue));
+
+  a_replay_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dev_rsp_valid && replay_live) |-> ($past(dev_req_valid && !dev_rsp_valid && view_done &&
+      !rec_double) &&
+      (dev_rsp_rdata == $past(view_rdata)) && (dev_rsp_err == $past(view_err))));
+
+  a_replay_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (replay_live && dev_req_valid && !dev_rsp_valid && view_done && !rec_double) |=>
+      dev_rsp_valid);
+
+  a_replay_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dev_rsp_valid && mismatch_live));
+
   // progress
   a_issue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -361,7 +578,9 @@ module cw_gate_formal_chk (
 
 endmodule
 
-bind cw_gate cw_gate_formal_chk u_gate_formal_chk (
+bind cw_gate cw_gate_formal_chk #(
+    .TAG_W(TAG_W)
+) u_gate_formal_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .cfg_bus_timeout     (cfg_bus_timeout),
@@ -379,8 +598,24 @@ bind cw_gate cw_gate_formal_chk u_gate_formal_chk (
     .dev_rsp_rdata       (dev_rsp_rdata),
     .dev_rsp_err         (dev_rsp_err),
     .gate_ckpt_done      (gate_ckpt_done),
+    .gate_ckpt_tag       (gate_ckpt_tag),
+    .gate_commit         (gate_commit),
     .gate_replay_arm     (gate_replay_arm),
+    .gate_replay_tag     (gate_replay_tag),
+    .gate_replay_armed   (gate_replay_armed),
     .gate_replay_mismatch(gate_replay_mismatch),
+    .gate_rec_retire     (gate_rec_retire),
+    .rec_valid           (rec_valid),
+    .rec_done            (rec_done),
+    .rec_addr            (rec_addr),
+    .rec_size            (rec_size),
+    .rec_write           (rec_write),
+    .rec_wdata           (rec_wdata),
+    .rec_priv            (rec_priv),
+    .rec_rdata           (rec_rdata),
+    .rec_err             (rec_err),
+    .rec_tag             (rec_tag),
+    .rec_double          (rec_double),
     .reg_req_valid       (reg_req_valid),
     .reg_req_ready       (reg_req_ready),
     .reg_req_addr        (reg_req_addr),
