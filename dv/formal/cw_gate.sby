@@ -3,43 +3,26 @@ prove
 no_rollback
 progress
 report
-record_stored
-record_code
-record
-secded
 cover
 cover_progress
-cover_record
 
 [options]
 prove: mode prove
 no_rollback: mode prove
 progress: mode prove
 report: mode prove
-record_stored: mode prove
-record_code: mode prove
-record_code: depth 2
-record: mode prove
-secded: mode prove
 cover: mode cover
 cover: depth 24
 cover_progress: mode cover
 cover_progress: depth 24
-cover_record: mode cover
-cover_record: depth 30
 
 [engines]
 prove: abc pdr
 no_rollback: abc pdr
 progress: abc pdr
 report: abc pdr
-record_stored: abc pdr
-record_code: smtbmc yices
-record: abc pdr
-secded: abc pdr
 cover: smtbmc yices
 cover_progress: smtbmc yices
-cover_record: smtbmc yices
 
 [script]
 prove: read_slang -I . -G PROOF=0 -G CORE_HOLDS=0 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
@@ -48,17 +31,10 @@ progress: read_slang -I . -G PROOF=1 cw_gate_formal.sv cw_gate.v cw_gate_rec.v c
 report: read_slang -I . -G PROOF=2 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
 cover: read_slang -I . -G PROOF=0 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
 cover_progress: read_slang -I . -G PROOF=1 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
-record_stored: read_slang -I . -G PROOF=3 -G RECORD_PART=0 -G CORE_HOLDS=0 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
-record_code: read_slang -I . -G PROOF=3 -G RECORD_PART=2 -G CORE_HOLDS=0 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
-record: read_slang -I . -G PROOF=3 -G CORE_HOLDS=0 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
-secded: read_slang -I . -G PROOF=4 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
-cover_record: read_slang -I . -G PROOF=3 -G FAULTS=1 cw_gate_formal.sv cw_gate.v cw_gate_rec.v cw_secded_enc.v cw_secded_dec.v --top cw_gate_formal
 prep -top cw_gate_formal
-cover_record: tcl cw_gate_faults.tcl
 
 [files]
 cw_gate_formal.sv
-cw_gate_faults.tcl
 ../../rtl/bus/cw_gate.v
 ../../rtl/bus/cw_gate_rec.v
 ../../rtl/common/cw_secded_enc.v

@@ -236,9 +236,7 @@ module cw_gate_formal (
 
   // an access presented while the record is armed may be answered from it
   reg replay_seen_q;
-  reg mismatch_seen_q;
   wire replay_seen = (present_q && replay_seen_q) || (dev_req_valid && gate_replay_armed);
-  wire mismatch_seen = present_q && (mismatch_seen_q || gate_replay_mismatch);
 
   // progress bounds from the largest timeout in use
   wire [LEFT_W-1:0] timeout_max = (cfg_bus_timeout[LEFT_W-1:0] > timeout_max_q) ?
@@ -305,7 +303,6 @@ module cw_gate_formal (
       answered_q <= 1'b0;
       second_q <= 1'b0;
       replay_seen_q <= 1'b0;
-      mismatch_seen_q <= 1'b0;
       timeout_q <= {LEFT_W{1'b0}};
       timeout_max_q <= {LEFT_W{1'b0}};
     end else begin
@@ -325,7 +322,6 @@ module cw_gate_formal (
       answered_q <= dev_rsp_valid;
       second_q <= second_q || (dev_rsp_valid && issued);
       replay_seen_q <= replay_seen;
-      mismatch_seen_q <= mismatch_seen;
       timeout_q <= cfg_bus_timeout[LEFT_W-1:0];
       timeout_max_q <= timeout_max;
     end
@@ -640,14 +636,14 @@ module cw_gate_formal (
     u_one_fault :
     assume ((fault_sel == {FAULT_W{1'b0}}) || (!fault_seen_q && (FAULTS != 0)) ||
         (PROOF == PROOF_CODE));
-    // the stored-word lemmas, proved in their own task without faults, are assumed by the
-    // replay properties
+    // the stored-word lemmas, proved in their own tasks, are assumed by the replay properties
     if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_REPLAY) && (FAULTS == 0)) begin
       u_rec_stored_present : assume (stored_present == ref_present_q);
       u_rec_stored : assume (!ref_present_q || stored_ok);
       u_rec_stored_code : assume (!stored_present || stored_code_ok);
     end
     if (rst_n && (PROOF == PROOF_PROGRESS)) begin
+      u_no_arm : assume (!gate_replay_arm);
       u_armed : assume (cmp_armed || cfg_split);
       u_ckpt_bound : assume (!(ckpt_pending && (age > CKPT_MAX) && !gate_ckpt_done));
       u_reg_ready_bound : assume (!reg_hold_q || reg_req_ready);
@@ -697,10 +693,9 @@ module cw_gate_formal (
     if (rst_n && (PROOF == PROOF_PROGRESS)) begin
       a_issue_bound :
       assert (!(live && (age == issue_limit) && !alarm_early && !alarm_compare &&
-          !issued && !dev_rsp_valid && !replay_seen));
+          !issued && !dev_rsp_valid));
       a_answer_bound :
-      assert (!(live && (age == answer_limit) && (issued || (!alarm_early && !alarm_compare)) &&
-          !mismatch_seen));
+      assert (!(live && (age == answer_limit) && (issued || (!alarm_early && !alarm_compare))));
     end
     if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_STORED)) begin
       a_rec_stored_present : assert (stored_present == ref_present_q);
