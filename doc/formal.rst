@@ -2,12 +2,19 @@ Formal verification
 ===================
 
 The commit gate (``cw_gate``) is proved with SymbiYosys. A formal bench,
-``dv/formal/cw_gate_formal.sv``, instantiates the gate with its environment
-left free apart from the assumptions below, and keeps a small model of each
-device access beside it: the cycle of its first presentation, its age, the
-alarms seen before and after its compare point, the checkpoint validation, the
-bus transaction issued for it and the response owed to the core. The
-properties compare the gate's ports with that model. They are written as
+``dv/formal/cw_gate_formal.sv``, instantiates the gate with its record
+(``cw_gate_rec``) and its environment left free apart from the assumptions
+below, and keeps a small model of each device access beside it: the cycle of
+its first presentation, its age, the alarms seen before and after its compare
+point, the checkpoint validation, the bus transaction issued for it and the
+response owed to the core. A second model holds the record that the
+specification's Gate record section describes: the request and tag written at
+each commit that is not answered from the record, the response of that
+commit's own transaction, the retirement at a validation, and the arming and
+outcome of the first access after a resume. The commit cycle is taken from the
+gate's own decision (``gate_commit``), whose conditions the safety properties
+check through the issued request and the response. The properties compare the
+gate's ports with these models. They are written as
 immediate assertions of one expression, which is what the Yosys flow accepts,
 and the same properties are written as concurrent SVA in
 ``dv/sva/cw_gate_formal_chk.sv``, a checker bound to every ``cw_gate``
@@ -31,14 +38,24 @@ The gate is proved at its full datapath widths (64-bit data, 32-bit address,
      - Keeps the timer and the progress bounds small. Every timer value in
        that range, including zero, is covered.
    * - ``TAG_W``
-     - 1
-     - The record tag only reaches the gate record, which is not proved.
+     - 2
+     - A record tag can then equal the arm tag or differ from it, and the
+       tag counter can wrap.
    * - ``cfg_split``
-     - 0
-     - Split mode is not built.
-   * - ``gate_replay_arm``
-     - 0
-     - As at the top level, where no rollback controller drives it yet.
+     - Free, changed only while the gate is idle
+     - Both modes are proved. The island's second gate (core 1 in split
+       mode) has its comparator inputs tied low, its checkpoint hook
+       answered in the request cycle and its rollback inputs tied low,
+       which is one setting of the free inputs, so the proofs cover it
+       too. The sharing of the register block and the AXI master by the two
+       gates is not part of ``cw_gate``.
+   * - ``gate_replay_arm``, ``gate_replay_tag``, ``gate_rec_retire``
+     - Free within ``u_arm_halted`` and ``u_retire_after``
+     - The rollback controller and the checkpoint engine are left out.
+   * - Record faults
+     - One flipped bit of the stored record words, in any cycle
+     - Only in ``cover_record``. The proofs reach the same result through
+       the stored-word lemmas and the code proof (see `Tasks`_).
 
 Environment
 -----------
@@ -75,10 +92,30 @@ that is the value its compare covers.
        accepted and not yet answered.
    * - ``u_timeout_small``
      - ``BUS_TIMEOUT`` is at most 5.
+   * - ``u_split_fixed``
+     - ``cfg_split`` changes only while no device access is presented and no
+       transaction is open. ``MODE.SPLIT`` can be written only while the
+       cores are in boot hold.
+   * - ``u_arm_halted``
+     - ``gate_replay_arm`` is raised only when the core presents no device
+       access in that cycle or the one before, and never in split mode. The
+       record is armed while both cores are flushed and halted.
+   * - ``u_retire_after``
+     - ``gate_rec_retire`` is never raised while a committed access is
+       still presented, in the arm cycle, while the record is armed, or in
+       split mode. A presented access blocks every later retirement, a
+       rollback drops the validation in progress, and with an armed record
+       the first instruction after the resume is the recorded access.
+   * - ``u_one_fault``
+     - ``fault_sel`` selects a stored record bit to flip in at most one
+       cycle of the trace in ``cover_record``, and is zero in the other
+       sequential tasks.
 
-The alarm, ``gate_drop`` (the safe-state halt), ``cmp_armed`` and every data
-and address field are free. The progress task adds four assumptions that make
-the environment responsive. The comparators are armed (``u_armed``), the
+The alarm, ``gate_drop`` (the safe-state halt), ``cmp_armed``, the arm tag,
+and every data and address field are free. The progress task adds four
+assumptions that make the environment responsive, and it keeps the record unarmed
+(``u_no_arm``). The comparators are armed or the gate is in split mode
+(``u_armed``), the
 checkpoint is validated at most four cycles after the access is presented
 (``u_ckpt_bound``), the register block takes a request after at most one wait
 cycle (``u_reg_ready_bound``), and it answers in the cycle after it takes the
@@ -99,9 +136,10 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
    * - Property
      - Statement
    * - ``a_mst_compared``, ``a_reg_compared``
-     - An AXI or register request leaves the gate only if, in cycle c, the
-       core still presents it, c is at least t+4, and the alarm was low in
-       every cycle from t+4 to c.
+     - In lockstep, an AXI or register request leaves the gate only if, in
+       cycle c, the core still presents it, c is at least t+4, and the alarm
+       was low in every cycle from t+4 to c. In split mode the comparator
+       alarm is ignored and no compare is awaited.
    * - ``a_dropped_not_issued``
      - An access that saw an alarm or ``gate_drop`` in any cycle from t to c
        is never issued.
@@ -131,8 +169,9 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
        so an access dropped before its compare point is never answered.
    * - ``a_rsp_source``, ``a_rsp_error_data``
      - A response that does not come from the access's own transaction, on
-       time, is an error with zero data. A late AXI response is therefore
-       never delivered to a later access.
+       time, is an error with zero data, unless the access was presented
+       while the record was armed (then ``a_replay_answer`` applies). A
+       late AXI response is therefore never delivered to a later access.
    * - ``a_rsp_data``
      - A response taken from the bus carries that bus response's data (on
        the byte lanes of the address for the register block) and error flag.
@@ -162,13 +201,61 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
      - With a responsive environment, an access that was issued, or saw no
        alarm, is answered within max(T, 4) + max(T, 2) + 3 cycles of its
        presentation.
+   * - ``a_rec_view``, ``a_rec_absent``
+     - The gate's decoded record (``rec_*``) shows exactly the record of
+       the model, one cycle behind it: the request as first presented, the
+       tag of the checkpoint validated for that access, and the response of
+       its own transaction once it has completed (data, or an error with
+       zero data for a timeout, a size error or an AXI access refused while
+       a timed-out transaction drains). A retired record is not valid.
+   * - ``a_rec_double``, ``a_rec_single``
+     - Without a flip the record is never reported uncorrectable or
+       corrected.
+   * - ``a_rec_stored``, ``a_rec_stored_present``
+     - Lemma on the stored words: while the model holds a record, the four
+       stored words equal its request word (valid bit, tag, privilege,
+       direction, size and address), write data, response data and response
+       flags, and the record's present flop follows the model.
+   * - ``a_rec_stored_code``
+     - Lemma on the stored words: while a record is present, each check
+       byte is the code of its word and word index.
+   * - ``a_code_corrected``
+     - The record code corrects any one flipped bit of the 72 bits of a
+       codeword, for every data value and every word index, and reports it
+       as a single error and never as a double one. With the code lemma this
+       covers a flip that lands on a stored word in any cycle, because the
+       word keeps the flip until its next write, which stores a fresh
+       codeword.
+   * - ``a_replay_armed``
+     - After an arm pulse the gate is armed exactly when the record is
+       valid, correctable and tagged with the arm tag, and it stays armed
+       until the next commit.
+   * - ``a_replay_mismatch``
+     - ``gate_replay_mismatch`` is raised, for one cycle, exactly in the
+       cycle after an armed commit whose request differs from the record
+       (address, size, direction and privilege, and the write data of a
+       store), and after an uncorrectable record at the arm or while the
+       access waits.
+   * - ``a_replay_no_issue``
+     - An access committed while the record is armed is never issued.
+   * - ``a_replay_answer``, ``a_replay_kept``
+     - An access committed against an equal record gets the recorded
+       response and nothing else, in the cycle after the record shows it
+       complete, including when its original transaction was still
+       outstanding at the commit.
+   * - ``a_replay_silent``
+     - An access refused by a record mismatch is never answered.
 
 Cover statements show that each case is reachable: an AXI and a register
-issue, data responses from both, an AXI error response, a register size error, an access
-dropped by an alarm, an alarm after commitment with the response still
-delivered, a timeout, a late response discarded, an AXI access refused while
-a timed-out transaction drains, a register access beside it, a request
-withdrawn after issue, back-to-back accesses and a reset in mid-transaction.
+issue, both also in split mode, data responses from both, an AXI error
+response, a register size error, an access dropped by an alarm, an alarm
+after commitment with the response still delivered, a timeout, a late
+response discarded, an AXI access refused while a timed-out transaction
+drains, a register access beside it, a request withdrawn after issue,
+back-to-back accesses and a reset in mid-transaction. The record task adds
+an answer from the record with data and with an error, an armed access
+waiting for its original transaction, a record mismatch, an arm that finds a
+different tag, and an answer from a record corrected after a flip.
 
 Tasks
 -----
@@ -192,7 +279,7 @@ Tasks
      - Unbounded.
    * - ``progress``
      - ``a_issue_bound`` and ``a_answer_bound`` with the responsive
-       environment.
+       environment and the record never armed.
      - ``abc pdr``
      - Unbounded.
    * - ``report``
@@ -208,10 +295,44 @@ Tasks
        its assumptions leave every case reachable.
      - ``smtbmc yices``
      - 24 cycles.
+   * - ``record_stored``
+     - ``a_rec_stored`` and ``a_rec_stored_present``, default build,
+       without ``u_core_holds``.
+     - ``abc pdr``
+     - Unbounded.
+   * - ``record_code``
+     - ``a_rec_stored_code``.
+     - ``smtbmc yices``, k-induction
+     - Unbounded, inductive at depth 2.
+   * - ``record``
+     - The other record and replay properties, with the three lemmas
+       assumed, without ``u_core_holds``.
+     - ``abc pdr``
+     - Unbounded.
+   * - ``secded``
+     - ``a_code_corrected``, combinational.
+     - ``abc pdr``
+     - Unbounded.
+   * - ``cover_record``
+     - Cover statements, with the record ones and one flipped record bit.
+     - ``smtbmc yices``
+     - 30 cycles.
 
-The report property is a task of its own because the two 32-bit address
-registers it adds kept the safety proofs from finishing within four minutes
-when they shared a task.
+The first six tasks are in ``dv/formal/cw_gate.sby`` and the record tasks
+in ``dv/formal/cw_gate_record.sby``, so that each file stays within the
+script's time limit. The report property is a task of its own because the
+two 32-bit address registers it adds kept the safety proofs from finishing
+within four minutes when they shared a task. The record properties are split for a similar
+reason. A check byte is the parity of its word, which ``abc pdr`` cannot
+learn as clauses, and it did not finish the record properties within twenty
+minutes. The code lemma is therefore proved by k-induction on its own, and
+the record task assumes it together with the two stored-word lemmas, which
+``abc pdr`` proves in their own task. A bounded check with a flipped stored
+bit (``abc bmc3``) reached only 5 cycles in two minutes, so a flip is proved
+through the lemmas and ``a_code_corrected`` instead, and shown end to end by
+``cover_record``. There a flip is placed by ``dv/formal/cw_gate_faults.tcl``,
+which puts an inverter selected by ``fault_sel`` on the input of every stored
+record bit (201 bits, the four words and their check bytes).
 
 Running
 -------
@@ -228,20 +349,31 @@ reached, and when the run exceeds ``FORMAL_TIME_LIMIT`` seconds (900 by
 default). It needs SymbiYosys, Yosys with ``read_slang``, ``yosys-abc`` and
 Yices. The logs and traces are written under the build directory.
 
-In simulation, the bound checker treats the bus-side environment rules as
-assumptions, so a testbench that breaks them fails. It does not assume that
-the core holds its request, because fault injection breaks that rule on
-purpose. It skips the compare properties in split mode and the response
-properties of an access that may be answered from the gate record, and it
-checks the two bounds only while the environment has been responsive since the
-reset.
+In simulation, the bound checker treats the bus-side environment rules and
+``u_split_fixed``, ``u_arm_halted`` and ``u_retire_after`` as assumptions, so
+a testbench or a rollback controller that breaks them fails. It does not
+assume that the core holds its request, because fault injection breaks that
+rule on purpose. It skips the compare properties in split mode and the
+response-source properties of an access that may be answered from the gate
+record, and it checks the two bounds only while the environment has been
+responsive since the reset. It has no ``a_rec_double`` and ``a_rec_single``,
+because the tests flip record bits without telling it. Instead its
+``a_rec_view`` accepts a record that differs from the model only when the
+gate flags it uncorrectable, and it is checked only in the arm cycle and
+while an armed access waits, because a test rewrites the record storage as
+an injected fault some cycles before the flip that starts its rollback.
 
 Not covered
 -----------
 
-* Replay from the gate record, the record contents and their SECDED, and
-  ``gate_replay_mismatch``.
-* Split mode.
+* Two or more flipped record bits. ``rec_present_q``, the flop that says a
+  record exists, has no check bits. Its flip is not modelled, and a record
+  lost that way leaves the first access after a resume to be issued again.
+* A progress bound on an access answered from the record. The progress
+  task keeps ``gate_replay_arm`` low (``u_no_arm``), because with a free
+  arm ``abc pdr`` did not decide ``a_answer_bound`` within ten minutes.
+* The arbitration between the two gates of split mode, which belongs to the
+  register block and the AXI master.
 * The rollback sequencing, which is proved separately once it exists.
 * The cycle at which ``axi_arvalid`` or ``axi_awvalid`` rises, which belongs
   to the AXI master. The proofs stop at the gate's own ports.
@@ -250,10 +382,11 @@ Not covered
 Results
 -------
 
-Measured with ``dv/formal/run.sh``, all tasks running in parallel on a loaded
-eight-core machine, where wall times vary by about a factor of two between
-runs. The proofs are unbounded, and a cover step is a cycle
-count from the start of the functional reset.
+Measured with ``make -j2 formal``, which runs two tasks at a time through
+the make jobserver, on a loaded eight-core machine, where wall times vary by
+about a factor of two between runs. The whole run took 258 s. The proofs are
+unbounded, and a cover step is a cycle count from the start of the
+functional reset.
 
 .. list-table::
    :header-rows: 1
@@ -266,28 +399,135 @@ count from the start of the functional reset.
    * - ``prove``
      - 18
      - All proved.
-     - 110 s
+     - 60 s
    * - ``no_rollback``
      - 18
      - All proved.
-     - 95 s
+     - 35 s
    * - ``progress``
      - 3
      - All proved.
-     - 70 s
+     - 89 s
    * - ``report``
      - 2
      - Both proved.
-     - 36 s
+     - 87 s
    * - ``cover``
-     - 16
-     - All reached, at steps 6 to 13.
-     - 42 s
+     - 18
+     - All reached, at steps 3 to 7.
+     - 68 s
    * - ``cover_progress``
-     - 16
-     - All reached, at steps 6 to 13.
-     - 44 s
+     - 18
+     - All reached, at steps 3 to 7.
+     - 77 s
+   * - ``record_stored``
+     - 3
+     - All proved.
+     - 40 s
+   * - ``record_code``
+     - 2
+     - Both proved.
+     - 27 s
+   * - ``record``
+     - 11
+     - All proved.
+     - 117 s
+   * - ``secded``
+     - 2
+     - Both proved.
+     - 31 s
+   * - ``cover_record``
+     - 24
+     - All reached, at steps 3 to 19.
+     - 77 s
+
+Every proof task also proves ``a_reset_quiet``, which the counts include.
 
 The safe-state exception in ``a_timeout_report`` follows the Bus timeout
 section of the specification: an access that the quiesced master never
 accepted completes with an error but raises no timeout report.
+
+Replay log hold level
+---------------------
+
+The replay log (``cw_replay_log``) holds at 63 reserved entries, one short of
+its depth, and raises its high-water cause at 62. A second bench,
+``dv/formal/cw_replay_formal.sv``, shows that the hold level is reached and
+proves that no event is then lost. It instantiates the log at a depth of 8,
+with the high-water mark at 6 and the hold level at 7, which keeps the same
+distances to the depth. The verified stream is the retire port delayed by
+four cycles with no alarm, replay is never started, and every event carries
+step count zero, because step counts matter only during replay.
+
+The checkpoint engine is modelled as the specification's Checkpoint requests
+and Checkpoint boundary sections state it. The rising edge of ``high``, or
+a free other cause, requests a boundary, and the request pulse is sent at
+once unless a tapped checkpoint awaits validation, in which case it is sent
+in the validation cycle. The core is frozen from the next cycle, the tap
+comes at a free cycle within the 8-cycle freeze limit, the core is released
+in the cycle after it, and the validation four cycles after the tap frees
+the log through its verified position.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assumption
+     - Rule
+   * - ``u_start_in_reset``
+     - The functional reset is asserted in the first cycle.
+   * - ``u_read_spacing``
+     - An input read retires at most once in three cycles, because the core
+       holds an input read in writeback until two cycles after the previous
+       one has retired.
+   * - ``u_read_held``
+     - An input read does not retire in the cycle after ``full`` was high,
+       because it samples in writeback while ``full`` is low.
+   * - ``u_trap_held``
+     - An interrupt or debug entry shows on the retire port two cycles after
+       the core took it in the memory stage, which it does only while
+       ``full`` is low and no checkpoint request or freeze is under way.
+   * - ``u_trap_refill``
+     - No event retires in the three cycles after a trap entry, while the
+       pipeline refills from the trap vector.
+   * - ``u_tap_quiet``
+     - Nothing retires in the tap cycle.
+   * - ``u_boundary_bound``
+     - The tap comes within 8 cycles of the first held cycle.
+
+The two-cycle lag of a trap entry and the refill after it are the core's
+pipeline timing, which the specification gives as not architectural, and
+the refill is shorter than the core's own. Any other event may retire in any
+cycle, including the drain of a freeze.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Statement
+   * - ``a_no_loss``
+     - No verified event finds the log full, so no event is dropped.
+   * - ``c_hold``, ``c_hold_reads``
+     - The log reaches its hold level, also with input reads alone.
+   * - ``c_hold_in_freeze``
+     - The hold level is reached by an input read that drains while the
+       core is frozen for the high-water checkpoint.
+   * - ``c_hold_traps``
+     - The hold level is reached by a trap entry.
+   * - ``c_high``
+     - The log reaches its high-water mark.
+
+The trace of ``c_hold_in_freeze`` is the case that the safety suite's
+``rb_replay_hold`` runs at the top level: two back-to-back time reads, of
+which the first takes the count to 62 and the second waits in writeback for
+the spacing of input reads, then retires in the drain of the high-water
+checkpoint. The freeze in that trace is requested by the high-water mark
+alone.
+
+The tasks are in ``dv/formal/cw_replay.sby``. In the run of `Results`_,
+``prove`` (``abc pdr``) proved ``a_no_loss`` unbounded in 49 s, and
+``cover`` (``smtbmc yices``, 32 cycles) reached ``c_high`` at step 13,
+``c_hold`` at step 16, ``c_hold_traps`` at step 17, and ``c_hold_reads`` and
+``c_hold_in_freeze`` at step 20, in 21 s. The proof holds at the bench's
+depth of 8 and is not run at the log's depth of 64.

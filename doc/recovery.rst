@@ -265,10 +265,13 @@ The log's occupancy is counted when an event retires, not when it is written.
 These reserved entries are released again if an alarm discards the event. The
 high-water cause is taken from this reserved count. When it reaches 63, an
 input read waits as the oldest instruction, and interrupts and debug requests
-are not taken, until the next validation frees entries. The hold starts one
-entry short of the depth because an input read in writeback and an interrupt
-entry in the memory stage can retire together in the cycle after the count
-was read. The hold does not apply while replay is active, because the
+are not taken, until the next validation frees entries. The count can pass
+the high-water mark before that validation, for example when an input read is
+already in writeback as the high-water checkpoint freezes the core, because
+that read still retires in the drain. The hold starts one entry short of the
+depth because an input read that has sampled its value in writeback and an
+interrupt already taken in the memory stage can still retire, one after the
+other, after the count was read. The hold does not apply while replay is active, because the
 recorder is then off and a replayed event takes no new entry. An event that
 retires after the alarm reserves no entry.
 
