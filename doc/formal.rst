@@ -3,7 +3,7 @@ Formal verification
 
 The commit gate (``cw_gate``) is proved with SymbiYosys. A formal bench,
 ``dv/formal/cw_gate_formal.sv``, instantiates the gate with its record
-(``cw_gate_rec``) and its environment left free apart from the assumptions
+(``cw_gate_rec``), leaves its environment free apart from the assumptions
 below, and keeps a small model of each device access beside it: the cycle of
 its first presentation, its age, the alarms seen before and after its compare
 point, the checkpoint validation, the bus transaction issued for it and the
@@ -14,9 +14,9 @@ commit's own transaction, the retirement at a validation, and the arming and
 outcome of the first access after a resume. The commit cycle is taken from the
 gate's own decision (``gate_commit``), whose conditions the safety properties
 check through the issued request and the response. The properties compare the
-gate's ports with these models. They are written as
-immediate assertions of one expression, which is what the Yosys flow accepts,
-and the same properties are written as concurrent SVA in
+gate's ports with these models. They are written as immediate assertions
+of one expression, which is what the Yosys flow accepts, and the same
+properties are written as concurrent SVA in
 ``dv/sva/cw_gate_formal_chk.sv``, a checker bound to every ``cw_gate``
 instance in Verilator.
 
@@ -109,18 +109,18 @@ that is the value its compare covers.
    * - ``u_one_fault``
      - ``fault_sel`` selects a stored record bit to flip in at most one
        cycle of the trace in ``cover_record``, and is zero in the other
-       sequential tasks.
+       sequential tasks. In ``secded`` it is the free index of the flipped
+       codeword bit.
 
 The alarm, ``gate_drop`` (the safe-state halt), ``cmp_armed``, the arm tag,
-and every data and address field are free. The progress task adds four
-assumptions that make the environment responsive, and it keeps the record unarmed
-(``u_no_arm``). The comparators are armed or the gate is in split mode
-(``u_armed``), the
-checkpoint is validated at most four cycles after the access is presented
-(``u_ckpt_bound``), the register block takes a request after at most one wait
-cycle (``u_reg_ready_bound``), and it answers in the cycle after it takes the
-request (``u_reg_rsp_next``). The AXI side stays free, because the bus timeout
-bounds it.
+and every data and address field are free. The progress task keeps the
+record unarmed (``u_no_arm``) and adds four assumptions that make the
+environment responsive. The comparators are armed or the gate is in split
+mode (``u_armed``), the checkpoint is validated at most four cycles after the
+access is presented (``u_ckpt_bound``), the register block takes a request
+after at most one wait cycle (``u_reg_ready_bound``), and it answers in the
+cycle after it takes the request (``u_reg_rsp_next``). The AXI side stays
+free, because the bus timeout bounds it.
 
 Properties
 ----------
@@ -356,8 +356,9 @@ assume that the core holds its request, because fault injection breaks that
 rule on purpose. It skips the compare properties in split mode and the
 response-source properties of an access that may be answered from the gate
 record, and it checks the two bounds only while the environment has been
-responsive since the reset. It has no ``a_rec_double`` and ``a_rec_single``,
-because the tests flip record bits without telling it. Instead its
+responsive since the reset. It has no ``a_rec_double``, ``a_rec_single``
+and stored-word lemmas, because the tests flip record bits without telling
+it, and no ``a_code_corrected``, which is combinational. Instead its
 ``a_rec_view`` accepts a record that differs from the model only when the
 gate flags it uncorrectable, and it is checked only in the arm cycle and
 while an armed access waits, because a test rewrites the record storage as
