@@ -463,7 +463,19 @@ bool Bench::boot() {
   return true;
 }
 
-// the state tap data is compared as its 64-bit XOR fold, every other output bit for bit
+// fold of the state tap as the comparator takes it: 64-bit word w rotated left by w, then XOR
+static uint64_t tap_fold(const uint32_t *halves, int count) {
+  uint64_t fold = 0;
+  for (int word = 0; 2 * word < count; word++) {
+    uint64_t value = halves[2 * word];
+    if (2 * word + 1 < count) value |= uint64_t(halves[2 * word + 1]) << 32;
+    int shift = word % 64;
+    fold ^= shift ? (value << shift) | (value >> (64 - shift)) : value;
+  }
+  return fold;
+}
+
+// the state tap data is compared as its 64-bit fold, every other output bit for bit
 void Bench::read_outputs(int core, std::vector<uint32_t> &words) const {
   words.clear();
   if (!fast_[core].empty()) {
@@ -478,11 +490,10 @@ void Bench::read_outputs(int core, std::vector<uint32_t> &words) const {
       words.resize(base + count, 0);
       memcpy(&words[base], read.data, size_t(bytes));
       if (read.fold) {
-        uint32_t fold[2] = {0, 0};
-        for (int i = 0; i < count; i++) fold[i & 1] ^= words[base + i];
+        uint64_t fold = tap_fold(&words[base], count);
         words.resize(base + 2);
-        words[base] = fold[0];
-        words[base + 1] = fold[1];
+        words[base] = uint32_t(fold);
+        words[base + 1] = uint32_t(fold >> 32);
       }
     }
     return;
@@ -495,10 +506,9 @@ void Bench::read_outputs(int core, std::vector<uint32_t> &words) const {
     }
     tap.clear();
     probes_.read_words(probe, tap);
-    uint32_t fold[2] = {0, 0};
-    for (size_t i = 0; i < tap.size(); i++) fold[i & 1] ^= tap[i];
-    words.push_back(fold[0]);
-    words.push_back(fold[1]);
+    uint64_t fold = tap_fold(tap.data(), int(tap.size()));
+    words.push_back(uint32_t(fold));
+    words.push_back(uint32_t(fold >> 32));
   }
 }
 
