@@ -42,10 +42,10 @@ bool pair_reads(Bench &bench) {
       uint32_t low = window & ~3u;
       int shift = 8 * (window & 3u);
       uint8_t strobe = uint8_t(0xF << (window & 3u)) & 0xF;
-      if (!bench.write(low, kSecondRead << shift, strobe)) return false;
-      if (shift && !bench.write(low + 4, kSecondRead >> (32 - shift), uint8_t(0xF >> (4 - (window & 3u)))))
-        return false;
-      return true;
+      bool written = bench.write(low, kSecondRead << shift, strobe);
+      if (shift) written = bench.write(low + 4, kSecondRead >> (32 - shift), uint8_t(0xF >> (4 - (window & 3u)))) && written;
+      if (!written) fail("program: window write of the second time read answered PSLVERR");
+      return written;
     }
   }
   fail("program: no bgeu t0, a1 in the first 32 bytes of input_reads");
