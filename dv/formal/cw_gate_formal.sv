@@ -77,7 +77,8 @@ module cw_gate_formal (
   input wire gate_replay_arm;
   input wire [TAG_W-1:0] gate_replay_tag;
   input wire gate_rec_retire;
-  // selects one stored record bit to flip, wired up by cw_gate_faults.tcl in the record task
+  // the stored record bit that cw_gate_faults.tcl flips in cover_record, and the flipped
+  // codeword bit of the code proof
   input wire [FAULT_W-1:0] fault_sel;
   input wire reg_req_ready;
   input wire reg_rsp_valid;
