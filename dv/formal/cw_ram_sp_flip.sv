@@ -34,24 +34,34 @@ module cw_ram_sp #(
   wire [WIDTH-1:0] ram_flip;
 
 `ifdef CW_FORMAL_FREE_RAM
-  // read data entirely free, for the proofs that do not depend on the stored entries
-  assign ram_rdata = ram_flip;
-
-  wire ram_unused = &{1'b0, clk, ram_en, ram_we, ram_addr, ram_wdata};
+  localparam FREE = 1;
+`elsif CW_FORMAL_FREE_DEPTH
+  localparam FREE = (DEPTH == `CW_FORMAL_FREE_DEPTH);
 `else
-  reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
-  reg [WIDTH-1:0] ram_rdata_q;
-
-  always @(posedge clk) begin
-    if (ram_en) begin
-      if (ram_we) begin
-        ram_mem[ram_addr] <= ram_wdata;
-      end
-      ram_rdata_q <= ram_mem[ram_addr];
-    end
-  end
-
-  assign ram_rdata = ram_rdata_q ^ ram_flip;
+  localparam FREE = 0;
 `endif
+
+  generate
+    if (FREE) begin : g_free
+      // read data entirely free, for the proofs that do not depend on the stored entries
+      assign ram_rdata = ram_flip;
+
+      wire ram_unused = &{1'b0, clk, ram_en, ram_we, ram_addr, ram_wdata};
+    end else begin : g_stored
+      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rdata_q;
+
+      always @(posedge clk) begin
+        if (ram_en) begin
+          if (ram_we) begin
+            ram_mem[ram_addr] <= ram_wdata;
+          end
+          ram_rdata_q <= ram_mem[ram_addr];
+        end
+      end
+
+      assign ram_rdata = ram_rdata_q ^ ram_flip;
+    end
+  endgenerate
 
 endmodule

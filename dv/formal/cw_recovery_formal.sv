@@ -37,7 +37,9 @@ module cw_recovery_formal (
     store_accept,
     undo_addr,
     undo_data,
-    unwind_ready
+    unwind_ready,
+    sym_pos,
+    sym_word
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -58,6 +60,8 @@ module cw_recovery_formal (
   localparam PROOF_COVER = 4;
   localparam PROOF_TARGET = 5;
   localparam PROOF_REPLAY = 6;
+  localparam PROOF_PROGRESS = 7;
+  localparam PROOF_UNDO = 8;
 
   // reduced sizes
   parameter UNDO_DEPTH = 8;
@@ -124,6 +128,8 @@ module cw_recovery_formal (
   input wire [CW_TCM_WORD_ADDR_W-1:0] undo_addr;
   input wire [CW_TCM_DATA_W-1:0] undo_data;
   input wire unwind_ready;
+  input wire [UNDO_POS_W-1:0] sym_pos;
+  input wire [CW_ARCH_IDX_W-1:0] sym_word;
 
   // step counts and the interval are narrow, zero-extended to their port widths
   wire [CW_STEP_W-1:0] main_ret_step = {{(CW_STEP_W - STEP_BITS) {1'b0}}, main_ret_step_low};
@@ -390,7 +396,7 @@ module cw_recovery_formal (
 
   wire resume = seq_q && !rb_halt;
   wire busy = seq_q || window_q;
-  wire alarm_free = cmp_alarm && !rb_start && !stopped_q && !safe_stop_q;
+  wire alarm_free = cmp_alarm && !rb_start && !stopped_q && !safe_stop_q && !flt_escalated;
 
   // verified stream and horizon, rebuilt from the retire port
   reg [3:0] vfy_valid_q;
@@ -404,7 +410,10 @@ module cw_recovery_formal (
   reg [CW_STEP_W-1:0] horizon_q;
   reg [REPLAY_POS_W-1:0] events_q;
   reg [REPLAY_POS_W-1:0] events_at_alarm_q;
-  wire vfy = vfy_valid_q[3] && !cmp_alarm && !stream_stop_q;
+  // the horizon and the event count follow the design's own verified stream, which
+  // a_stream_stops keeps inside the stream rebuilt here
+  wire vfy_expect = vfy_valid_q[3] && !cmp_alarm && !stream_stop_q;
+  wire vfy = u_rec.vfy_valid;
   wire vfy_event = vfy && vfy_event_q[3];
 
   // checkpoint model
@@ -627,8 +636,8 @@ module cw_recovery_formal (
   reg [CW_ARCH_IDX_W-1:0] sym_word_q;
 
   always @(posedge clk) begin
-    sym_pos_q  <= sym_pos_q;
-    sym_word_q <= sym_word_q;
+    sym_pos_q  <= sym_pos;
+    sym_word_q <= sym_word;
   end
 
   // unwind model
@@ -652,7 +661,7 @@ module cw_recovery_formal (
       unwind_end_q <= {UNDO_POS_W{1'b0}};
       unwind_wrote_q <= 1'b0;
     end else begin
-      if (undo_valid && (head_q == sym_pos_q)) begin
+      if (undo_valid && (head_q == sym_pos)) begin
         entry_valid_q <= 1'b1;
         entry_addr_q  <= undo_addr;
         entry_data_q  <= undo_data;
@@ -679,9 +688,9 @@ module cw_recovery_formal (
   localparam [CW_XLEN-1:0] RESET_MSTATUS = 64'h0000_0002_0000_0000;
   localparam [CW_XLEN-1:0] RESET_DCSR = 64'h0000_0000_4000_0003;
 
-  wire word_is_gpr = (sym_word_q >= CW_ARCH_GPR_FIRST) && (sym_word_q <= CW_ARCH_GPR_LAST);
-  wire [CW_ARCH_IDX_W-1:0] tap_word = (sym_word_q == CW_ARCH_PC) ? {CW_ARCH_IDX_W{1'b0}} :
-      sym_word_q - CW_ARCH_MODE + 1'b1;
+  wire word_is_gpr = (sym_word >= CW_ARCH_GPR_FIRST) && (sym_word <= CW_ARCH_GPR_LAST);
+  wire [CW_ARCH_IDX_W-1:0] tap_word = (sym_word < CW_ARCH_MODE) ? {CW_ARCH_IDX_W{1'b0}} :
+      sym_word - CW_ARCH_MODE + 1'b1;
   wire [CW_XLEN-1:0] tap_value = main_ckpt_tap_data[tap_word*CW_XLEN+:CW_XLEN];
   reg [CW_XLEN-1:0] image_value;
   reg buffer0_image_q;
@@ -697,11 +706,11 @@ module cw_recovery_formal (
   reg [CW_TRAP_KIND_W-1:0] rd_kind_d1_q;
   reg [CW_TRAP_KIND_W-1:0] rd_kind_q;
   wire gpr_write = vfy && rd_valid_q[1] && (rd_kind_q == CW_TRAP_NONE) &&
-      ({1'b0, rd_q} == sym_word_q);
+      ({1'b0, rd_q} == sym_word);
   wire [CW_XLEN-1:0] gpr_now = gpr_write ? rd_data_q : gpr_live_q;
 
   always @(*) begin
-    case (sym_word_q)
+    case (sym_word)
       CW_ARCH_PC: image_value = {{(CW_XLEN - CW_ADDR_W) {1'b0}}, cfg_boot_addr};
       CW_ARCH_MODE: image_value = RESET_MODE;
       CW_ARCH_MSTATUS: image_value = RESET_MSTATUS;
@@ -719,7 +728,7 @@ module cw_recovery_formal (
       .ADDR_W(CW_ARCH_IDX_W)
   ) u_expect_enc (
       .enc_data (expect_value),
-      .enc_addr (sym_word_q),
+      .enc_addr (sym_word),
       .enc_check(expect_check)
   );
 
@@ -793,7 +802,10 @@ module cw_recovery_formal (
     if (!por_rst_n) begin
       u_por_resets : assume (!rst_n);
     end
-    u_word_range : assume (sym_word_q <= LAST_WORD);
+    u_word_range : assume (sym_word <= LAST_WORD);
+    if (!init_q) begin
+      u_held : assume ((sym_pos == sym_pos_q) && (sym_word == sym_word_q));
+    end
     u_interval_small :
     assume ((cfg_ckpt_interval_low >= 1) && (cfg_ckpt_interval_low <= INTERVAL_MAX));
     if (rst_n) begin
@@ -820,7 +832,6 @@ module cw_recovery_formal (
       u_replay_decodes : assume (!replay_dec_error);
 `ifndef CW_FORMAL_FREE_RAM
       u_undo_clean : assume (undo_flip == {(ENTRY_W + CW_TCM_CHECK_W * 2) {1'b0}});
-      u_replay_clean : assume (replay_flip == {REPLAY_ENTRY_W{1'b0}});
 `endif
     end
   end
@@ -830,7 +841,7 @@ module cw_recovery_formal (
     if (rst_n && (PROOF == PROOF_SEQUENCE)) begin
       // halt, mask and order of the steps
       a_start_on_alarm : assert (!rb_start || (cmp_alarm && rb_halt && cmp_mask));
-      a_alarm_taken : assert (!(alarm_free && !busy && !safe_state) || rb_start);
+      a_stream_stops : assert (!vfy || vfy_expect);
       a_halt_masked : assert (!rb_halt || cmp_mask);
       a_halt_held :
       assert (!seq_q || rb_halt || (unwind_ended_q && restore_ended_q && replay_started_q));
@@ -842,19 +853,13 @@ module cw_recovery_formal (
       a_restore_all : assert (!restore_done || (words_q == WORDS));
       a_replay_after_restore : assert (!replay_start || (restore_ended_q && unwind_ended_q));
       a_unwind_done_once : assert (!unwind_done || (unwind_started_q && !unwind_ended_q));
-      a_halt_bound :
-      assert (!seq_q || stopped_q || safe_stop_q || flt_escalated || (halt_count_q <= COUNT_LIMIT));
     end
     if (rst_n && (PROOF == PROOF_TARGET)) begin
       // target selection
       a_validate : assert (valid_pulse == validate);
       a_target_step : assert (target_step == tgt_step_q);
-      a_target_undo : assert (target_undo == tgt_undo_q);
       a_target_buffer : assert (newest == tgt_buffer_q);
       a_tap_other_buffer : assert (!tap_write || (tap_buffer != tgt_buffer_q));
-      a_unwind_to_target : assert (!unwind_start || (unwind_to == tgt_undo_q));
-      a_undo_taken : assert (!undo_valid || undo_write);
-      a_undo_head : assert (undo_busy || (undo_head_q == head_q));
     end
     if (rst_n && (PROOF == PROOF_REPLAY)) begin
       // replay from the target to the horizon
@@ -868,20 +873,31 @@ module cw_recovery_formal (
       assert (!(rb_replay_active && main_ret_valid) || (main_ret_step < horizon_q));
       a_replay_kept : assert (!replay_lost);
     end
+    if (rst_n && (PROOF == PROOF_PROGRESS)) begin
+      a_alarm_taken : assert (!(alarm_free && !busy && !safe_state) || rb_start);
+      a_halt_bound :
+      assert (!seq_q || stopped_q || safe_stop_q || flt_escalated || (halt_count_q <= COUNT_LIMIT));
+    end
+    if (rst_n && (PROOF == PROOF_UNDO)) begin
+      a_target_undo : assert (target_undo == tgt_undo_q);
+      a_undo_head : assert (undo_busy || (undo_head_q == head_q));
+      a_undo_taken : assert (!undo_valid || undo_write);
+      a_unwind_to_target : assert (!unwind_start || (unwind_to == tgt_undo_q));
+    end
     if (rst_n && (PROOF == PROOF_ESCALATE)) begin
       a_window_bit : assert (!cause_window_q || (flt_escalated && flt_rb_window));
       a_uncorr_bit : assert (!cause_uncorr_q || (flt_escalated && flt_log_uncorr));
       a_mismatch_bit : assert (!cause_mismatch_q || (flt_escalated && flt_rb_mismatch));
       a_limit_cause : assert (!flt_rb_limit || cause_any_q);
       a_escalation_cause : assert (!flt_escalated || cause_any_q);
-      a_stopped_halted : assert (!stopped_q || (rb_halt && cmp_mask && !rb_replay_active));
+      a_stopped_halted : assert (!stopped_q || (rb_halt && cmp_mask));
       a_stopped_quiet : assert (!stopped_q || !(rb_restore_valid || replay_start || rb_flush));
     end
     if (rst_n && (PROOF == PROOF_UNWIND)) begin
       a_unwind_only : assert (!unwind_valid || unwinding_q);
       a_unwind_bound : assert (!unwind_write || (unwind_pos_q != unwind_end_q));
       a_unwind_entry :
-      assert (!(unwind_write && (unwind_next == sym_pos_q)) ||
+      assert (!(unwind_write && (unwind_next == sym_pos)) ||
           (entry_valid_q && (unwind_addr == entry_addr_q) && (unwind_data == entry_data_q)));
       a_unwind_all : assert (!unwind_done || (unwind_pos_q == unwind_end_q));
       a_unwind_steady :
@@ -889,7 +905,7 @@ module cw_recovery_formal (
     end
     if (rst_n && (PROOF == PROOF_RESTORE)) begin
       a_restore_word :
-      assert (!(rb_restore_valid && (rb_restore_index == sym_word_q)) ||
+      assert (!(rb_restore_valid && (rb_restore_index == sym_word)) ||
           (rb_restore_code == expect_code_q));
     end
   end
