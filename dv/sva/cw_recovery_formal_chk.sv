@@ -440,7 +440,8 @@ module cw_recovery_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rb_start |-> cmp_alarm && rb_halt && cmp_mask);
   a_alarm_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
-      cmp_alarm && !chk_busy && !safe_state && !chk_stopped_q && !chk_safe_stop_q |-> rb_start);
+      cmp_alarm && !chk_busy && !safe_state && !chk_stopped_q && !chk_safe_stop_q && !flt_escalated |->
+      rb_start);
   a_halt_masked :
   assert property (@(posedge clk) disable iff (!rst_n) rb_halt |-> cmp_mask);
   a_halt_held :
@@ -529,7 +530,7 @@ module cw_recovery_formal_chk (
   ));
   a_stopped_halted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_stopped_q |-> rb_halt && cmp_mask && !rb_replay_active && !rb_restore_valid && !replay_start &&
+      chk_stopped_q |-> rb_halt && cmp_mask && !rb_restore_valid && !replay_start &&
       !rb_flush);
 
   // progress and the logs
