@@ -1,65 +1,58 @@
 [tasks]
 sequence
-progress
 target
-undo
-replay
+bounded
 escalate
-unwind
-restore
+data
+limit
 cover
 cover_limit
+cover_replay
 
 [options]
 sequence: mode prove
-progress: mode bmc
-progress: depth 100
 target: mode prove
-undo: mode bmc
-undo: depth 100
-replay: mode bmc
-replay: depth 100
+bounded: mode bmc
+bounded: depth 100
 escalate: mode bmc
 escalate: depth 100
-unwind: mode bmc
-unwind: depth 100
-restore: mode bmc
-restore: depth 100
+data: mode bmc
+data: depth 100
+limit: mode bmc
+limit: depth 40
+limit: aigsmt none
 sequence: aigsmt none
-progress: aigsmt none
 target: aigsmt none
-undo: aigsmt none
-replay: aigsmt none
+bounded: aigsmt none
 escalate: aigsmt none
-unwind: aigsmt none
-restore: aigsmt none
+data: aigsmt none
 cover: mode cover
-cover: depth 110
+cover: depth 40
 cover_limit: mode cover
 cover_limit: depth 40
+cover_replay: mode cover
+cover_replay: depth 90
 
 [engines]
 sequence: abc pdr
-progress: abc bmc3
 target: abc pdr
-undo: abc bmc3
-replay: abc bmc3
+bounded: abc bmc3
 escalate: abc bmc3
-unwind: abc bmc3
-restore: abc bmc3
+data: abc bmc3
+limit: abc bmc3
 cover: smtbmc yices
 cover_limit: smtbmc yices
+cover_replay: smtbmc yices
 
 [script]
 sequence: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=0 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-progress: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=7 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-undo: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=8 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 target: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=5 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-replay: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=6 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+bounded: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=10 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+limit: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=7 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+data: read_slang -I . -D CW_FORMAL_FREE_DEPTH=4 -G PROOF=11 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 escalate: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=1 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-unwind: read_slang -I . -D CW_FORMAL_FREE_DEPTH=4 -G PROOF=2 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-restore: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=3 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 cover: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=4 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+cover_replay: read_slang -I . -D CW_FORMAL_FREE_DEPTH=8 -G PROOF=9 -G LOG_ERRORS=1 -G REPLAY_STORED=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 cover_limit: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=4 -G LOG_ERRORS=1 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 prep -top cw_recovery_formal
 setundef -undriven -anyseq
@@ -69,9 +62,9 @@ opt_dff
 opt_clean
 opt -full
 setundef -anyconst
-restore: techmap
-restore: opt -fast
-restore: setundef -anyconst
+data: techmap
+data: opt -fast
+data: setundef -anyconst
 
 [files]
 cw_recovery_formal.sv

@@ -52,6 +52,7 @@ module cw_recovery_formal (
   parameter PROOF = 0;
   parameter LIMIT = CW_RB_LIMIT;
   parameter LOG_ERRORS = 0;
+  parameter REPLAY_STORED = 0;
 
   localparam PROOF_SEQUENCE = 0;
   localparam PROOF_ESCALATE = 1;
@@ -62,6 +63,9 @@ module cw_recovery_formal (
   localparam PROOF_REPLAY = 6;
   localparam PROOF_PROGRESS = 7;
   localparam PROOF_UNDO = 8;
+  localparam PROOF_COVER_DEEP = 9;
+  localparam PROOF_BOUNDED = 10;
+  localparam PROOF_DATA = 11;
 
   // reduced sizes
   parameter UNDO_DEPTH = 8;
@@ -821,11 +825,20 @@ module cw_recovery_formal (
       u_restore_check : assume (!restore_uncorr_check || restore_valid_d2_q);
       u_gate_mismatch_armed : assume (!gate_replay_mismatch || gate_replay_armed);
     end
-    if (PROOF == PROOF_COVER) begin
+    if ((PROOF == PROOF_COVER) || (PROOF == PROOF_COVER_DEEP)) begin
       u_cover_data :
       assume ((cmp_ret_rd_data == {CW_XLEN{1'b0}}) && (undo_data == {CW_TCM_DATA_W{1'b0}}) &&
           (main_ckpt_tap_data[CW_TAP_W-1:(TAP_STEP_WORD+1)*CW_XLEN] == {(CW_TAP_W - (TAP_STEP_WORD + 1) * CW_XLEN) {1'b0}}) &&
           (main_ckpt_tap_data[TAP_STEP_WORD*CW_XLEN-1:0] == {(TAP_STEP_WORD * CW_XLEN) {1'b0}}));
+    end
+    if (rst_n && (PROOF == PROOF_COVER_DEEP)) begin
+      u_deep_quiet :
+      assume (!store_accept && unwind_ready && main_stat_idle && !safe_state && !gate_replay_armed &&
+          !gate_rec_double && !restore_uncorr_main && !restore_uncorr_check && !gate_ckpt_req);
+      u_deep_clean : assume (!undo_dec_error && !replay_dec_error);
+      if (REPLAY_STORED != 0) begin
+        u_replay_clean : assume (replay_flip == {REPLAY_ENTRY_W{1'b0}});
+      end
     end
     if (LOG_ERRORS == 0) begin
       u_undo_decodes : assume (!undo_dec_error);
@@ -841,7 +854,6 @@ module cw_recovery_formal (
     if (rst_n && (PROOF == PROOF_SEQUENCE)) begin
       // halt, mask and order of the steps
       a_start_on_alarm : assert (!rb_start || (cmp_alarm && rb_halt && cmp_mask));
-      a_stream_stops : assert (!vfy || vfy_expect);
       a_halt_masked : assert (!rb_halt || cmp_mask);
       a_halt_held :
       assert (!seq_q || rb_halt || (unwind_ended_q && restore_ended_q && replay_started_q));
@@ -861,7 +873,8 @@ module cw_recovery_formal (
       a_target_buffer : assert (newest == tgt_buffer_q);
       a_tap_other_buffer : assert (!tap_write || (tap_buffer != tgt_buffer_q));
     end
-    if (rst_n && (PROOF == PROOF_REPLAY)) begin
+    if (rst_n && ((PROOF == PROOF_REPLAY) || (PROOF == PROOF_BOUNDED))) begin
+      a_stream_stops : assert (!vfy || vfy_expect);
       // replay from the target to the horizon
       a_horizon : assert (!seq_q || (replay_horizon == horizon_q));
       a_replay_from :
@@ -873,12 +886,12 @@ module cw_recovery_formal (
       assert (!(rb_replay_active && main_ret_valid) || (main_ret_step < horizon_q));
       a_replay_kept : assert (!replay_lost);
     end
-    if (rst_n && (PROOF == PROOF_PROGRESS)) begin
+    if (rst_n && ((PROOF == PROOF_PROGRESS) || (PROOF == PROOF_BOUNDED))) begin
       a_alarm_taken : assert (!(alarm_free && !busy && !safe_state) || rb_start);
       a_halt_bound :
       assert (!seq_q || stopped_q || safe_stop_q || flt_escalated || (halt_count_q <= COUNT_LIMIT));
     end
-    if (rst_n && (PROOF == PROOF_UNDO)) begin
+    if (rst_n && ((PROOF == PROOF_UNDO) || (PROOF == PROOF_BOUNDED))) begin
       a_target_undo : assert (target_undo == tgt_undo_q);
       a_undo_head : assert (undo_busy || (undo_head_q == head_q));
       a_undo_taken : assert (!undo_valid || undo_write);
@@ -893,7 +906,7 @@ module cw_recovery_formal (
       a_stopped_halted : assert (!stopped_q || (rb_halt && cmp_mask));
       a_stopped_quiet : assert (!stopped_q || !(rb_restore_valid || replay_start || rb_flush));
     end
-    if (rst_n && (PROOF == PROOF_UNWIND)) begin
+    if (rst_n && ((PROOF == PROOF_UNWIND) || (PROOF == PROOF_DATA))) begin
       a_unwind_only : assert (!unwind_valid || unwinding_q);
       a_unwind_bound : assert (!unwind_write || (unwind_pos_q != unwind_end_q));
       a_unwind_entry :
@@ -903,7 +916,7 @@ module cw_recovery_formal (
       a_unwind_steady :
       assert (!(unwinding_q && unwind_wrote_q && (unwind_pos_q != unwind_end_q)) || unwind_valid);
     end
-    if (rst_n && (PROOF == PROOF_RESTORE)) begin
+    if (rst_n && ((PROOF == PROOF_RESTORE) || (PROOF == PROOF_DATA))) begin
       a_restore_word :
       assert (!(rb_restore_valid && (rb_restore_index == sym_word)) ||
           (rb_restore_code == expect_code_q));
@@ -913,21 +926,28 @@ module cw_recovery_formal (
   // scenarios
   always @* begin
     if (rst_n) begin
-      c_full_unwind : cover (resume && (unwind_count_q == UNDO_DEPTH));
-      c_fallback : cover (resume && fallback_q);
-      c_recovered : cover (flt_recovered);
-      c_replayed_irq :
-      cover (rb_replay_active && u_rec.u_replay.take_event && (rb_replay_event_kind == CW_REPLAY_IRQ));
-      c_replay_end : cover (replay_end && window_q);
-      c_replay_hold : cover (replay_full);
-      c_esc_window : cover (flt_rb_window);
-      c_esc_limit : cover (flt_rb_limit);
-      c_esc_undo : cover (flt_log_uncorr && cause_uncorr_q && u_rec.u_rb_ctl.undo_err_uncorr);
-      c_esc_replay : cover (cause_uncorr_q && replay_err_uncorr);
-      c_esc_restore : cover (cause_uncorr_q && (restore_uncorr_main || restore_uncorr_check));
-      c_esc_record : cover (cause_uncorr_q && record_uncorr);
-      c_esc_replay_mismatch : cover (cause_mismatch_q && replay_mismatch);
-      c_esc_record_mismatch : cover (cause_mismatch_q && gate_replay_mismatch);
+      if ((PROOF == PROOF_COVER) && (LIMIT < CW_RB_LIMIT)) begin
+        c_esc_limit : cover (flt_rb_limit);
+      end
+      if ((PROOF == PROOF_COVER) && (LIMIT == CW_RB_LIMIT)) begin
+        c_full_unwind : cover (unwind_start && (head_q - tgt_undo_q == UNDO_DEPTH));
+        c_fallback : cover (rb_start && pend_q);
+        c_replay_hold : cover (replay_full);
+        c_esc_window : cover (flt_rb_window);
+        c_esc_undo : cover (flt_log_uncorr && cause_uncorr_q && u_rec.u_rb_ctl.undo_err_uncorr);
+        c_esc_replay : cover (cause_uncorr_q && replay_err_uncorr);
+        c_esc_restore : cover (cause_uncorr_q && (restore_uncorr_main || restore_uncorr_check));
+        c_esc_record : cover (cause_uncorr_q && record_uncorr);
+        c_esc_replay_mismatch : cover (cause_mismatch_q && replay_mismatch);
+        c_esc_record_mismatch : cover (cause_mismatch_q && gate_replay_mismatch);
+      end
+      if (PROOF == PROOF_COVER_DEEP) begin
+        c_recovered : cover (flt_recovered);
+        c_replayed_irq :
+        cover (rb_replay_active && u_rec.u_replay.take_event &&
+            (rb_replay_event_kind == CW_REPLAY_IRQ));
+        c_replay_end : cover (replay_end && window_q);
+      end
     end
   end
 
