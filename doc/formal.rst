@@ -208,6 +208,49 @@ Tasks
        its assumptions leave every case reachable.
      - ``smtbmc yices``
      - 24 cycles.
+   * - ``cw_recovery``: ``sequence``
+     - Halt, mask, flush, unwind and restore order.
+     - ``abc pdr``
+     - Unbounded.
+   * - ``cw_recovery``: ``target``
+     - Validation, target step and buffer, tap buffer.
+     - ``abc pdr``
+     - Unbounded.
+   * - ``cw_recovery``: ``bounded``
+     - ``a_stream_stops``, ``a_alarm_taken``, ``a_halt_bound``, the undo
+       position properties, the horizon and replay properties and
+       ``a_replay_kept``.
+     - ``abc bmc3``
+     - 100 cycles.
+   * - ``cw_recovery``: ``escalate``
+     - Escalation properties, with any log read corrupted.
+     - ``abc bmc3``
+     - 100 cycles.
+   * - ``cw_recovery``: ``data``
+     - Unwind writes against the undo log's stored entries, and
+       ``a_restore_word``.
+     - ``abc bmc3``
+     - 100 cycles.
+   * - ``cw_recovery``: ``limit``
+     - ``a_alarm_taken`` and ``a_halt_bound`` with ``RB_LIMIT`` at 24.
+     - ``abc bmc3``
+     - 40 cycles.
+   * - ``cw_recovery``: ``cover``
+     - Cover statements of the alarm during a copy, the full undo log, the
+       hold level and each escalation cause but the limit.
+     - ``smtbmc yices``
+     - 40 cycles.
+   * - ``cw_recovery``: ``cover_limit``
+     - The limit escalation, with ``RB_LIMIT`` at 24.
+     - ``smtbmc yices``
+     - 40 cycles.
+   * - ``cw_recovery``: ``cover_replay``
+     - A completed rollback, a replayed interrupt and the end of replay,
+       with the replay log's stored entries and a quiet environment (no
+       stores, the TCM taking every unwind write, an idle core, no gate
+       record and no decode errors).
+     - ``smtbmc yices``
+     - 90 cycles.
 
 The report property is a task of its own because the two 32-bit address
 registers it adds kept the safety proofs from finishing within four minutes
@@ -291,3 +334,245 @@ count from the start of the functional reset.
 The safe-state exception in ``a_timeout_report`` follows the Bus timeout
 section of the specification: an access that the quiesced master never
 accepted completes with an error but raises no timeout report.
+
+Rollback sequencing
+-------------------
+
+The checkpoint engine, the undo log, the replay log and the rollback
+controller are proved together through ``cw_recovery``. The bench,
+``dv/formal/cw_recovery_formal.sv``, instantiates ``cw_recovery`` at reduced
+sizes and drives the comparator's retire port from the main core's retire
+port two cycles later, as the skew does. The core, the DTCM old-data tap and
+the unwind port, the alarm, the gate and the restore decode errors are free
+apart from the assumptions below. Beside the design the bench keeps its own
+model of the rollback phases, the verified stream and the horizon, the
+checkpoint taps and their validation, the undo head, one undo entry at a
+freely chosen position and one architectural word at a freely chosen index.
+The same properties are written as concurrent SVA in
+``dv/sva/cw_recovery_formal_chk.sv``, which is bound to every ``cw_recovery``
+in Verilator. There the model holds every undo entry and every restored word,
+so each unwind write and each restore word is checked.
+
+The log RAMs are replaced in the proof by ``dv/formal/cw_ram_sp_flip.sv``,
+the read-old-data model of ``cw_ram_sp`` with a flip mask on the read data
+that the proof flow leaves free in every cycle. ``CW_FORMAL_FREE_RAM`` drops
+the stored entries of both logs and makes every read free, and
+``CW_FORMAL_FREE_DEPTH`` does so for the log of that depth only. The control
+tasks use free reads, because their properties hold whatever a log returns.
+The ``data`` task keeps the undo log's entries with the mask at zero, and
+``cover_replay`` keeps the replay log's. Without log errors the bench also
+assumes that neither log decoder reports an error. The ``escalate``, ``cover``
+and ``cover_limit`` tasks drop that assumption, so any read can be corrupted.
+
+Flops with an asynchronous reset start at their reset value (``dffinit`` in
+the script), which is sound because both resets are asserted in the first
+cycle. It lets Yosys remove the upper bits of the step registers, which the
+narrow step counts hold at zero.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Item
+     - Value in the proof
+     - Reason
+   * - ``UNDO_DEPTH``, ``UNDO_HIGH``
+     - 8 and 6
+     - Positions are 4 bits wide and wrap after 16 appends, so a wrap of
+       the position and of the RAM index are both reached.
+   * - ``REPLAY_DEPTH``, ``REPLAY_HIGH``
+     - 4 and 2
+     - The hold level is then 3.
+   * - ``CKPT_INTERVAL``
+     - 1 to 4, free in every cycle
+     - Keeps periodic checkpoints within a few cycles.
+   * - step counts
+     - 5 bits, zero-extended
+     - Each run holds at most 31 retire events between resets. A reset may
+       come in any cycle after the first.
+   * - ``RB_LIMIT``
+     - 400, and 24 in ``cover_limit``
+     - The small limit lets a cover reach the limit escalation.
+   * - architectural words, data widths
+     - 58 words, 64-bit data, full check bits
+     - Not reduced.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assumption
+     - Rule
+   * - ``u_start_in_reset``, ``u_por_resets``
+     - Both resets are asserted in the first cycle, and a power-on reset
+       asserts the functional reset.
+   * - ``u_alarm_unmasked``
+     - The alarm is low in a cycle after ``cmp_mask`` was high, as the
+       comparator clears its rails while masked.
+   * - ``u_steps_count``, ``u_tap_step``
+     - Each retire event carries the next step count, and a state tap
+       carries the step count of the next event. After the resume the count
+       continues from the target's step count.
+   * - ``u_tap_requested``
+     - The core presents a state tap only after a checkpoint request and
+       before the flush, one per request, with ``ret_valid`` low.
+   * - ``u_flushed_quiet``
+     - From the cycle after the flush to the resume, the core retires
+       nothing and presents no tap.
+   * - ``u_undo_accepted``
+     - A DTCM store is accepted only while the undo log is ready and not
+       after the flush. Its old-data tap arrives two cycles later, from the
+       bench's own delay line.
+   * - ``u_replay_hold``
+     - While ``rb_input_hold`` is high, at most one more event retires, in
+       its first cycle.
+   * - ``u_restore_main``, ``u_restore_check``
+     - A decode error of a restore word comes with that word, in the same
+       cycle for the main core and two cycles later for the checker.
+   * - ``u_gate_mismatch_armed``
+     - ``gate_replay_mismatch`` is raised only while the record is armed.
+   * - ``u_undo_decodes``, ``u_replay_decodes``
+     - Neither log decoder reports an error, except in the ``escalate``,
+       ``cover`` and ``cover_limit`` tasks.
+
+``safe_state``, ``main_stat_idle``, ``core_parked``, ``gate_rsp_wait``,
+``gate_replay_armed``, ``gate_rec_double``, ``unwind_ready`` and every data
+field are free. In particular the TCM may hold off the unwind for any number
+of cycles.
+
+Properties
+~~~~~~~~~~
+
+T is the alarm cycle that starts a rollback and R the resume, the first cycle
+with ``rb_halt`` low again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Statement
+   * - ``a_start_on_alarm``, ``a_alarm_taken``
+     - A rollback starts exactly in a cycle with the alarm high, outside a
+       rollback and its recovery window and outside the safe state.
+   * - ``a_stream_stops``
+     - The verified stream passes an event only four cycles after its
+       retirement, with the alarm low, outside T to the end of the restore
+       and never after an escalation. The horizon and the replay count in the
+       model follow this stream.
+   * - ``a_halt_masked``, ``a_halt_held``
+     - From T to R both cores are halted and the comparators masked, and R
+       comes only after the unwind has ended, the restore has ended and the
+       replay log has been rewound.
+   * - ``a_flush_once``, ``a_unwind_after_flush``, ``a_restore_after_flush``
+     - The flush goes out once per rollback, before the unwind starts and
+       before the first restore word.
+   * - ``a_restore_order``, ``a_restore_all``
+     - The restore presents words 0 to 57 in order, one a cycle, and all of
+       them before ``restore_done``.
+   * - ``a_replay_after_restore``, ``a_unwind_done_once``
+     - The replay log is rewound after the unwind and the restore have
+       ended, and the unwind ends once per rollback.
+   * - ``a_halt_bound``
+     - Unless it escalates, a rollback reaches R within ``RB_LIMIT`` cycles
+       of T.
+   * - ``a_validate``
+     - A tap is validated exactly when it was taken for a request, is not at
+       the step count of the target, and no alarm came in the tap cycle or
+       the four cycles after it. An alarm in that time leaves the older
+       buffer as the target.
+   * - ``a_target_step``, ``a_target_undo``, ``a_target_buffer``
+     - The target's step count, undo position and CSR buffer are those of
+       the newest validated tap, or of the reset image before the first.
+   * - ``a_tap_other_buffer``
+     - A tap never writes the buffer of the target, so a validated buffer is
+       kept until another checkpoint is validated.
+   * - ``a_unwind_to_target``, ``a_undo_head``, ``a_undo_taken``
+     - The unwind goes down to the target's undo position, the undo head
+       follows every old-data tap, and no tap is dropped.
+   * - ``a_unwind_only``, ``a_unwind_bound``, ``a_unwind_all``
+     - The unwind writes only between its start and its end, never below
+       the target's position, and every entry down to it.
+   * - ``a_unwind_entry``
+     - Each unwind write is the entry of the next lower position, newest
+       first, with the address and old data recorded for it.
+   * - ``a_unwind_steady``
+     - After a write, the next entry is presented in the next cycle, so the
+       unwind writes one entry a cycle while the TCM takes them.
+   * - ``a_restore_word``
+     - Each restore word carries the checkpoint value with the check bits of
+       its index: the register's value at the target's validation, the
+       target buffer's tapped word, or the reset image.
+   * - ``a_horizon``, ``a_replay_from``
+     - The horizon is one step past the last event verified before T, and
+       replay presents exactly the events verified between the target's
+       validation and T.
+   * - ``a_replay_end_at_horizon``, ``a_replay_before_horizon``,
+       ``a_replay_in_window``
+     - Replay ends only when the event before the horizon retires, or at
+       once when the target is at the horizon, and no event at or past the
+       horizon retires while it is active.
+   * - ``a_replay_kept``
+     - No recorded event is lost for a full replay log.
+   * - ``a_window_bit``, ``a_uncorr_bit``, ``a_mismatch_bit``
+     - An alarm in the recovery window, an uncorrectable undo entry, replay
+       entry, restore word or armed record word, and a replay or record
+       mismatch each set ``ESCALATED`` and their own fault bit in the next
+       cycle.
+   * - ``a_escalation_cause``, ``a_limit_cause``
+     - No escalation and no limit fault without a cause in the cycle
+       before.
+   * - ``a_stopped_halted``, ``a_stopped_quiet``
+     - After an escalation the cores stay halted and masked, and no flush,
+       restore word or replay start follows. A replay start issued in the
+       cycle of the escalation itself still sets the replay log active,
+       with both cores halted.
+
+Cover statements show a resume after unwinding a full undo log, a fall back
+to the older buffer, a completed rollback, a replayed interrupt, the end of
+replay at the horizon, the replay log at its hold level, and each escalation
+cause.
+
+Depth of the bounded tasks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``abc pdr`` closes the ``sequence`` and ``target`` tasks. It did not close
+the properties of the ``bounded``, ``escalate`` and ``data`` tasks within
+twenty minutes each, so these are checked with ``abc bmc3`` to 100 cycles
+from the reset. The shortest rollback in the bench takes 74 cycles from the
+alarm to the resume, of which the restore of 58 words and its decode take 62,
+and the flush goes out at most nine cycles after the alarm. Depth 100
+therefore contains every rollback whose alarm comes in the first 15 cycles
+after the reset and whose unwind the TCM does not hold up, through its resume
+and the first events after it, including an alarm during a checkpoint copy
+and an undo log filled to its high-water mark. Later alarms, rollbacks held
+up by TCM stalls and a second rollback after a recovery window are not
+reached by these tasks. The ``limit`` task checks the limit escalation with
+``RB_LIMIT`` at 24, which every rollback reaches within 40 cycles.
+
+The rule that no TCM access of either core is outstanding when the flush goes
+out (``a_flush_tcm_idle`` in ``dv/sva/cw_top_chk.sv``) needs the core and the
+TCM, which this bench does not have. It is checked in simulation only.
+
+``bash dv/formal/run.sh build/formal cw_recovery data`` runs one task of
+this proof alone.
+
+Not covered
+~~~~~~~~~~~
+
+* The core's own rules, which are assumptions here: boundary placement, the
+  step count, the tap and the hold level of the replay log.
+* Progress of a store that waits for an undo entry, which needs the core to
+  tap its checkpoint.
+* The gate record contents and the comparator.
+* Split mode, which leaves the recovery units idle.
+* Runs of more than 31 retire events between resets.
+* ``a_alarm_taken``, ``a_halt_bound``, ``a_stream_stops``, the undo
+  position, replay, escalation, unwind and restore-word properties beyond
+  100 cycles after the reset (see above).
