@@ -750,7 +750,7 @@ module cw_recovery_formal (
       rd_valid_q <= {rd_valid_q[0], cmp_ret_rd_we};
       rd_kind_d1_q <= cmp_ret_trap_kind;
       rd_kind_q <= rd_kind_d1_q;
-      if (main_ckpt_tap_valid && !pend_q && !tgt_buffer_q) begin
+      if (main_ckpt_tap_valid && !pend_q && tgt_buffer_q) begin
         buffer0_image_q <= 1'b0;
       end
       if (validate) begin

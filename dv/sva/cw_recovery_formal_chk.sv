@@ -399,7 +399,7 @@ module cw_recovery_formal_chk (
         chk_gpr_live[chk_word] <= '0;
       end
     end else begin
-      if (main_ckpt_tap_valid && !chk_pend_q && !chk_tgt_buffer_q) begin
+      if (main_ckpt_tap_valid && !chk_pend_q && chk_tgt_buffer_q) begin
         chk_image_q <= 1'b0;
       end
       for (chk_word = 1; chk_word < 32; chk_word = chk_word + 1) begin
