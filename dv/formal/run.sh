@@ -13,6 +13,8 @@ mkdir -p "$build"
 export TMPDIR="${TMPDIR:-/tmp}"
 
 status=0
+failed=0
+timed_out=0
 for tool in sby yosys yosys-abc yices-smt2; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: $tool not found"
@@ -52,6 +54,7 @@ for sby_file in *.sby; do
   if [ "$rc" -eq 124 ]; then
     echo "$job: stopped after $limit s, see $build/$job.log"
     status=1
+    timed_out=1
   fi
 
   # one line per property
@@ -70,6 +73,7 @@ for sby_file in *.sby; do
       ASSERT:FAIL)
         line="FAILED at step $depth, trace $trace"
         status=1
+        failed=1
         ;;
       COVER:PASS)
         line="reached at step $depth"
@@ -97,4 +101,9 @@ for sby_file in *.sby; do
   done
 done
 
+# a run stopped by the time limit exits with 124 unless a property failed, so a mutant
+# run does not count the time-out as a kill
+if [ "$timed_out" -ne 0 ] && [ "$failed" -eq 0 ]; then
+  exit 124
+fi
 exit $status
