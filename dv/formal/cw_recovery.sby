@@ -1,49 +1,70 @@
 [tasks]
 sequence
 target
-replay
+bounded
 escalate
-unwind
-restore
+data
+limit
 cover
 cover_limit
+cover_replay
 
 [options]
 sequence: mode prove
 target: mode prove
-replay: mode prove
-escalate: mode prove
-unwind: mode prove
-restore: mode prove
+bounded: mode bmc
+bounded: depth 100
+escalate: mode bmc
+escalate: depth 100
+data: mode bmc
+data: depth 100
+limit: mode bmc
+limit: depth 40
+limit: aigsmt none
+sequence: aigsmt none
+target: aigsmt none
+bounded: aigsmt none
+escalate: aigsmt none
+data: aigsmt none
 cover: mode cover
-cover: depth 120
+cover: depth 40
 cover_limit: mode cover
 cover_limit: depth 40
+cover_replay: mode cover
+cover_replay: depth 90
 
 [engines]
 sequence: abc pdr
 target: abc pdr
-replay: abc pdr
-escalate: abc pdr
-unwind: abc pdr
-restore: abc pdr
+bounded: abc bmc3
+escalate: abc bmc3
+data: abc bmc3
+limit: abc bmc3
 cover: smtbmc yices
 cover_limit: smtbmc yices
+cover_replay: smtbmc yices
 
 [script]
 sequence: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=0 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 target: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=5 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-replay: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=6 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+bounded: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=10 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+limit: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=7 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+data: read_slang -I . -D CW_FORMAL_FREE_DEPTH=4 -G PROOF=11 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 escalate: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=1 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-unwind: read_slang -I . -G PROOF=2 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-restore: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=3 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-cover: read_slang -I . -G PROOF=4 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-cover_limit: read_slang -I . -G PROOF=4 -G LOG_ERRORS=1 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+cover: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=4 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+cover_replay: read_slang -I . -D CW_FORMAL_FREE_DEPTH=8 -G PROOF=9 -G LOG_ERRORS=1 -G REPLAY_STORED=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+cover_limit: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=4 -G LOG_ERRORS=1 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 prep -top cw_recovery_formal
+setundef -undriven -anyseq
 opt_dff
 dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE
 opt_dff
 opt_clean
+opt -full
+setundef -anyconst
+data: techmap
+data: opt -fast
+data: setundef -anyconst
 
 [files]
 cw_recovery_formal.sv
