@@ -8,7 +8,10 @@ module tb_top;
   localparam HALF_PERIOD = 1.3;
   localparam RESET_CYCLES = 4;
   localparam TCM_WORDS = 16384;
-  localparam EXPECT_MAX = 64;
+  localparam EXPECT_MAX = 1024;
+  localparam LINE_CHARS = 256;
+  localparam TOKEN_CHARS = 32;
+  localparam TOKENS = 8;
   localparam [31:0] ID_VALUE = 32'h4357_0100;
   localparam [31:0] END_ADDR = 32'h4000_0000;
   localparam [31:0] RAM_BASE = 32'h6000_0000;
@@ -195,13 +198,20 @@ module tb_top;
   reg [31:0] end_code;
   integer lane;
 
-  // expected accesses, one line each: R|W address bytes data
+  // expected accesses in the form of the top-level lists: R|W address bytes data|- [response] [*repeat],
+  // a per-address line and # comments
   reg expect_write[0:EXPECT_MAX-1];
   reg [31:0] expect_addr[0:EXPECT_MAX-1];
   integer expect_size[0:EXPECT_MAX-1];
   reg [63:0] expect_data[0:EXPECT_MAX-1];
+  reg expect_any_data[0:EXPECT_MAX-1];
+  reg expect_used[0:EXPECT_MAX-1];
+  reg per_address;
   integer expect_count;
   integer seen_count;
+  integer used_count;
+  integer entry;
+  integer search;
 
   function [63:0] field;
     input [63:0] data;
@@ -215,23 +225,41 @@ module tb_top;
     end
   endfunction
 
+  // In per-address order the access is held against the first unused entry of its address,
+  // otherwise against the next entry of the list.
   task record;
     input write;
     input [31:0] addr;
     input [2:0] size;
     input [63:0] value;
     begin
-      if (seen_count >= expect_count) begin
+      entry = -1;
+      if (per_address) begin
+        for (search = expect_count - 1; search >= 0; search = search - 1) begin
+          if (!expect_used[search] && expect_addr[search] === addr) begin
+            entry = search;
+          end
+        end
+      end else if (seen_count < expect_count) begin
+        entry = seen_count;
+      end
+
+      if (entry < 0) begin
         $display("gate-top: unexpected access %s 0x%08x at cycle %0d", write ? "W" : "R", addr,
                  cycle);
         errors = errors + 1;
-      end else if (expect_write[seen_count] !== write || expect_addr[seen_count] !== addr ||
-                   expect_size[seen_count] !== (1 << size) || expect_data[seen_count] !== value) begin
-        $display("gate-top: access %0d is %s 0x%08x %0d 0x%0h, expected %s 0x%08x %0d 0x%0h",
-                 seen_count, write ? "W" : "R", addr, 1 << size, value,
-                 expect_write[seen_count] ? "W" : "R", expect_addr[seen_count],
-                 expect_size[seen_count], expect_data[seen_count]);
-        errors = errors + 1;
+      end else begin
+        expect_used[entry] = 1'b1;
+        used_count = used_count + 1;
+        if (expect_write[entry] !== write || expect_addr[entry] !== addr ||
+            expect_size[entry] !== (1 << size) ||
+            (!expect_any_data[entry] && expect_data[entry] !== value)) begin
+          $display("gate-top: access %0d is %s 0x%08x %0d 0x%0h, expected %s 0x%08x %0d 0x%0h",
+                   seen_count, write ? "W" : "R", addr, 1 << size, value,
+                   expect_write[entry] ? "W" : "R", expect_addr[entry], expect_size[entry],
+                   expect_data[entry]);
+          errors = errors + 1;
+        end
       end
       seen_count = seen_count + 1;
     end
@@ -293,17 +321,67 @@ module tb_top;
   integer dtcm_words;
   integer word;
   integer file;
-  integer fields_read;
-  reg [8*8-1:0] kind;
+  integer line_number;
+  integer tokens_read;
+  integer repeat_count;
+  integer matched;
+  reg [7:0] leading;
+  integer character;
+  reg in_comment;
+  reg [8*LINE_CHARS-1:0] line_text;
+  reg [8*TOKEN_CHARS-1:0] token[0:TOKENS-1];
+  reg [8*TOKEN_CHARS-1:0] count_text;
+  reg [8*TOKEN_CHARS-1:0] rest;
   reg [31:0] line_addr;
   integer line_size;
   reg [63:0] line_data;
+  reg line_any_data;
+
+  // first character of a token, which is held right-aligned
+  function [7:0] first_char;
+    input [8*TOKEN_CHARS-1:0] text;
+    integer index;
+    begin
+      first_char = 8'd0;
+      for (index = 0; index < TOKEN_CHARS; index = index + 1) begin
+        if (text[8*index+:8] != 8'd0) begin
+          first_char = text[8*index+:8];
+        end
+      end
+    end
+  endfunction
+
+  task parse_fail;
+    input [8*64-1:0] reason;
+    begin
+      $display("gate-top: FAIL, expect.axi line %0d: %0s", line_number, reason);
+      $finish;
+    end
+  endtask
+
+  // a number written as 0x<hex> or <decimal>, with nothing after it
+  task parse_number;
+    input [8*TOKEN_CHARS-1:0] text;
+    output [63:0] value;
+    begin
+      value   = 64'd0;
+      leading = first_char(text);
+      matched = $sscanf(text, "0x%h%s", value, rest);
+      if (matched != 1 && leading >= "0" && leading <= "9") begin
+        matched = $sscanf(text, "%d%s", value, rest);
+      end
+      if (matched != 1) begin
+        parse_fail("unparsed number");
+      end
+    end
+  endtask
 
   initial begin
     errors = 0;
     cycle = 0;
     clk = 1'b0;
     seen_count = 0;
+    used_count = 0;
     expect_count = 0;
     end_seen = 1'b0;
     write_addr_seen = 1'b0;
@@ -329,22 +407,106 @@ module tb_top;
       $display("gate-top: FAIL, no expected access list");
       $finish;
     end
-    while (!$feof(
-        file
-    ) && expect_count < EXPECT_MAX) begin
-      fields_read = $fscanf(file, "%s 0x%h %d 0x%h\n", kind, line_addr, line_size, line_data);
-      if (fields_read == 4) begin
-        expect_write[expect_count] = (kind[7:0] == "W");
-        expect_addr[expect_count] = line_addr;
-        expect_size[expect_count] = line_size;
-        expect_data[expect_count] = line_data;
-        expect_count = expect_count + 1;
-      end else if (fields_read > 0) begin
-        $display("gate-top: FAIL, cannot parse the expected access list");
-        $finish;
+    per_address = 1'b0;
+    line_number = 0;
+    while ($fgets(
+        line_text, file
+    ) != 0) begin
+      line_number = line_number + 1;
+
+      // comment to the end of the line
+      in_comment  = 1'b0;
+      for (character = LINE_CHARS - 1; character >= 0; character = character - 1) begin
+        if (line_text[8*character+:8] == "#") begin
+          in_comment = 1'b1;
+        end
+        if (in_comment && line_text[8*character+:8] != 8'd0) begin
+          line_text[8*character+:8] = " ";
+        end
+      end
+      if (line_text[8*LINE_CHARS-8+:8] != 8'd0) begin
+        parse_fail("line too long");
+      end
+
+      for (character = 0; character < TOKENS; character = character + 1) begin
+        token[character] = {8 * TOKEN_CHARS{1'b0}};
+      end
+      tokens_read = $sscanf(
+          line_text,
+          "%s %s %s %s %s %s %s %s",
+          token[0],
+          token[1],
+          token[2],
+          token[3],
+          token[4],
+          token[5],
+          token[6],
+          token[7]
+      );
+      if (tokens_read < 0) begin
+        tokens_read = 0;
+      end
+      if (tokens_read > TOKENS - 1) begin
+        parse_fail("too many fields");
+      end
+
+      // repeat count
+      repeat_count = 1;
+      if (tokens_read > 0 && first_char(token[tokens_read-1]) == "*") begin
+        count_text = token[tokens_read-1];
+        matched = $sscanf(count_text, "*%d%s", repeat_count, rest);
+        if (matched != 1 || repeat_count < 1) begin
+          parse_fail("unparsed repeat count");
+        end
+        tokens_read = tokens_read - 1;
+      end
+
+      if (tokens_read == 1 && repeat_count == 1 && token[0] == "per-address") begin
+        per_address = 1'b1;
+      end else if (tokens_read > 0 || repeat_count != 1) begin
+        if (tokens_read < 3 || tokens_read > 5 || (token[0] != "R" && token[0] != "W")) begin
+          parse_fail("expected R or W, address, bytes, data, response");
+        end
+        parse_number(token[1], line_data);
+        line_addr = line_data[31:0];
+        parse_number(token[2], line_data);
+        line_size = line_data;
+        if (line_size != 1 && line_size != 2 && line_size != 4 && line_size != 8) begin
+          parse_fail("size is not 1, 2, 4 or 8 bytes");
+        end
+        line_any_data = 1'b1;
+        line_data = 64'd0;
+        if (tokens_read > 3 && token[3] != "-") begin
+          line_any_data = 1'b0;
+          parse_number(token[3], line_data);
+        end
+
+        // every access of this testbench is answered OKAY, so another response cannot be met
+        if (tokens_read > 4 && token[4] != "OKAY") begin
+          if (token[4] == "SLVERR" || token[4] == "DECERR") begin
+            parse_fail("error response, which this testbench never gives");
+          end else begin
+            parse_fail("unknown response");
+          end
+        end
+
+        for (entry = 0; entry < repeat_count; entry = entry + 1) begin
+          if (expect_count >= EXPECT_MAX) begin
+            parse_fail("more accesses than the testbench holds");
+          end
+          expect_write[expect_count] = (token[0] == "W");
+          expect_addr[expect_count] = line_addr;
+          expect_size[expect_count] = line_size;
+          expect_data[expect_count] = line_data;
+          expect_any_data[expect_count] = line_any_data;
+          expect_used[expect_count] = 1'b0;
+          expect_count = expect_count + 1;
+        end
       end
     end
     $fclose(file);
+    $display("gate-top: %0d expected accesses%0s", expect_count,
+             per_address ? ", per address" : "");
 
     // x start, then both resets
     por_n = 1'bx;
@@ -461,8 +623,9 @@ module tb_top;
       $display("gate-top: FAULT_STATUS reads 0x%08x", apb_data);
       errors = errors + 1;
     end
-    if (seen_count != expect_count) begin
-      $display("gate-top: %0d of %0d expected accesses seen", seen_count, expect_count);
+    if (used_count != expect_count || seen_count != expect_count) begin
+      $display("gate-top: %0d of %0d expected accesses seen, %0d accesses in all", used_count,
+               expect_count, seen_count);
       errors = errors + 1;
     end
     if (!end_seen || end_code !== 32'd0) begin
