@@ -52,6 +52,8 @@ def parse_exclusions(path):
         kind, _, arm = kind.partition("/")
         if kind == "line":
             selector = (kind, re.compile(text))
+        elif kind == "cover":
+            selector = (kind, re.compile(text))
         elif kind == "range":
             start, separator, end = text.partition(" .. ")
             if not separator:
@@ -122,6 +124,8 @@ def main():
             raise SystemExit(f"{path}: named in the data but not found")
         sources[path] = (ROOT / path).read_text().splitlines()
     for rule in rules:
+        if rule["selector"][0] == "cover":
+            continue
         for path, source in sources.items():
             if not fnmatch.fnmatch(path, rule["pattern"]):
                 continue
@@ -130,9 +134,6 @@ def main():
                 if key[0] == path and key[1] in lines and rule["arm"] in ("", key[4]):
                     excluded.add(key)
                     rule["used"] += 1
-    stale = [rule for rule in rules if not rule["used"]]
-    for rule in stale:
-        print(f"exclusion {rule['number']} ({rule['pattern']}) matches no point")
 
     # figures per unit folder
     table = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
@@ -176,10 +177,33 @@ def main():
         raise SystemExit(f"no cover points in the checkers of {args.checkers}")
     if len(set(names)) != len(names):
         raise SystemExit("cover point names are not unique")
+    # a cover point is excluded by its name in a checker file of the pattern
+    excluded_covers = {}
+    for rule in rules:
+        if rule["selector"][0] != "cover":
+            continue
+        for line in (ROOT / args.checkers).read_text().split():
+            if not fnmatch.fnmatch(line, rule["pattern"]):
+                continue
+            for name in COVER_LABEL.findall((ROOT / line).read_text()):
+                if rule["selector"][1].fullmatch(name):
+                    excluded_covers[name] = rule
+                    rule["used"] += 1
+    stale = [rule for rule in rules if not rule["used"]]
+    for rule in stale:
+        print(f"exclusion {rule['number']} ({rule['pattern']}) matches no point")
+
     print("cover points:")
     unhit = []
+    contradicted = []
     for name in names:
-        if name not in covers:
+        if name in excluded_covers:
+            if covers.get(name):
+                print(f"  {name:<28} {covers[name]}, but excluded by rule {excluded_covers[name]['number']}")
+                contradicted.append(name)
+            else:
+                print(f"  {name:<28} excluded: {excluded_covers[name]['reason']}")
+        elif name not in covers:
             print(f"  {name:<28} missing from the data")
             unhit.append(name)
         elif covers[name]:
@@ -202,8 +226,9 @@ def main():
         verdict = "met" if result[kind] >= TARGET else "missed"
         print(f"{kind} coverage {result[kind]:.1f}% (target {TARGET:.0f}%, {verdict})")
         failed |= result[kind] < TARGET
-    print(f"cover points: {len(names) - len(unhit)} of {len(names)} hit")
-    return 1 if failed or unhit or stale or unknown else 0
+    hit = len(names) - len(unhit) - len(excluded_covers)
+    print(f"cover points: {hit} of {len(names)} hit, {len(excluded_covers)} excluded")
+    return 1 if failed or unhit or stale or unknown or contradicted else 0
 
 
 if __name__ == "__main__":
