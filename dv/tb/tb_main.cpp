@@ -333,8 +333,11 @@ bool Testbench::boot() {
       fail("apb: write to register 0x%03x answered PSLVERR", offset);
   }
 
-  // host load through the window, whole words with strobes on the ragged edges
-  for (const auto &segment : elf_.segments) {
+  // host load through the window, whole words with strobes on the ragged edges. The bss is written
+  // as zeros like any other segment, because a functional reset leaves the last run's TCM contents.
+  std::vector<std::pair<uint64_t, std::vector<uint8_t>>> image = elf_.segments;
+  for (const auto &fill : elf_.zero_fill) image.push_back({fill.first, std::vector<uint8_t>(fill.second, 0)});
+  for (const auto &segment : image) {
     uint64_t base = segment.first;
     const std::vector<uint8_t> &bytes = segment.second;
     bool itcm = base >= kItcmBase && base + bytes.size() <= kItcmBase + kTcmBytes;
