@@ -7,15 +7,30 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage pnr gate-xstart gate-top rtl-xstart
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage coverage-report pnr gate-xstart \
+  gate-top rtl-xstart
 
 all: ci
 
-# the checks are independent, so ci runs them side by side
-CI_JOBS ?= 4
+# One job slot per processor. The test runners and the model builds below them take their slots from
+# make's jobserver, so the whole run keeps to CI_JOBS processes.
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+CI_JOBS ?= $(NPROC)
 
+# Verilator's makefiles compile through ccache where it is installed. Its runtime library is the same
+# in every model build, and a mutant copy differs from the tree in one module only.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
+export CCACHE_BASEDIR := $(CURDIR)
+endif
+
+# the suites run once, in their coverage builds, and the report follows them
 ci:
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget lint elab test formal mutants
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget lint elab test formal mutants || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
 
 lint:
 	python3 dv/tests/check_regs_header.py
@@ -49,26 +64,40 @@ $(UNIT_TARGETS): unit-%:
 	@echo "unit: $*"
 	bash dv/unit/$*/run.sh $(BUILD)/unit/$*
 
+# Every suite runs in a coverage build and leaves one data file per test in its own folder of
+# COVERAGE_DATA, which it clears first.
+COVERAGE_DATA := $(BUILD)/coverage/data
+
 top:
-	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim
+	rm -rf $(COVERAGE_DATA)/top
+	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --coverage $(COVERAGE_DATA)/top
 
 # the builds without an option, each running its subset of the list; shares the testbenches of top
 top-builds:
+	rm -rf $(COVERAGE_DATA)/top-builds
 	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --builds no_split,no_rollback,no_periodic_selftest \
-	  --jobs 4 --build-jobs 2
+	  --coverage $(COVERAGE_DATA)/top-builds
 
 safety:
-	bash dv/tb/safety/run.sh $(BUILD)/safety
+	rm -rf $(COVERAGE_DATA)/safety
+	COVERAGE=$(abspath $(COVERAGE_DATA)/safety) bash dv/tb/safety/run.sh $(BUILD)/safety
 
 split:
-	bash dv/tb/split/run.sh $(BUILD)/split
+	rm -rf $(COVERAGE_DATA)/split
+	COVERAGE=$(abspath $(COVERAGE_DATA)/split) bash dv/tb/split/run.sh $(BUILD)/split
 
-# line, branch and cover-point coverage of the top-level, safety and split runs, merged
+# line, branch and cover-point figures of the data that the suites left
+coverage-report:
+	bash dv/coverage/run.sh $(BUILD)/coverage top top-builds safety split
+
 coverage:
-	bash dv/coverage/run.sh $(BUILD)/coverage
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget top top-builds safety split || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
 
 # fault campaign and the measured targets, each printing its figure against the target
-CAMPAIGN_JOBS ?= 8
+CAMPAIGN_JOBS ?= $(NPROC)
 
 campaign:
 	python3 dv/campaign/run_campaign.py campaign --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
@@ -91,9 +120,22 @@ measure:
 ckpt-overhead:
 	python3 dv/campaign/run_campaign.py overhead --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
 
-# one mutant per job, four at a time; xargs fails when any of them is not killed
-mutants:
-	cut -f1 dv/mutants/mutants.tsv | tail -n +2 | xargs -P 4 -I{} bash dv/mutants/run.sh $(BUILD)/mutants {}
+# One target per row of the table, so that make schedules the mutants with everything else. Each
+# leaves its verdict in a file, and the summary fails on a missing verdict or a mutant not killed.
+MUTANT_IDS := $(shell cut -f1 dv/mutants/mutants.tsv | tail -n +2)
+MUTANT_TARGETS := $(addprefix mutant-,$(MUTANT_IDS))
+
+.PHONY: $(MUTANT_TARGETS)
+
+$(MUTANT_TARGETS): mutant-%:
+	@mkdir -p $(BUILD)/mutants
+	@rm -f $(BUILD)/mutants/$*.verdict
+	@bash dv/mutants/run.sh $(BUILD)/mutants $* >$(BUILD)/mutants/$*.out 2>&1; \
+	echo $$? >$(BUILD)/mutants/$*.verdict; \
+	cat $(BUILD)/mutants/$*.out
+
+mutants: $(MUTANT_TARGETS)
+	@bash dv/mutants/run.sh --summary $(BUILD)/mutants $(MUTANT_IDS)
 
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal

@@ -1,47 +1,39 @@
 #!/usr/bin/env bash
-# usage: run.sh <build dir>
+# usage: run.sh <build dir> <suite>...
+# merges the data that each suite left in <build dir>/data/<suite> and reports the figures
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=$(realpath -m "${1:-$root/build/coverage}")
-jobs=${COVERAGE_JOBS:-4}
+build=$(realpath -m "${1:?usage: run.sh <build dir> <suite>...}")
+shift
 data=$build/data
 cd "$root"
-rm -rf "$data" "$build"/*.code
-mkdir -p "$data"
-start=$(date +%s)
 
-# the top-level list on all but one job, the safety suite and then the split testbench on the last,
-# each runner with its own coverage build
-python3 dv/tb/run_tests.py --build-dir "$build/sim" --coverage "$data" --jobs $((jobs > 1 ? jobs - 1 : 1)) \
-  >"$build/top.log" 2>&1 &
-top=$!
-(
-  COVERAGE=$data bash dv/tb/safety/run.sh "$build/safety" >"$build/safety.log" 2>&1
-  echo $? >"$build/safety.code"
-  COVERAGE=$data bash dv/tb/split/run.sh "$build/split" >"$build/split.log" 2>&1
-  echo $? >"$build/split.code"
-) &
-chain=$!
-wait $top
-echo $? >"$build/top.code"
-wait $chain
+if [ $# -eq 0 ]; then
+  echo "coverage: no suite named"
+  exit 1
+fi
 
+# every suite named must have left data, a suite that did not run is no pass
 status=0
-for runner in top safety split; do
-  code=$(cat "$build/$runner.code" 2>/dev/null || echo missing)
-  echo "$runner: $(grep -c '^PASS' "$build/$runner.log") passed, $(ls "$data" | grep -c "^${runner}_") data files"
-  grep -E '^(FAIL|KNOWN|FIXED)' "$build/$runner.log" | sed 's/^/  /'
-  if [ "$code" != 0 ]; then
-    echo "$runner: runner failed (exit $code), see $build/$runner.log"
+files=()
+for suite in "$@"; do
+  found=("$data/$suite"/*.dat)
+  if [ ! -f "${found[0]}" ]; then
+    echo "coverage: no data from $suite in $data/$suite"
     status=1
+    continue
   fi
+  echo "coverage: ${#found[@]} data files from $suite"
+  files+=("${found[@]}")
 done
+if [ ${#files[@]} -eq 0 ]; then
+  exit 1
+fi
 
 # merge over tests and builds, then the figures of the rtl files
-if ! verilator_coverage --write "$build/merged.dat" "$data"/*.dat >"$build/merge.log" 2>&1; then
-  echo "merge failed, see $build/merge.log"
+if ! verilator_coverage --write "$build/merged.dat" "${files[@]}" >"$build/merge.log" 2>&1; then
+  echo "coverage: merge failed, see $build/merge.log"
   exit 1
 fi
 python3 dv/coverage/report.py "$build/merged.dat" --missed "$build/missed.txt" || status=1
-echo "wall time: $(($(date +%s) - start)) s"
 exit $status

@@ -2,6 +2,31 @@
 # usage: run.sh BUILD_DIR [ID...]
 # applies each mutant to a copy of the tree and runs its test; a mutant must be killed
 set -uo pipefail
+
+# --summary: the verdicts that runs of single rows left in the build folder, every row named must have one
+if [ "${1:-}" = --summary ]; then
+  build=$2
+  shift 2
+  killed=0
+  failed=0
+  waived=0
+  for id in "$@"; do
+    verdict=$(cat "$build/$id.verdict" 2>/dev/null || echo missing)
+    line=$(grep -m1 "^$id " "$build/$id.out" 2>/dev/null || echo "$id no result")
+    echo "$line"
+    if [ "$verdict" = 0 ] && [ "$line" = "$id killed" ]; then
+      killed=$((killed + 1))
+    elif [ "$verdict" = 0 ] && [ "$line" = "$id waived" ]; then
+      waived=$((waived + 1))
+    else
+      failed=$((failed + 1))
+    fi
+  done
+  echo "mutants: $killed killed, $failed not killed or not run, $waived waived"
+  [ "$failed" -eq 0 ]
+  exit
+fi
+
 build=${1:-build/mutants}
 shift || true
 table=dv/mutants/mutants.tsv

@@ -3,10 +3,13 @@ import argparse
 import concurrent.futures
 import fcntl
 import hashlib
+import os
 import re
+import select
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -47,6 +50,60 @@ EXCEPTIONS = {
     "trap_store_address_misaligned": 6, "trap_store_access_fault": 7, "trap_user_ecall": 8,
     "trap_supervisor_ecall": 9, "trap_machine_ecall": 11,
 }
+
+
+class Slots:
+    """Job slots shared with make -j through its jobserver, or a count of their own outside make.
+
+    A runner started by make holds one slot of its own, which the first job takes, and reads one token
+    from the jobserver for every further job, so make and its runners together keep to -j."""
+
+    def __init__(self, jobs):
+        self.limit = threading.Semaphore(jobs)
+        self.implicit = threading.Lock()
+        self.read_fd = self.write_fd = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
+        try:
+            if fifo:
+                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR | os.O_NONBLOCK)
+            elif pipe:
+                self.read_fd, self.write_fd = int(pipe.group(1)), int(pipe.group(2))
+                os.fstat(self.read_fd)
+                os.fstat(self.write_fd)
+                os.set_blocking(self.read_fd, False)
+        except OSError:
+            self.read_fd = self.write_fd = None
+
+    def acquire(self):
+        self.limit.acquire()
+        if self.read_fd is None:
+            return None
+        while True:
+            if self.implicit.acquire(blocking=False):
+                return b""
+            select.select([self.read_fd], [], [], 1.0)
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if token == b"":
+            self.implicit.release()
+        elif token is not None:
+            os.write(self.write_fd, token)
+        self.limit.release()
+
+    def run(self, function, *arguments):
+        token = self.acquire()
+        try:
+            return function(*arguments)
+        finally:
+            self.release(token)
 
 
 def parse_tests(path):
@@ -93,10 +150,10 @@ def spike_data():
     raise SystemExit("libriscv from the spike package not found under build/venv")
 
 
-def build_harness(build_dir, filelist, with_sva, coverage):
+def build_harness(build_dir, filelist, with_sva, coverage, threads):
     obj = build_dir / "tb" / ("obj_" + Path(filelist).stem)
     sources = sorted(TB_DIR.glob("*.cpp"))
-    command = ["verilator", "--cc", "--exe", "--build", "-j", "2", "--assert", "--x-initial", "unique", "--vpi",
+    command = ["verilator", "--cc", "--exe", "--build", "--assert", "--x-initial", "unique", "--vpi",
                "--public-flat-rw", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "--top-module",
                "cw_dcls_top", "-f", str(filelist)]
     if coverage:
@@ -118,6 +175,9 @@ def build_harness(build_dir, filelist, with_sva, coverage):
     inputs += list(TB_DIR.glob("*.cpp")) + list(TB_DIR.glob("*.h"))
     stamp = obj / "build.stamp"
     key = digest(inputs, command)
+    # under make the model's compile joins make's jobserver, otherwise it takes threads of its own
+    if threads:
+        command[4:4] = ["-j", str(threads)]
     binary = obj / "Vcw_dcls_top"
     obj.mkdir(parents=True, exist_ok=True)
     # two runners on one build directory (make -j top top-builds) take turns at a shared harness
@@ -373,8 +433,8 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--builds", default=None,
                         help="comma list of builds other than the default, each running the tests listed for it")
-    parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--build-jobs", type=int, default=1, help="testbench builds side by side, two threads each")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="tests side by side; under make -j the jobserver limits them further")
     parser.add_argument("--spike", default=None)
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")
     parser.add_argument("--coverage", default=None, help="build with line and cover-point coverage, data to this folder")
@@ -426,9 +486,11 @@ def main():
     for filelist in filelists:
         if not (ROOT / filelist).exists():
             raise SystemExit(f"file list {filelist} not found")
-    # one build at a time by default, each with two compile jobs, to share the machine
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
-        builds = {filelist: pool.submit(build_harness, build_dir, Path(filelist), not args.no_sva, coverage is not None)
+    slots = Slots(args.jobs)
+    threads = None if slots.read_fd is not None else args.jobs
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(filelists)) as pool:
+        builds = {filelist: pool.submit(slots.run, build_harness, build_dir, Path(filelist), not args.no_sva,
+                                        coverage is not None, threads)
                   for filelist in filelists}
         binaries = {filelist: build.result() for filelist, build in builds.items()}
 
@@ -445,7 +507,7 @@ def main():
             if (test["program"], test["build"]) in failed_builds:
                 results.append((test["name"], False, failed_builds[(test["program"], test["build"])]))
                 continue
-            futures.append(pool.submit(run_test, test, binaries, build_dir, spike, {}, coverage))
+            futures.append(pool.submit(slots.run, run_test, test, binaries, build_dir, spike, {}, coverage))
         for future in futures:
             results.append(future.result())
 

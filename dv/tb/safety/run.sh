@@ -68,8 +68,13 @@ if [ -n "${COVERAGE:-}" ]; then
   coverage=(--coverage-line --coverage-user -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" --output-split 20000)
   optimize=
 fi
+# under make -j the model's compile joins make's jobserver, otherwise it takes two threads
+. dv/tb/slots.sh
+slots_init "${SAFETY_JOBS:-$(nproc)}"
+threads=(-j 2)
+[ -n "$slots_fd" ] && threads=()
 bench="$build/obj/cw_safety"
-if ! verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique --vpi --public-flat-rw \
+if ! verilator --cc --exe --build "${threads[@]}" --assert --x-assign unique --x-initial unique --vpi --public-flat-rw \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top \
   -f rtl/cw_default.f "${sva[@]}" "${coverage[@]}" \
   -CFLAGS "-std=c++17 $optimize -I$root/dv/tb -I$root/dv/tb/safety -I$root/dv/tlm" \
@@ -78,10 +83,9 @@ if ! verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial un
   >"$build/log/bench.build" 2>&1 || [ ! -x "$bench" ]; then
   report safety_bench 0 "testbench did not build, see $build/log/bench.build"
 else
-  for name in $("$bench" +list); do
-    [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $name "* ]] || continue
-    log="$build/log/$name.log"
-    data=()
+  # tests side by side, each leaving its verdict in a file, reported in the order of the list
+  run_one() {
+    local name=$1 log="$build/log/$1.log" code line data=()
     if [ -n "${COVERAGE:-}" ]; then
       rm -f "$COVERAGE/safety_$name.dat"
       data=(+verilator+coverage+file+"$COVERAGE/safety_$name.dat")
@@ -93,17 +97,35 @@ else
     code=$?
     if [ $code -eq 0 ] && grep -q "^PASS $name$" "$log"; then
       if [ -n "${COVERAGE:-}" ] && [ ! -f "$COVERAGE/safety_$name.dat" ]; then
-        report "$name" 0 "no coverage data"
+        echo "0 no coverage data" >"$build/log/$name.verdict"
       else
-        report "$name" 1 ""
+        echo "1" >"$build/log/$name.verdict"
       fi
     else
       line=$(grep -m1 "^FAIL $name:" "$log" | cut -d' ' -f3-)
       [ $code -eq 124 ] && line="wall-clock limit of $wall s"
       [ -z "$line" ] && line="exit code $code, see $log"
-      report "$name" 0 "$line"
+      echo "0 $line" >"$build/log/$name.verdict"
     fi
-    grep -E '^(histogram|latency|campaign)' "$log" | sed 's/^/      /'
+  }
+
+  names=()
+  for name in $("$bench" +list); do
+    [ -z "${ONLY:-}" ] || [[ " $ONLY " == *" $name "* ]] || continue
+    names+=("$name")
+    rm -f "$build/log/$name.verdict"
+    slots_start run_one "$name"
+  done
+  slots_wait
+  [ ${#names[@]} -gt 0 ] || report safety_list 0 "the testbench listed no test"
+
+  for name in "${names[@]}"; do
+    if ! read -r ok detail <"$build/log/$name.verdict"; then
+      ok=0
+      detail="no verdict, see $build/log/$name.log"
+    fi
+    report "$name" "$ok" "${detail:-}"
+    grep -E '^(histogram|latency|campaign)' "$build/log/$name.log" | sed 's/^/      /'
   done
 fi
 

@@ -28,8 +28,14 @@ if [ ! -f "$spike_data/lib/libriscv.so" ]; then
 fi
 spike_data=$root/$spike_data
 
+# under make -j the model's compile joins make's jobserver, otherwise it takes two threads
+. dv/tb/slots.sh
+slots_init "${SPLIT_JOBS:-$(nproc)}"
+threads=(-j 2)
+[ -n "$slots_fd" ] && threads=()
+
 echo "split: build"
-if ! verilator --cc --exe --build -j 2 --assert --x-initial unique --vpi --public-flat-rw \
+if ! verilator --cc --exe --build "${threads[@]}" --assert --x-initial unique --vpi --public-flat-rw \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top "${coverage[@]}" \
   -f rtl/cw_default.f -f dv/sva/cw_sva.f dv/tb/split/split_bench.cpp dv/tb/tb_elf.cpp dv/tb/tb_cosim.cpp \
   -CFLAGS "-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 -I$root/dv/tb -I$spike_data/include" \
@@ -40,14 +46,14 @@ if ! verilator --cc --exe --build -j 2 --assert --x-initial unique --vpi --publi
   exit 1
 fi
 
-# program: source and hart, each linked into its own half of both tcms, or the whole of both for
-# a lockstep run
+# program: source, hart and elf, each linked into its own half of both tcms, or the whole of both
+# for a lockstep run
 compile() {
   local script=$cases/hart$2.ld
   [ "$2" = lockstep ] && script=dv/tests/cases/common/link.ld
   riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles \
     -O2 -g -I dv/tests/cases/common -I $cases -I include -T $script \
-    dv/tests/cases/common/crt0.S $cases/$1.c -o "$build/$1_hart$2.elf"
+    dv/tests/cases/common/crt0.S $cases/$1.c -o "$3"
 }
 
 # spike sees the hart's own halves and devices as memory, the other half not at all
@@ -85,40 +91,35 @@ tests=(
   "mode_split_lockstep store store lockstep +seed=9 +phases=split,lockstep,lockstep +toggle=5 +lock_phase=1 +mode_write_at=400"
 )
 
-known=dv/tb/split/known_issues.txt
-selected=0
-for entry in "${tests[@]}"; do
-  read -r name program0 program1 program_lockstep options <<<"$entry"
-  [ "$only" != "  " ] && [[ "$only" != *" $name "* ]] && continue
-  selected=$((selected + 1))
-  out="$build/$name"
+# one test: programs, spike runs and the simulation, its verdict in the result file of its folder
+run_one() {
+  local name=$1 program0=$2 program1=$3 program_lockstep=$4 options=$5
+  local out=$build/$name ok=1 hart program elf start reason arguments data
   rm -rf "$out"
   mkdir -p "$out"
-  ok=1
   arguments=(+out="$out")
-  : > "$out/compile.log"
-  : > "$out/spike.out"
+  : >"$out/compile.log"
+  : >"$out/spike.out"
   for hart in 0 1; do
     program=$program0
     [ $hart = 1 ] && program=$program1
     [ "$program" = - ] && continue
-    elf=$build/${program}_hart$hart.elf
-    compile "$program" $hart >> "$out/compile.log" 2>&1 || ok=0
+    elf=$out/${program}_hart$hart.elf
+    compile "$program" $hart "$elf" >>"$out/compile.log" 2>&1 || ok=0
     arguments+=(+elf$hart="$elf" +spike$hart="$out/spike$hart.log")
     if [ $ok = 1 ] && [[ " $options " != *" +cosim "* ]]; then
-      spike_run "$elf" $hart "$out/spike$hart.log" >> "$out/spike.out" 2>&1 || ok=0
+      spike_run "$elf" $hart "$out/spike$hart.log" >>"$out/spike.out" 2>&1 || ok=0
     fi
   done
   if [ "$program_lockstep" != - ]; then
-    elf=$build/${program_lockstep}_hartlockstep.elf
-    compile "$program_lockstep" lockstep >> "$out/compile.log" 2>&1 || ok=0
+    elf=$out/${program_lockstep}_hartlockstep.elf
+    compile "$program_lockstep" lockstep "$elf" >>"$out/compile.log" 2>&1 || ok=0
     arguments+=(+lockstep_elf="$elf" +lockstep_spike="$out/spike_lockstep.log")
-    [ $ok = 1 ] && { spike_run "$elf" lockstep "$out/spike_lockstep.log" >> "$out/spike.out" 2>&1 || ok=0; }
+    [ $ok = 1 ] && { spike_run "$elf" lockstep "$out/spike_lockstep.log" >>"$out/spike.out" 2>&1 || ok=0; }
   fi
   if [ $ok = 0 ]; then
-    echo "FAIL  $name: program or spike run failed, see $out"
-    status=1
-    continue
+    echo "FAIL  $name: program or spike run failed, see $out" >"$out/result"
+    return
   fi
   start=$SECONDS
   data=()
@@ -127,24 +128,44 @@ for entry in "${tests[@]}"; do
     data=(+verilator+coverage+file+"$COVERAGE/split_$name.dat")
   fi
   # shellcheck disable=SC2086
-  timeout 1200 "$build/obj/split_bench" "${arguments[@]}" $options "${data[@]}" > "$out/sim.log" 2>&1
+  timeout 1200 "$build/obj/split_bench" "${arguments[@]}" $options "${data[@]}" >"$out/sim.log" 2>&1
   if [ -n "${COVERAGE:-}" ] && [ ! -f "$COVERAGE/split_$name.dat" ] && grep -q "^TEST PASSED" "$out/sim.log"; then
-    echo "FAIL  $name: no coverage data"
-    status=1
+    echo "FAIL  $name: no coverage data" >"$out/result"
   elif grep -q "^TEST PASSED" "$out/sim.log"; then
-    echo "PASS  $name ($((SECONDS - start)) s): $(grep -E '^(hart [01]|lockstep): [0-9]+ ret' "$out/sim.log" | tr '\n' ' ')"
+    echo "PASS  $name ($((SECONDS - start)) s): $(grep -E '^(hart [01]|lockstep): [0-9]+ ret' "$out/sim.log" |
+      tr '\n' ' ')" >"$out/result"
   else
     reason=$(grep -m 1 "^FAIL" "$out/sim.log" || echo "no result, see $out/sim.log")
     if grep -q "^$name " "$known" 2>/dev/null; then
-      echo "KNOWN $name: $reason"
+      echo "KNOWN $name: $reason" >"$out/result"
     else
-      echo "FAIL  $name: $reason"
-      status=1
+      echo "FAIL  $name: $reason" >"$out/result"
     fi
+  fi
+}
+
+known=dv/tb/split/known_issues.txt
+names=()
+for entry in "${tests[@]}"; do
+  read -r name program0 program1 program_lockstep options <<<"$entry"
+  [ "$only" != "  " ] && [[ "$only" != *" $name "* ]] && continue
+  names+=("$name")
+  rm -f "$build/$name/result"
+  slots_start run_one "$name" "$program0" "$program1" "$program_lockstep" "$options"
+done
+slots_wait
+
+for name in "${names[@]}"; do
+  if [ -f "$build/$name/result" ]; then
+    cat "$build/$name/result"
+    grep -q "^FAIL" "$build/$name/result" && status=1
+  else
+    echo "FAIL  $name: no result, see $build/$name"
+    status=1
   fi
 done
 
-if [ $selected = 0 ]; then
+if [ ${#names[@]} = 0 ]; then
   echo "FAIL  no test matches$only"
   status=1
 fi
