@@ -59,6 +59,7 @@ class Slots:
     from the jobserver for every further job, so make and its runners together keep to -j."""
 
     def __init__(self, jobs):
+        self.jobs = jobs
         self.limit = threading.Semaphore(jobs)
         self.implicit = threading.Lock()
         self.read_fd = self.write_fd = None
@@ -98,10 +99,10 @@ class Slots:
             os.write(self.write_fd, token)
         self.limit.release()
 
-    def run(self, function, *arguments):
+    def run(self, function, *arguments, **options):
         token = self.acquire()
         try:
-            return function(*arguments)
+            return function(*arguments, **options)
         finally:
             self.release(token)
 
@@ -150,7 +151,7 @@ def spike_data():
     raise SystemExit("libriscv from the spike package not found under build/venv")
 
 
-def build_harness(build_dir, filelist, with_sva, coverage, threads):
+def build_harness(build_dir, filelist, with_sva, coverage, slots):
     obj = build_dir / "tb" / ("obj_" + Path(filelist).stem)
     sources = sorted(TB_DIR.glob("*.cpp"))
     command = ["verilator", "--cc", "--exe", "--build", "--assert", "--x-initial", "unique", "--vpi",
@@ -176,18 +177,19 @@ def build_harness(build_dir, filelist, with_sva, coverage, threads):
     stamp = obj / "build.stamp"
     key = digest(inputs, command)
     # under make the model's compile joins make's jobserver, otherwise it takes threads of its own
-    if threads:
-        command[4:4] = ["-j", str(threads)]
+    if slots.read_fd is None:
+        command[4:4] = ["-j", str(slots.jobs)]
     binary = obj / "Vcw_dcls_top"
     obj.mkdir(parents=True, exist_ok=True)
-    # two runners on one build directory (make -j top top-builds) take turns at a shared harness
+    # two runners on one build directory (make -j top top-builds) take turns at a shared harness, and
+    # one waits for the other without a job slot
     with open(obj.parent / (obj.name + ".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if binary.exists() and stamp.exists() and stamp.read_text() == key:
             return binary
         log = obj / "build.log"
         with open(log, "w") as out:
-            result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+            result = slots.run(subprocess.run, command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
         if result.returncode != 0 or not binary.exists():
             errors = [line for line in log.read_text().splitlines() if "%Error" in line or "error:" in line]
             print(f"BUILD {filelist}: failed, see {log}")
@@ -487,10 +489,9 @@ def main():
         if not (ROOT / filelist).exists():
             raise SystemExit(f"file list {filelist} not found")
     slots = Slots(args.jobs)
-    threads = None if slots.read_fd is not None else args.jobs
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(filelists)) as pool:
-        builds = {filelist: pool.submit(slots.run, build_harness, build_dir, Path(filelist), not args.no_sva,
-                                        coverage is not None, threads)
+        builds = {filelist: pool.submit(build_harness, build_dir, Path(filelist), not args.no_sva,
+                                        coverage is not None, slots)
                   for filelist in filelists}
         binaries = {filelist: build.result() for filelist, build in builds.items()}
 
