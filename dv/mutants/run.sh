@@ -73,7 +73,9 @@ PY
     survived=$((survived + 1))
     continue
   fi
-  (cd "$copy" && timeout 1200 bash -c "$test" > mutant_test.log 2>&1 < /dev/null)
+  # the limit only stops a hang, and a machine with two processors running the rest of make ci
+  # beside the mutant needs several times the few minutes that the longest test takes alone
+  (cd "$copy" && timeout "${MUTANT_WALL:-3600}" bash -c "$test" > mutant_test.log 2>&1 < /dev/null)
   status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id survived: $file:$line '$old' -> '$new' ($test)"
