@@ -6,7 +6,7 @@ SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
 export SPIKE
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test unit top top-harness top-builds safety split elab formal synth model mutants clean \
+.PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
   campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage coverage-report pnr gate-xstart \
   gate-top rtl-xstart
 
@@ -28,7 +28,7 @@ endif
 # the suites run once, in their coverage builds, and the report follows them
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget SPLIT_AFTER=top-harness lint elab test formal mutants || status=1; \
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget lint elab test formal mutants || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
@@ -82,14 +82,7 @@ safety:
 	rm -rf $(COVERAGE_DATA)/safety
 	COVERAGE=$(abspath $(COVERAGE_DATA)/safety) bash dv/tb/safety/run.sh $(BUILD)/safety
 
-# The split testbench and the default harness of top are the same model with the same flags. Under ci
-# split is built after that harness, so that its model compiles from ccache instead of beside it.
-SPLIT_AFTER ?=
-
-top-harness:
-	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --coverage $(COVERAGE_DATA)/top --build-only
-
-split: | $(SPLIT_AFTER)
+split:
 	rm -rf $(COVERAGE_DATA)/split
 	COVERAGE=$(abspath $(COVERAGE_DATA)/split) bash dv/tb/split/run.sh $(BUILD)/split
 

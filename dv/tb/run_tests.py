@@ -440,7 +440,6 @@ def main():
     parser.add_argument("--spike", default=None)
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")
     parser.add_argument("--coverage", default=None, help="build with line and cover-point coverage, data to this folder")
-    parser.add_argument("--build-only", action="store_true", help="build the testbenches that the tests need and stop")
     parser.add_argument("only", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
@@ -495,8 +494,6 @@ def main():
                                         coverage is not None, slots)
                   for filelist in filelists}
         binaries = {filelist: build.result() for filelist, build in builds.items()}
-    if args.build_only:
-        return 0 if all(binaries.values()) else 1
 
     failed_builds = {}
     for program, build in sorted({(test["program"], test["build"]) for test in tests}):
