@@ -7,6 +7,10 @@ set -uo pipefail
 if [ "${1:-}" = --summary ]; then
   build=$2
   shift 2
+  if [ $# -eq 0 ]; then
+    echo "mutants: no row named"
+    exit 1
+  fi
   killed=0
   failed=0
   waived=0
