@@ -17,8 +17,8 @@ all: ci
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 CI_JOBS ?= $(NPROC)
 
-# Verilator's makefiles compile through ccache where it is installed. Its runtime library is the same
-# in every model build, and a mutant copy differs from the tree in one module only.
+# Verilator's makefiles compile through ccache where it is installed. A mutant copy differs from the
+# tree in one line, so much of its unit's models comes from the cache.
 ifneq ($(shell command -v ccache 2>/dev/null),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)

@@ -105,8 +105,8 @@ one job slot per processor (`CI_JOBS`, `nproc` by default). The test runners
 and the Verilator model builds below it take their slots from make's
 jobserver, so a machine with two processors runs two jobs at a time and one
 with eight runs eight. Model builds compile through ccache when it is
-installed (`build/ccache`), which the mutant copies and the builds that share
-the Verilator runtime make use of. The top-level, safety and split suites run
+installed (`build/ccache`), which cuts the CPU time of a mutant by a half to
+two thirds against a cold build of its unit's models. The top-level, safety and split suites run
 once, in coverage builds, and `make ci` ends with their coverage report.
 
 | target | what it runs |
@@ -125,6 +125,28 @@ once, in coverage builds, and `make ci` ends with their coverage report.
 | `make coverage-report` | line, branch and cover-point figures of the data that the four suites left (`dv/coverage/run.sh`), failing when a suite left none |
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
 | `make rtl-xstart` | the smoke program on the RTL of each of the four builds in Icarus Verilog, started from X (outside CI) |
+
+The CPU time of `make ci` was measured target by target with two job slots on
+a shared machine with eight processors (user plus system seconds). Most of it
+is Verilator model builds.
+
+| target | CPU seconds | of which model builds |
+|---|---|---|
+| `make lint`, `make elab`, `make formal` | 32, 56, 96 | |
+| `make unit` | 1,257 | most (`unit-lockstep` 414, `unit-recovery/rb` 254) |
+| `make top` | 878 | 600 |
+| `make top-builds` | 750 | 547 |
+| `make safety` | 1,213 | 612 |
+| `make split` | 559 | 396 |
+| `make measure` | 633 | 354 |
+| `make coverage-report` | 5 | |
+| `make mutants` | about 2,600, estimated from six rows (`make mutant-M01` and others) at 28 to 79 s each with ccache, 90 and 167 s without | most |
+
+The sum is about 8,100 CPU seconds, so `make ci` needs at least 68 minutes on
+a machine with two processors, above the 60-minute limit for such a machine,
+and about 17 minutes of CPU per processor on eight. The suites of `make
+coverage` no longer run a second time. A run of `make ci` held to two
+processors (`taskset -c 0,1`) has not been made.
 
 ## Measured results
 
