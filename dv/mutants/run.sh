@@ -2,6 +2,35 @@
 # usage: run.sh BUILD_DIR [ID...]
 # applies each mutant to a copy of the tree and runs its test; a mutant must be killed
 set -uo pipefail
+
+# --summary: the verdicts that runs of single rows left in the build folder, every row named must have one
+if [ "${1:-}" = --summary ]; then
+  build=$2
+  shift 2
+  if [ $# -eq 0 ]; then
+    echo "mutants: no row named"
+    exit 1
+  fi
+  killed=0
+  failed=0
+  waived=0
+  for id in "$@"; do
+    verdict=$(cat "$build/$id.verdict" 2>/dev/null || echo missing)
+    line=$(grep -m1 "^$id " "$build/$id.out" 2>/dev/null || echo "$id no result")
+    echo "$line"
+    if [ "$verdict" = 0 ] && [ "$line" = "$id killed" ]; then
+      killed=$((killed + 1))
+    elif [ "$verdict" = 0 ] && [ "$line" = "$id waived" ]; then
+      waived=$((waived + 1))
+    else
+      failed=$((failed + 1))
+    fi
+  done
+  echo "mutants: $killed killed, $failed not killed or not run, $waived waived"
+  [ "$failed" -eq 0 ]
+  exit
+fi
+
 build=${1:-build/mutants}
 shift || true
 table=dv/mutants/mutants.tsv
@@ -48,7 +77,9 @@ PY
     survived=$((survived + 1))
     continue
   fi
-  (cd "$copy" && timeout 1200 bash -c "$test" > mutant_test.log 2>&1 < /dev/null)
+  # the limit only stops a hang, and a machine with two processors running the rest of make ci
+  # beside the mutant needs several times the few minutes that the longest test takes alone
+  (cd "$copy" && timeout "${MUTANT_WALL:-3600}" bash -c "$test" > mutant_test.log 2>&1 < /dev/null)
   status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id survived: $file:$line '$old' -> '$new' ($test)"
