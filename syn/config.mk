@@ -28,7 +28,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 40
+# The comparator has about 1,350 input pins and little logic behind them, so
+# at the shared utilization its pin edges do not leave the detailed router room
+# to converge. It gets a larger die of its own.
+CW_UTILIZATION_cw_cmp := 20
+export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.60
 
 # every macro shape the ram wrapper maps, for every top that can hold a ram
