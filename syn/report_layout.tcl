@@ -31,6 +31,23 @@ puts $summary "core_area [format %.1f [expr {[$core dx] * [$core dy] / pow([$blo
 puts $summary "design_area [format %.1f [expr {[rsz::design_area] * 1e12}]]"
 puts $summary "utilization [format %.1f [expr {100.0 * [rsz::utilization]}]]"
 
+# gap between the two core macros of the island
+set cores {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getName] eq "cw_core"} {
+    lappend cores [$inst getBBox]
+  }
+}
+if {[llength $cores] == 2} {
+  lassign $cores first second
+  set dx [expr {max(0, max([$second xMin] - [$first xMax], [$first xMin] - [$second xMax]))}]
+  set dy [expr {max(0, max([$second yMin] - [$first yMax], [$first yMin] - [$second yMax]))}]
+  set gap [expr {hypot($dx, $dy) / [$block getDbUnitsPerMicron]}]
+  puts $summary "core_distance [format %.1f $gap] $::env(CW_CORE_DISTANCE_MIN)"
+} elseif {[llength $cores] != 0} {
+  error "[llength $cores] core macros, expected two"
+}
+
 # signal nets with two or more pins and no wire are unrouted
 set routed 0
 set unrouted 0
@@ -80,6 +97,18 @@ foreach corner $::env(CORNERS) {
     set slack [expr {[sta::worst_slack_scene $corner $path_delay] * 1e12}]
     set tns [sta::total_negative_slack -scene $corner -$path_delay]
     puts $summary "$corner $check [format %.1f $slack] [format %.1f $tns]"
+
+    # start and end of the worst path
+    set ends [find_timing_paths -scenes $corner -path_delay $path_delay -group_path_count 1 \
+      -sort_by_slack]
+    if {[llength $ends] == 0} {
+      error "no $check path at the $corner corner"
+    }
+    set worst [lindex $ends 0]
+    set from [get_full_name [get_property $worst startpoint]]
+    set to [get_full_name [get_property $worst endpoint]]
+    puts $summary "$corner ${check}_path $from $to"
+
     report_checks -scenes $corner -path_delay $path_delay -group_path_count 3 \
       -fields {fanout capacitance slew} > $::env(REPORTS_DIR)/pnr_${corner}_${check}.rpt
   }

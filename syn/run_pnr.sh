@@ -19,31 +19,44 @@ export NUM_CORES="${NUM_CORES:-3}"
 mkdir -p "$build"
 status=0
 
-for unit in "$@"; do
-  flow=(make -C "$FLOW_HOME" --no-print-directory
-    DESIGN_CONFIG="$root/syn/config.mk"
-    DESIGN_NAME="$unit"
-    WORK_HOME="$build")
-  reports="$build/reports/asap7/$unit/base"
-  summary="$reports/pnr_summary.txt"
-  log="$build/$unit.pnr.log"
-  rm -f "$summary"
-  start=$(date +%s)
+# elapsed time and peak memory of each step from the flow's own table
+steps() {
+  awk -v u="$1" '/^Log +Elapsed/ { on = 1; next }
+    on && NF >= 3 && $2 ~ /^[0-9]+$/ && $3 ~ /^[0-9]+$/ { print "pnr: " u " step " $1 " " $2 " s " $3 " MB" }' "$2"
+}
 
-  if ! "${flow[@]}" finish >"$log" 2>&1; then
+# usage: layout <design> <results name> <config> <flow target>...
+# The design name goes through the environment, because the flow hands its
+# command line on to the layout of every block.
+layout() {
+  local unit="$1" nickname="$2" config="$3"
+  shift 3
+  local flow=(env DESIGN_NAME="$unit" make -C "$FLOW_HOME" --no-print-directory
+    DESIGN_CONFIG="$config" WORK_HOME="$build")
+  local summary="$build/reports/asap7/$nickname/base/pnr_summary.txt"
+  local log="$build/$nickname.pnr.log"
+  local start
+  start=$(date +%s)
+  rm -f "$summary"
+
+  if ! "${flow[@]}" "$@" >"$log" 2>&1; then
     tail -n 30 "$log"
-    echo "pnr: $unit flow failed, log in $log"
-    status=1
-    continue
+    "${flow[@]}" elapsed >"$build/$nickname.elapsed.log" 2>&1
+    steps "$nickname" "$build/$nickname.elapsed.log"
+    echo "pnr: $nickname flow failed, log in $log"
+    return 1
   fi
+  "${flow[@]}" elapsed >"$build/$nickname.elapsed.log" 2>&1
+  steps "$nickname" "$build/$nickname.elapsed.log"
   if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/report_layout.tcl" RUN_LOG_NAME_STEM=pnr_report \
-    >"$build/$unit.report.log" 2>&1; then
-    tail -n 30 "$build/$unit.report.log"
-    echo "pnr: $unit layout report failed, log in $build/$unit.report.log"
-    status=1
-    continue
+    >"$build/$nickname.report.log" 2>&1; then
+    tail -n 30 "$build/$nickname.report.log"
+    echo "pnr: $nickname layout report failed, log in $build/$nickname.report.log"
+    return 1
   fi
-  echo "pnr: $unit flow and report took $(($(date +%s) - start)) s"
+  echo "pnr: $nickname flow and report took $(($(date +%s) - start)) s"
+
+  local result=0 key figure line slack tns path distance distance_min
 
   # every figure must be present and a number
   value() {
@@ -51,35 +64,76 @@ for unit in "$@"; do
   }
   for key in cells macros design_area utilization nets_routed nets_unrouted drc drc_log; do
     if ! figure="$(value "$key")"; then
-      echo "pnr: $unit $key missing from $summary"
-      status=1
+      echo "pnr: $nickname $key missing from $summary"
+      result=1
       continue
     fi
-    echo "pnr: $unit $key $figure"
+    echo "pnr: $nickname $key $figure"
     case "$key" in
       nets_unrouted | drc | drc_log)
         if [ "$figure" != 0 ]; then
-          status=1
+          result=1
         fi
         ;;
     esac
   done
+
+  if [ "$unit" = cw_dcls_top ]; then
+    read -r distance distance_min < <(awk '$1 == "core_distance" && NF == 3 { print $2, $3 }' "$summary")
+    if [ -z "${distance:-}" ]; then
+      echo "pnr: $nickname core distance missing"
+      result=1
+    else
+      echo "pnr: $nickname core distance $distance um, minimum $distance_min um"
+      if awk -v d="$distance" -v m="$distance_min" 'BEGIN { exit !(d < m) }'; then
+        result=1
+      fi
+    fi
+  fi
+
   for corner in WC BC; do
     for check in setup hold; do
       line="$(awk -v c="$corner" -v k="$check" \
         '$1 == c && $2 == k && $3 ~ /^-?[0-9.]+$/ && $4 ~ /^-?[0-9.]+$/ { print $3, $4 }' "$summary")"
       if [ -z "$line" ]; then
-        echo "pnr: $unit $corner $check slack missing"
-        status=1
+        echo "pnr: $nickname $corner $check slack missing"
+        result=1
         continue
       fi
       read -r slack tns <<<"$line"
-      echo "pnr: $unit $corner worst $check slack $slack ps, total negative $tns ps"
+      path="$(awk -v c="$corner" -v k="${check}_path" '$1 == c && $2 == k && NF == 4 { print $3, "to", $4 }' "$summary")"
+      if [ -z "$path" ]; then
+        echo "pnr: $nickname $corner worst $check path missing"
+        result=1
+      fi
+      echo "pnr: $nickname $corner worst $check slack $slack ps, total negative $tns ps, $path"
       if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
-        status=1
+        result=1
       fi
     done
   done
+  return $result
+}
+
+for unit in "$@"; do
+  # blocks that the config hardens for this unit are laid out first, each on its own
+  blocks="$(env DESIGN_NAME="$unit" make -C "$FLOW_HOME" --no-print-directory \
+    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build" print-BLOCKS | sed -n 's/^BLOCKS: *//p')"
+  failed=0
+  for block in $blocks; do
+    if [ ! -s "$root/syn/$block/config.mk" ]; then
+      echo "pnr: $unit block $block has no config in syn/$block"
+      failed=1
+      continue
+    fi
+    layout "$block" "${unit}_$block" "$root/syn/$block/config.mk" finish generate_abstract || failed=1
+  done
+  if [ "$failed" != 0 ]; then
+    echo "pnr: $unit not assembled, a block failed"
+    status=1
+    continue
+  fi
+  layout "$unit" "$unit" "$root/syn/config.mk" finish || status=1
 done
 
 exit $status
