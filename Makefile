@@ -7,7 +7,8 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage pnr gate-xstart gate-top rtl-xstart
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage pnr pnr-island \
+  gate-xstart gate-top rtl-xstart
 
 all: ci
 
@@ -108,6 +109,10 @@ PNR_UNITS ?= cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault cw_ckpt
 pnr:
 	bash syn/run_pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
+# the island from hardened blocks (syn/<block>/config.mk), each laid out before the top
+pnr-island:
+	CW_HIERARCHY=1 bash syn/run_pnr.sh $(BUILD)/pnr-island cw_dcls_top
+
 # x-start check of the island's synthesized netlist and of the laid-out units
 # with a testbench in dv/gate; make synth and make pnr come first
 GATE_UNITS ?= cw_rb_ctl cw_undo_log cw_gate
@@ -135,4 +140,4 @@ model:
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/unit $(BUILD)/sim $(BUILD)/synth $(BUILD)/murphi $(BUILD)/safety \
 	  $(BUILD)/split $(BUILD)/campaign $(BUILD)/formal $(BUILD)/mutants $(BUILD)/coverage $(BUILD)/pnr \
-	  $(BUILD)/gate $(BUILD)/rtl-xstart
+	  $(BUILD)/pnr-island $(BUILD)/gate $(BUILD)/rtl-xstart

@@ -25,8 +25,8 @@ export ADDER_MAP_FILE :=
 
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(CW_MACRO_LIBS) $(CW_BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(CW_MACRO_LIBS) $(CW_BLOCK_BC_LIBS)
 
 # The comparator has about 1,350 input pins and little logic behind them, so
 # at the shared utilization its pin edges do not leave the detailed router room
@@ -43,7 +43,38 @@ ifneq ($(strip $(CW_MACROS)),)
 # the ram wrapper instantiates the macros only under this define
 export VERILOG_DEFINES += -D CW_FAKERAM
 export ADDITIONAL_LEFS = $(foreach m,$(CW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(CW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+CW_MACRO_LIBS = $(foreach m,$(CW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LIBS = $(CW_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+endif
+
+# island blocks
+# A block is laid out under the island's name with routing up to M5 and its
+# power grid brought out on M5, so the island's M6 straps can cross it.
+ifeq ($(CW_BLOCK),1)
+export DESIGN_NICKNAME = cw_dcls_top_$(DESIGN_NAME)
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(CW_ROOT)/syn/block_pdn.tcl
+# The flow's BLOCKS rules take a typical timing view of every block, so the
+# abstract step writes one from the slow libraries beside the two corner views.
+ifneq ($(filter do-generate_abstract,$(MAKECMDGOALS)),)
+export CORNERS = WC BC typ
+export TYP_LIB_FILES = $(WC_LIB_FILES)
+endif
+endif
+
+# island from hardened blocks
+# Every ram sits inside a block, because the island's power grid reaches block
+# pins on M5 but not fakeram pins on M4. The macro halo keeps the two cores
+# apart, and the layout report checks their distance against the minimum.
+CW_ISLAND_BLOCKS := cw_core cw_tcm_pair cw_recovery cw_bus_regs
+# smallest gap between the two cores, in um
+export CW_CORE_DISTANCE_MIN = 20
+ifeq ($(DESIGN_NAME)_$(CW_HIERARCHY),cw_dcls_top_1)
+export BLOCKS = $(CW_ISLAND_BLOCKS)
+CW_BLOCK_VIEWS = $(foreach b,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(b)/$(FLOW_VARIANT)/$(b))
+CW_BLOCK_WC_LIBS = $(addsuffix _WC.lib,$(CW_BLOCK_VIEWS))
+CW_BLOCK_BC_LIBS = $(addsuffix _BC.lib,$(CW_BLOCK_VIEWS))
+export MACRO_PLACE_HALO = 10 10
 endif
