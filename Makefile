@@ -115,7 +115,7 @@ pnr-island:
 
 # x-start check of the island's synthesized netlist and of the laid-out units
 # with a testbench in dv/gate; make synth and make pnr come first
-GATE_UNITS ?= cw_rb_ctl cw_undo_log cw_gate
+GATE_UNITS ?= $(PNR_UNITS)
 GATE_NETLISTS := $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v \
   $(foreach u,$(GATE_UNITS),$(BUILD)/pnr/results/asap7/$(u)/base/6_final.v)
 
