@@ -28,12 +28,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(CW_MACRO_LIBS) $(CW_BLOCK_WC_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(CW_MACRO_LIBS) $(CW_BLOCK_BC_LIBS)
 
-# The comparator has about 1,350 input pins and little logic behind them, so
-# at the shared utilization its pin edges do not leave the detailed router room
-# to converge. It gets a larger die of its own.
+# The comparator has about 1,350 input pins and little logic behind them. At
+# the shared settings its cells pack into the middle of the die, where every
+# input net converges, and detailed routing does not converge on M2. It gets a
+# larger die and a placement density that spreads the cells over it.
 CW_UTILIZATION_cw_cmp := 20
+CW_DENSITY_cw_cmp := 0.30
 export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
 
 # every macro shape the ram wrapper maps, for every top that can hold a ram
 CW_ALL_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
