@@ -37,6 +37,15 @@ CW_DENSITY_cw_cmp := 0.30
 export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
 
+# The TCM's macro clock pins see 420 to 640 ps of insertion delay after clock
+# tree synthesis, and its ports reach the macros through little logic. With
+# the ports timed at the clock root its input hold checks fail by about 350 ps
+# at the fast corner, more than hold repair can buffer, while in the island
+# the same ports are driven by flops on that same tree.
+CW_IO_LATENCY_cw_tcm := 400
+CW_IO_LATENCY_cw_tcm_pair := 400
+export CW_IO_LATENCY ?= $(or $(CW_IO_LATENCY_$(DESIGN_NAME)),0)
+
 # every macro shape the ram wrapper maps, for every top that can hold a ram
 CW_ALL_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
