@@ -25,11 +25,26 @@ export ADDER_MAP_FILE :=
 
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(CW_MACRO_LIBS) $(CW_BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(CW_MACRO_LIBS) $(CW_BLOCK_BC_LIBS)
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# The comparator has about 1,350 input pins and little logic behind them. At
+# the shared settings its cells pack into the middle of the die, where every
+# input net converges, and detailed routing does not converge on M2. It gets a
+# larger die and a placement density that spreads the cells over it.
+CW_UTILIZATION_cw_cmp := 20
+CW_DENSITY_cw_cmp := 0.30
+export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
+export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
+
+# The TCM's macro clock pins see 420 to 640 ps of insertion delay after clock
+# tree synthesis, and its ports reach the macros through little logic. With
+# the ports timed at the clock root its input hold checks fail by about 350 ps
+# at the fast corner, more than hold repair can buffer, while in the island
+# the same ports are driven by flops on that same tree.
+CW_IO_LATENCY_cw_tcm := 400
+CW_IO_LATENCY_cw_tcm_pair := 400
+export CW_IO_LATENCY ?= $(or $(CW_IO_LATENCY_$(DESIGN_NAME)),0)
 
 # every macro shape the ram wrapper maps, for every top that can hold a ram
 CW_ALL_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
@@ -39,7 +54,38 @@ ifneq ($(strip $(CW_MACROS)),)
 # the ram wrapper instantiates the macros only under this define
 export VERILOG_DEFINES += -D CW_FAKERAM
 export ADDITIONAL_LEFS = $(foreach m,$(CW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(CW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+CW_MACRO_LIBS = $(foreach m,$(CW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LIBS = $(CW_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+endif
+
+# island blocks
+# A block is laid out under the island's name with routing up to M5 and its
+# power grid brought out on M5, so the island's M6 straps can cross it.
+ifeq ($(CW_BLOCK),1)
+export DESIGN_NICKNAME = cw_dcls_top_$(DESIGN_NAME)
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(CW_ROOT)/syn/block_pdn.tcl
+# The flow's BLOCKS rules take a typical timing view of every block, so the
+# abstract step writes one from the slow libraries beside the two corner views.
+ifneq ($(filter do-generate_abstract,$(MAKECMDGOALS)),)
+export CORNERS = WC BC typ
+export TYP_LIB_FILES = $(WC_LIB_FILES)
+endif
+endif
+
+# island from hardened blocks
+# Every ram sits inside a block, because the island's power grid reaches block
+# pins on M5 but not fakeram pins on M4. The macro halo keeps the two cores
+# apart, and the layout report checks their distance against the minimum.
+CW_ISLAND_BLOCKS := cw_core cw_tcm_pair cw_recovery cw_bus_regs
+# smallest gap between the two cores, in um
+export CW_CORE_DISTANCE_MIN = 20
+ifeq ($(DESIGN_NAME)_$(CW_HIERARCHY),cw_dcls_top_1)
+export BLOCKS = $(CW_ISLAND_BLOCKS)
+CW_BLOCK_VIEWS = $(foreach b,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(b)/$(FLOW_VARIANT)/$(b))
+CW_BLOCK_WC_LIBS = $(addsuffix _WC.lib,$(CW_BLOCK_VIEWS))
+CW_BLOCK_BC_LIBS = $(addsuffix _BC.lib,$(CW_BLOCK_VIEWS))
+export MACRO_PLACE_HALO = 10 10
 endif
