@@ -237,7 +237,8 @@ Tasks
      - 40 cycles.
    * - ``cw_recovery``: ``cover``
      - Cover statements of the alarm during a copy, the full undo log, the
-       hold level and each escalation cause but the limit.
+       hold level, an uncorrectable undo entry, restore word and record
+       word, and a record mismatch.
      - ``smtbmc yices``
      - 40 cycles.
    * - ``cw_recovery``: ``cover_limit``
@@ -245,10 +246,11 @@ Tasks
      - ``smtbmc yices``
      - 40 cycles.
    * - ``cw_recovery``: ``cover_replay``
-     - A completed rollback, a replayed interrupt and the end of replay,
-       with the replay log's stored entries and a quiet environment (no
-       stores, the TCM taking every unwind write, an idle core, no gate
-       record and no decode errors).
+     - A completed rollback, a replayed interrupt, the end of replay, an
+       alarm in the recovery window, an uncorrectable replay entry and a
+       replay mismatch, with the replay log's stored entries and a quiet
+       environment (no stores, the TCM taking every unwind write, an idle
+       core, no gate record and no undo decode errors).
      - ``smtbmc yices``
      - 90 cycles.
 
@@ -330,6 +332,41 @@ count from the start of the functional reset.
      - 16
      - All reached, at steps 6 to 13.
      - 44 s
+   * - ``cw_recovery``: ``sequence``
+     - 11
+     - All proved.
+     - 210 s
+   * - ``cw_recovery``: ``target``
+     - 4
+     - All proved.
+     - 216 s
+   * - ``cw_recovery``: ``limit``
+     - 2
+     - Both passed to depth 40.
+     - 222 s
+   * - ``cw_recovery``: ``escalate``
+     - 7
+     - All passed to depth 100.
+     - 387 s
+   * - ``cw_recovery``: ``bounded``
+     - 13
+     - Not completed. ``abc bmc3`` reached depth 56 without a failure in
+       25 minutes and was stopped.
+     - stopped
+   * - ``cw_recovery``: ``data``
+     - 6
+     - Not completed. ``abc bmc3`` reached depth 17 without a failure in 10
+       minutes and was stopped. An earlier run found a fault of the bench's
+       model of the reset image, which was fixed.
+     - stopped
+   * - ``cw_recovery``: ``cover``
+     - 7
+     - All reached, at steps 3 to 14.
+     - 75 s
+   * - ``cw_recovery``: ``cover_limit``
+     - 1
+     - Reached at step 27.
+     - 87 s
 
 The safe-state exception in ``a_timeout_report`` follows the Bus timeout
 section of the specification: an access that the quiesced master never
@@ -534,10 +571,11 @@ with ``rb_halt`` low again.
        cycle of the escalation itself still sets the replay log active,
        with both cores halted.
 
-Cover statements show a resume after unwinding a full undo log, a fall back
-to the older buffer, a completed rollback, a replayed interrupt, the end of
-replay at the horizon, the replay log at its hold level, and each escalation
-cause.
+Cover statements show an unwind that starts with a full undo log of 8
+entries, an alarm during a checkpoint copy (the fall back to the older buffer
+is then the statement of ``a_validate`` and ``a_target_buffer``), a completed
+rollback, a replayed interrupt, the end of replay at the horizon, the replay
+log at its hold level, and each escalation cause.
 
 Depth of the bounded tasks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -560,8 +598,16 @@ The rule that no TCM access of either core is outstanding when the flush goes
 out (``a_flush_tcm_idle`` in ``dv/sva/cw_top_chk.sv``) needs the core and the
 TCM, which this bench does not have. It is checked in simulation only.
 
+The recovery rows of the results table were measured with ``sby`` on the
+task groups named there, two or three at a time on a machine with a load of
+about 25, so their wall times are several times those of an idle machine.
+The ``bounded`` and ``data`` tasks did not complete in that time and have no
+result yet.
+
 ``bash dv/formal/run.sh build/formal cw_recovery data`` runs one task of
-this proof alone.
+this proof alone. A run stopped by ``FORMAL_TIME_LIMIT`` exits with 124
+unless a property failed, so the mutant script reports it as a time-out and
+not as a kill.
 
 Not covered
 ~~~~~~~~~~~

@@ -52,7 +52,6 @@ module cw_recovery_formal (
   parameter PROOF = 0;
   parameter LIMIT = CW_RB_LIMIT;
   parameter LOG_ERRORS = 0;
-  parameter REPLAY_STORED = 0;
 
   localparam PROOF_SEQUENCE = 0;
   localparam PROOF_ESCALATE = 1;
@@ -835,10 +834,7 @@ module cw_recovery_formal (
       u_deep_quiet :
       assume (!store_accept && unwind_ready && main_stat_idle && !safe_state && !gate_replay_armed &&
           !gate_rec_double && !restore_uncorr_main && !restore_uncorr_check && !gate_ckpt_req);
-      u_deep_clean : assume (!undo_dec_error && !replay_dec_error);
-      if (REPLAY_STORED != 0) begin
-        u_replay_clean : assume (replay_flip == {REPLAY_ENTRY_W{1'b0}});
-      end
+      u_deep_clean : assume (!undo_dec_error);
     end
     if (LOG_ERRORS == 0) begin
       u_undo_decodes : assume (!undo_dec_error);
@@ -933,12 +929,9 @@ module cw_recovery_formal (
         c_full_unwind : cover (unwind_start && (head_q - tgt_undo_q == UNDO_DEPTH));
         c_fallback : cover (rb_start && pend_q);
         c_replay_hold : cover (replay_full);
-        c_esc_window : cover (flt_rb_window);
         c_esc_undo : cover (flt_log_uncorr && cause_uncorr_q && u_rec.u_rb_ctl.undo_err_uncorr);
-        c_esc_replay : cover (cause_uncorr_q && replay_err_uncorr);
         c_esc_restore : cover (cause_uncorr_q && (restore_uncorr_main || restore_uncorr_check));
         c_esc_record : cover (cause_uncorr_q && record_uncorr);
-        c_esc_replay_mismatch : cover (cause_mismatch_q && replay_mismatch);
         c_esc_record_mismatch : cover (cause_mismatch_q && gate_replay_mismatch);
       end
       if (PROOF == PROOF_COVER_DEEP) begin
@@ -947,6 +940,9 @@ module cw_recovery_formal (
         cover (rb_replay_active && u_rec.u_replay.take_event &&
             (rb_replay_event_kind == CW_REPLAY_IRQ));
         c_replay_end : cover (replay_end && window_q);
+        c_esc_window : cover (flt_rb_window);
+        c_esc_replay : cover (cause_uncorr_q && replay_err_uncorr);
+        c_esc_replay_mismatch : cover (cause_mismatch_q && replay_mismatch);
       end
     end
   end
