@@ -399,7 +399,8 @@ tasks use free reads, because their properties hold whatever a log returns.
 The ``data`` task keeps the undo log's entries with the mask at zero, and
 ``cover_replay`` keeps the replay log's. Without log errors the bench also
 assumes that neither log decoder reports an error. The ``escalate``, ``cover``
-and ``cover_limit`` tasks drop that assumption, so any read can be corrupted.
+and ``cover_limit`` tasks drop that assumption, so any read can be corrupted,
+and ``cover_replay`` drops it for the replay log.
 
 Flops with an asynchronous reset start at their reset value (``dffinit`` in
 the script), which is sound because both resets are asserted in the first
@@ -431,7 +432,7 @@ Sizes
      - Each run holds at most 31 retire events between resets. A reset may
        come in any cycle after the first.
    * - ``RB_LIMIT``
-     - 400, and 24 in ``cover_limit``
+     - 400, and 24 in ``limit`` and ``cover_limit``
      - The small limit lets a cover reach the limit escalation.
    * - architectural words, data widths
      - 58 words, 64-bit data, full check bits
@@ -446,6 +447,10 @@ Environment
 
    * - Assumption
      - Rule
+   * - ``u_held``, ``u_word_range``
+     - The chosen undo position and architectural word (inputs
+       ``sym_pos`` and ``sym_word``) are free in the first cycle and held
+       after it, and the word index is below 58.
    * - ``u_start_in_reset``, ``u_por_resets``
      - Both resets are asserted in the first cycle, and a power-on reset
        asserts the functional reset.
