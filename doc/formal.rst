@@ -367,6 +367,13 @@ count from the start of the functional reset.
      - 1
      - Reached at step 27.
      - 87 s
+   * - ``cw_recovery``: ``cover_replay``
+     - 6
+     - Five reached, at steps 77 to 82. ``c_esc_replay_mismatch`` was not
+       reached within 90 cycles, because its expression then asked for the
+       one-cycle mismatch pulse in two successive cycles. The expression was
+       corrected and the task has not been run again.
+     - 1,307 s
 
 The safe-state exception in ``a_timeout_report`` follows the Bus timeout
 section of the specification: an access that the quiesced master never

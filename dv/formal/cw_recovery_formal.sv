@@ -942,7 +942,7 @@ module cw_recovery_formal (
         c_replay_end : cover (replay_end && window_q);
         c_esc_window : cover (flt_rb_window);
         c_esc_replay : cover (cause_uncorr_q && replay_err_uncorr);
-        c_esc_replay_mismatch : cover (cause_mismatch_q && replay_mismatch);
+        c_esc_replay_mismatch : cover (cause_mismatch && replay_mismatch);
       end
     end
   end
