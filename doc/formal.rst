@@ -523,6 +523,13 @@ functional reset.
      - 1
      - Reached at step 27.
      - 87 s
+   * - ``cw_recovery``: ``cover_replay``
+     - 6
+     - Five reached, at steps 77 to 82. ``c_esc_replay_mismatch`` was not
+       reached within 90 cycles, because its expression then asked for the
+       one-cycle mismatch pulse in two successive cycles. The expression was
+       corrected and the task has not been run again.
+     - 1,307 s
 
 Every proof task also proves ``a_reset_quiet``, which the counts include.
 
