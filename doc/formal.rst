@@ -367,7 +367,11 @@ The first six tasks are in ``dv/formal/cw_gate.sby`` and the record tasks
 in ``dv/formal/cw_gate_record.sby``, so that each file stays within the
 script's time limit. The tasks marked ``cw_recovery`` are the rollback
 sequencing proofs of ``dv/formal/cw_recovery.sby`` (see `Rollback
-sequencing`_). The report property is a task of its own because the
+sequencing`_). Its ``bounded``, ``data`` and ``cover_replay`` tasks are
+listed in ``dv/formal/deep_tasks.txt``. ``make formal`` leaves them out and
+prints a line for each, because none has finished within the script's time
+limit, and ``make formal-deep`` runs them outside CI. No run of them has
+completed to the depth in the table. The report property is a task of its own because the
 two 32-bit address registers it adds kept the safety proofs from finishing
 within four minutes when they shared a task. The record properties are split for a similar
 reason. A check byte is the parity of its word, which ``abc pdr`` cannot
@@ -422,7 +426,7 @@ Not covered
   arm ``abc pdr`` did not decide ``a_answer_bound`` within ten minutes.
 * The arbitration between the two gates of split mode, which belongs to the
   register block and the AXI master.
-* The rollback sequencing, which is proved separately once it exists.
+* The rollback sequencing, which has its own bench (see `Rollback sequencing`_).
 * The cycle at which ``axi_arvalid`` or ``axi_awvalid`` rises, which belongs
   to the AXI master. The proofs stop at the gate's own ports.
 * ``BUS_TIMEOUT`` values above 5.
