@@ -13,12 +13,16 @@ module cw_top_chk (
     main_imem_req_ready,
     main_imem_rsp_valid,
     main_dmem_req_ready,
+    main_dmem_req_write,
+    main_dmem_req_amo,
     main_dmem_rsp_valid,
     check_imem_req_valid,
     check_imem_req_ready,
     check_imem_rsp_valid,
     check_dmem_req_valid,
     check_dmem_req_ready,
+    check_dmem_req_write,
+    check_dmem_req_amo,
     check_dmem_rsp_valid,
     rb_flush,
     check_ctl_flush,
@@ -70,12 +74,16 @@ module cw_top_chk (
   input wire main_imem_req_ready;
   input wire main_imem_rsp_valid;
   input wire main_dmem_req_ready;
+  input wire main_dmem_req_write;
+  input wire [CW_AMO_OP_W-1:0] main_dmem_req_amo;
   input wire main_dmem_rsp_valid;
   input wire check_imem_req_valid;
   input wire check_imem_req_ready;
   input wire check_imem_rsp_valid;
   input wire check_dmem_req_valid;
   input wire check_dmem_req_ready;
+  input wire check_dmem_req_write;
+  input wire [CW_AMO_OP_W-1:0] check_dmem_req_amo;
   input wire check_dmem_rsp_valid;
   input wire rb_flush;
   input wire check_ctl_flush;
@@ -145,6 +153,17 @@ module cw_top_chk (
   localparam OPEN_W = 3;
   localparam [OPEN_W-1:0] OPEN_ONE = 1;
 
+  // loads and amos are answered, a plain store is done with its merge write two cycles after
+  // it was accepted
+  wire chk_main_answered = !main_dmem_req_write || (main_dmem_req_amo != CW_AMO_NONE);
+  wire chk_check_answered = !check_dmem_req_write || (check_dmem_req_amo != CW_AMO_NONE);
+  wire chk_main_store_now = main_dmem_req_valid && main_dmem_req_ready && !chk_main_answered;
+  wire chk_check_store_now = check_dmem_req_valid && check_dmem_req_ready && !chk_check_answered;
+  reg chk_main_store_q;
+  reg chk_check_store_q;
+  wire chk_main_store = chk_main_store_now || chk_main_store_q;
+  wire chk_check_store = chk_check_store_now || chk_check_store_q;
+
   reg [OPEN_W-1:0] chk_main_fetch_open_q;
   reg [OPEN_W-1:0] chk_main_data_open_q;
   reg [OPEN_W-1:0] chk_check_fetch_open_q;
@@ -152,11 +171,13 @@ module cw_top_chk (
   wire [OPEN_W-1:0] chk_main_fetch_open = chk_main_fetch_open_q +
       (main_imem_req_valid && main_imem_req_ready ? OPEN_ONE : '0) - (main_imem_rsp_valid ? OPEN_ONE : '0);
   wire [OPEN_W-1:0] chk_main_data_open = chk_main_data_open_q +
-      (main_dmem_req_valid && main_dmem_req_ready ? OPEN_ONE : '0) - (main_dmem_rsp_valid ? OPEN_ONE : '0);
+      (main_dmem_req_valid && main_dmem_req_ready && chk_main_answered ? OPEN_ONE : '0) -
+      (main_dmem_rsp_valid ? OPEN_ONE : '0);
   wire [OPEN_W-1:0] chk_check_fetch_open = chk_check_fetch_open_q +
       (check_imem_req_valid && check_imem_req_ready ? OPEN_ONE : '0) - (check_imem_rsp_valid ? OPEN_ONE : '0);
   wire [OPEN_W-1:0] chk_check_data_open = chk_check_data_open_q +
-      (check_dmem_req_valid && check_dmem_req_ready ? OPEN_ONE : '0) - (check_dmem_rsp_valid ? OPEN_ONE : '0);
+      (check_dmem_req_valid && check_dmem_req_ready && chk_check_answered ? OPEN_ONE : '0) -
+      (check_dmem_rsp_valid ? OPEN_ONE : '0);
 
   always @(posedge clk or negedge func_rst_n) begin
     if (!func_rst_n) begin
@@ -164,11 +185,15 @@ module cw_top_chk (
       chk_main_data_open_q   <= '0;
       chk_check_fetch_open_q <= '0;
       chk_check_data_open_q  <= '0;
+      chk_main_store_q       <= 1'b0;
+      chk_check_store_q      <= 1'b0;
     end else begin
       chk_main_fetch_open_q  <= chk_main_fetch_open;
       chk_main_data_open_q   <= chk_main_data_open;
       chk_check_fetch_open_q <= chk_check_fetch_open;
       chk_check_data_open_q  <= chk_check_data_open;
+      chk_main_store_q       <= chk_main_store_now;
+      chk_check_store_q      <= chk_check_store_now;
     end
   end
 
@@ -176,8 +201,9 @@ module cw_top_chk (
   // forced flush after seven halted cycles does not wait for one
   a_flush_tcm_idle :
   assert property (@(posedge clk) disable iff (!func_rst_n || cfg_split)
-      !(rb_flush && ((chk_main_fetch_open != '0) || (chk_main_data_open != '0))) &&
-      !(check_ctl_flush && ((chk_check_fetch_open != '0) || (chk_check_data_open != '0))));
+      !(rb_flush && ((chk_main_fetch_open != '0) || (chk_main_data_open != '0) || chk_main_store)) &&
+      !(check_ctl_flush && ((chk_check_fetch_open != '0) || (chk_check_data_open != '0) ||
+        chk_check_store)));
 
   // nothing leaves the island before its compare has passed
   a_ar_after_compare :
@@ -294,12 +320,16 @@ bind cw_dcls_top cw_top_chk u_top_chk (
     .main_imem_req_ready (main_imem_req_ready),
     .main_imem_rsp_valid (main_imem_rsp_valid),
     .main_dmem_req_ready (main_dmem_req_ready),
+    .main_dmem_req_write (main_dmem_req_write),
+    .main_dmem_req_amo   (main_dmem_req_amo),
     .main_dmem_rsp_valid (main_dmem_rsp_valid),
     .check_imem_req_valid(u_pair.check_imem_req_valid),
     .check_imem_req_ready(u_pair.check_imem_req_ready),
     .check_imem_rsp_valid(u_pair.check_imem_rsp_valid),
     .check_dmem_req_valid(u_pair.check_dmem_req_valid),
     .check_dmem_req_ready(u_pair.check_dmem_req_ready),
+    .check_dmem_req_write(u_pair.check_dmem_req_write),
+    .check_dmem_req_amo  (u_pair.check_dmem_req_amo),
     .check_dmem_rsp_valid(u_pair.check_dmem_rsp_valid),
     .rb_flush            (rb_flush),
     .check_ctl_flush     (u_pair.check_ctl_flush),
