@@ -74,7 +74,11 @@ for sby_file in *.sby; do
         if [ "$mode" = "prove" ]; then
           line="proved"
         else
-          line="passed to depth $depth"
+          # abc bmc3 leaves the depth out of the status, so the task's own depth is named
+          if [ "$depth" = 0 ]; then
+            depth="$(sed -n "s/^$task: *depth *//p" "$sby_file" | head -n 1)"
+          fi
+          line="passed to depth ${depth:?no depth for $task}"
         fi
         ;;
       ASSERT:FAIL)
