@@ -90,7 +90,7 @@ The register header for software is `include/cw_dcls_regs.h`.
 | `doc/interface.rst` | ports, memory map, registers and behaviour (specification) |
 | `doc/recovery.rst` | checkpoint, undo, replay and rollback rules, included in the specification |
 | `doc/design_review.rst` | review findings, fixes and covering tests |
-| `doc/formal.rst` | formal proofs of the commit gate |
+| `doc/formal.rst` | formal proofs of the commit gate, the gate record, the replay log's hold level and the rollback sequencing |
 | `dv/tests/README.rst` | top-level tests and how programs are compared with Spike |
 | `dv/campaign/README.rst` | fault campaign method, flop population and measured targets |
 | `dv/mutants/README.rst` | mutant table and how mutants are run |
@@ -111,16 +111,19 @@ once, in coverage builds, and `make ci` ends with their coverage report.
 
 | target | what it runs |
 |---|---|
-| `make lint` | register header check, Verilator `-Wall` and slang on each of the four builds |
+| `make lint` | register header check, Verible format check of the RTL and checker files, Verilator `-Wall` and slang on each of the four builds |
+| `make lint-style` | `verible-verilog-lint` with the rules of `.rules.verible_lint` (outside CI until its findings are fixed, see Known issues) |
 | `make elab` | Yosys elaboration of each build, failing on any latch, loop, undriven or multiply driven net |
 | `make test` | unit tests (`dv/unit/*`), top-level programs against Spike (`dv/tb/run_tests.py`), a subset of the list on each of the three builds that leave an option out (`make top-builds`), the safety suite with its reference model (`dv/tb/safety`), the split-mode testbench (`dv/tb/split`) and `make measure`; the four suites are coverage builds and leave their data in `build/coverage/data` |
 | `make measure` | the 200-flip campaign sample, the recovery time and the checkpoint overhead, each against its target |
-| `make formal` | SymbiYosys proofs of the commit gate |
+| `make formal` | SymbiYosys proofs of the commit gate, the gate record, the replay log and the rollback sequencing, except the tasks of `dv/formal/deep_tasks.txt`, which it names |
+| `make formal-deep` | the recovery proof tasks that `make formal` leaves out (outside CI) |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against the test of its row, one make target per row (`make mutant-M01`) |
 | `make campaign` | the 20,000-flip fault campaign (outside CI) |
 | `make model` | Murphi models of the recovery protocol (outside CI) |
 | `make synth` | ASAP7 synthesis and timing at 2,600 ps of the island (outside CI); `make synth TOP=cw_core` for the core alone |
 | `make pnr` | the OpenROAD flow to routing and final reports, unit by unit (`PNR_UNITS`, outside CI), checking routed nets, router DRC and setup and hold slack at both corners |
+| `make pnr-island` | the island assembled from hardened blocks (two core macros, the TCM pair, the recovery and the bus blocks), each block laid out first (outside CI) |
 | `make gate-xstart`, `make gate-top` | Icarus runs of the synthesized island netlist and of the laid-out units from X through reset, and the `smoke` program on the island netlist (outside CI) |
 | `make coverage-report` | line, branch and cover-point figures of the data that the four suites left (`dv/coverage/run.sh`), failing when a suite left none |
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
@@ -142,31 +145,35 @@ is Verilator model builds.
 | `make coverage-report` | 5 | |
 | `make mutants` | about 2,600, estimated from six rows (`make mutant-M01` and others) at 28 to 79 s each with ccache, 90 and 167 s without | most |
 
-The sum is about 8,100 CPU seconds, so `make ci` needs at least 68 minutes on
-a machine with two processors, above the 60-minute limit for such a machine,
-and about 17 minutes of CPU per processor on eight. The suites of `make
-coverage` no longer run a second time. A run of `make ci` held to two
-processors (`taskset -c 0,1`) has not been made.
+A run of `.ci/run` held to two processors (`taskset -c 0,1`, clean clone, empty
+HOME, on a machine shared with other work) had not finished `make ci` after 60
+minutes. Lint, elab, the unit tests, the top-level list (84 passed), the reduced
+builds (72 passed) and the safety suite (85 passed) were done, and split,
+measure, formal and 61 of the 66 mutant rows were still to run. That run was
+made on a tree before the last fixes of the recovery proof tasks and the top
+checker. `make ci` therefore misses the limit of 60 minutes on a machine with
+two processors (see Known issues). It has not been timed on eight processors
+since the recovery proofs and the new mutant rows were added.
 
 ## Measured results
 
 | result | figure | measured by |
 |---|---|---|
-| detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,995 of 12,995 alarms of the 20,000-flip campaign, and every alarm of the 200-flip sample that CI runs | `make campaign`, `make campaign-ci` |
-| fault outcome | 20,000 flips: 7,005 masked, 12,992 rolled back to the fault-free final state, 0 safe state, 3 escapes, so 99.98% masked or rolled back (target at least 99%, met). The escapes are listed in Known issues. The campaign ran on the RTL before two later changes, a rewrite of the core's hazard terms that Yosys proves equivalent and the APB slave's answer to an access phase without its setup phase, which the campaign never presents | `make campaign` |
+| detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,995 of 12,995 alarms of the 20,000-flip campaign, and every alarm of the 200-flip sample and of the three retire port flips that CI runs | `make campaign`, `make campaign-ci` |
+| fault outcome | 20,000 flips on the current RTL: 7,005 masked, 12,995 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met). The three retire port flips that the previous campaign counted as escapes now end rolled back, because the testbench rebuilds the retire stream from compared events as the island does | `make campaign` |
 | recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted | `make recovery-time` |
 | checkpoint overhead | 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
-| island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement: worst setup slack +17.2 ps at the slow corner (APB window address into the checker's fetch address), worst hold slack +47.9 ps (slow) and -1.9 ps (fast). Synthesized before the same two later changes | `make synth` |
+| island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement: worst setup slack +17.2 ps at the slow corner (APB window address into the checker's fetch address), worst hold slack +47.9 ps (slow) and -1.9 ps (fast). Synthesized before the rotated tap fold of the comparator and the sizing parameters of the recovery units | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
-| core timing | `cw_core` after synthesis: worst setup slack +71.0 ps at the slow corner (fetch redirect into the next-address adder), hold +71.5 ps (slow) and +32.6 ps (fast), 90,483 cells | `make synth TOP=cw_core` |
+| core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench | `make test` |
-| unit layouts | `cw_rb_ctl` 2,020 cells, `cw_undo_log` 2,206 cells and 3 macros, `cw_gate` 5,338 cells: every net routed, 0 router DRC violations, worst setup slack +1,082.9 ps (slow) and +1,341.6 ps (fast), worst hold slack +14.0 ps (slow) and +35.6 ps (fast), with recovery and removal checks. The comparator, the replay log, the fault collection and the checkpoint engine were not laid out | `make pnr` |
-| gate-level checks | the three laid-out unit netlists and the island netlist of the synthesis above leave reset with every control output known and stay known for 200 cycles; the `smoke` program runs to its end code on that island netlist in Icarus (cycle 4,438, 20 minutes) | `make gate-xstart`, `make gate-top` |
-| commit gate proofs | all properties of `doc/formal.rst` proved unbounded (abc pdr), every cover point reached | `make formal` |
+| unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC) and `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged | `make pnr` |
+| gate-level checks | the laid-out unit netlists and the island netlist of the synthesis above leave reset with every control output known and stay known for 200 cycles; the `smoke` program runs to its end code on that island netlist in Icarus (cycle 4,438, 20 minutes) | `make gate-xstart`, `make gate-top` |
+| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 18 properties proved unbounded; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing: the `sequence` and `target` tasks proved unbounded, escalation checked to 100 cycles and the cycle limit to 40, every cover point of those tasks reached. The `bounded`, `data` and `cover_replay` tasks have not finished (see Known issues) | `make formal`, `make formal-deep` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
-| mutants | 44 rows across every unit, 42 killed, 2 waived (M08, M16) | `make mutants` |
-| code coverage | 98.7% of the RTL's line points (684 of 693) and 98.2% of its branch points (938 of 955), target 90% each, met; 70 of the 71 cover points of the test plan hit; 17 points excluded by 3 rules (`dv/coverage/exclusions.tsv`); 25 minutes with `COVERAGE_JOBS=3`. The run failed on `c_replay_full` and on `alarm_campaign` (see Known issues) | `make coverage` |
+| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16). M01 to M46 and M57 to M68 were run row by row, M47 to M53 and M56 by their proof tasks, M54 and M55 by the replay log unit test. The whole table has not been run in one `make mutants` on the final tree | `make mutants` |
+| code coverage | 98.7% of the RTL's line points (683 of 692) and 98.2% of its branch points (939 of 956), target 90% each, met; 70 of the 71 cover points hit, 16 points excluded by 2 rules (`dv/coverage/exclusions.tsv`). Measured before `rb_replay_hold` was added, which reaches the missing point `c_replay_full` in simulation; the report has not been run with it | `make coverage-report` (end of `make ci`) |
 
 Synthesis times every path except those through the unbuffered reset nets
 (`func_rst_n`, the checker's reset, `por_rst_n`), which it lists in
@@ -177,14 +184,18 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 
 | item | reason |
 |---|---|
-| campaign escapes | 3 of 20,000 flips: `u_wb.ret_valid` bit 0 at cycle 16,799 of `random_2`, `u_wb.ret_step` bit 12 at cycle 6,765 of `isa_alu` and `u_wb.ret_step` bit 6 at cycle 2,687 of `isa_mem`, all in the main core (seed 20260). Each raised its alarm at 4 cycles and rolled back, but the retired stream the testbench rebuilds from the retire port differs from the fault-free run, because the flipped retire event is seen before the alarm. Whether the final state also differs has not been separated out |
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold -1.9 ps before placement | flop-to-macro data pins of the undo log RAM in the island synthesis; the laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out |
-| layout covers three units | `make pnr` lays out `cw_rb_ctl`, `cw_undo_log` and `cw_gate`. The island (about 289,000 cells) and the core (about 90,000) are too large for the flow here, and the comparator (its detailed routing did not converge at the shared utilization), the replay log, the fault collection and the checkpoint engine were not laid out |
-| replay log hold level not reached | `make coverage` fails on `c_replay_full`. `rb_replay_high_mark` takes the replay log to its high-water mark of 62 reserved entries, but no test reaches the hold level of 63, and debug requests raised at 30 successive cycles near the mark did not either. The retire port carries one event per cycle and no trap is entered from the first held cycle, so it is open whether the hold level can be reached |
-| `alarm_campaign` failed under `make coverage` | in the coverage build the campaign saw an AXI request in cycle 404,912, two cycles after a validation, while the reference model held no presented access. The same test with the same program passes in the plain safety run, whose flips land differently. Not yet traced to the design or the testbench |
-| CI time and coverage | `make ci` took 38 minutes from a clean clone on a shared machine, above the half-hour aim. `make coverage` is not part of it, because it fails on `c_replay_full` and takes another 25 minutes with `COVERAGE_JOBS=3`, most of it in four model builds (two for the top-level list, one each for the safety suite and the split testbench) |
+| layout incomplete | `make pnr` has laid out seven units (see Measured results). The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep); the ports are now timed against a virtual clock with 400 ps source latency for the TCM, and the second attempt has not been run. `cw_regs` and `cw_ckpt` have not been laid out. The core's first layout as a hard macro (101,019 cells after hold buffering) passed clock tree synthesis and global routing with setup and hold met and no routing overflow, in at most 2.7 GB, and had not finished detailed routing 3 hours 40 minutes after it started. The island assembly from hardened blocks (`make pnr-island`) has not been run. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
+| CI time | `make ci` held to two processors had not finished after 60 minutes, against a limit of 60 minutes for such a machine. Most of the time goes to Verilator model builds, to mutant rows that rebuild every model of their unit's test, and to the recovery proofs |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
-| the comparator checks the checkpoint tap through a 64-bit fold | some multi-bit differences of the tap can cancel |
+| the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
+| recovery proof tasks not finished | the `bounded` (13 properties) and `data` (6 properties) tasks of the rollback sequencing proof reached depths 56 and 17 of 100 without a failure before they were stopped, and `cover_replay` reached 5 of its 6 cover points; its sixth had a wrong expression, which was corrected and not run again. `make formal` leaves the three out and names them, `make formal-deep` runs them |
+| gate progress with an armed record | no progress bound is proved for an access answered from the gate record, because `abc pdr` did not decide it within ten minutes |
+| gate record presence bit | the record's present flag carries no check bits, so a flip of it loses the record and the first device access after a resume is issued to the device a second time (found by reading the RTL, not tested) |
+| escalation during the unwind | the undo log goes on writing old data into the DTCM after an escalation in mid-unwind, and the replay log can start in the escalation cycle; both cores stay halted (found in the rollback proof and by reading the RTL, no test) |
+| design review DR-18 | no test flips a restore word after the decoder of one core |
+| gate-level testbench | `dv/gate/tb_top.v` answers every access OKAY, so it fails at parse time on expected-access lists with SLVERR or DECERR (`dev_traffic`, `rb_slverr_handler`) |
+| Verible lint | `make lint-style` reports 64 lines over 100 columns in the RTL, so it is not part of `make ci` |
