@@ -172,7 +172,7 @@ since the recovery proofs and the new mutant rows were added.
 | gate-level checks | the laid-out unit netlists and the island netlist of the synthesis above leave reset with every control output known and stay known for 200 cycles; the `smoke` program runs to its end code on that island netlist in Icarus (cycle 4,438, 20 minutes) | `make gate-xstart`, `make gate-top` |
 | formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 18 properties proved unbounded; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing: the `sequence` and `target` tasks proved unbounded, escalation checked to 100 cycles and the cycle limit to 40, every cover point of those tasks reached. The `bounded`, `data` and `cover_replay` tasks have not finished (see Known issues) | `make formal`, `make formal-deep` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
-| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16). M01 to M46 and M57 to M68 were run row by row, M47 to M53 and M56 by their proof tasks, M54 and M55 by the replay log unit test. The whole table has not been run in one `make mutants` on the final tree | `make mutants` |
+| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16). M01 to M46 and M57 to M68 were run row by row, M47 to M50, M52, M53 and M56 by their proof tasks, M51 by the rollback controller unit test, M54 and M55 by the replay log unit test. The whole table has not been run in one `make mutants` on the final tree | `make mutants` |
 | code coverage | 98.7% of the RTL's line points (683 of 692) and 98.2% of its branch points (939 of 956), target 90% each, met; 70 of the 71 cover points hit, 16 points excluded by 2 rules (`dv/coverage/exclusions.tsv`). Measured before `rb_replay_hold` was added, which reaches the missing point `c_replay_full` in simulation; the report has not been run with it | `make coverage-report` (end of `make ci`) |
 
 Synthesis times every path except those through the unbuffered reset nets
