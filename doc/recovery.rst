@@ -168,8 +168,20 @@ lies after the recorded access, because the access blocks retirement, so a
 rollback can never need the record again. Retiring it also keeps a wrapped
 serial number from ever matching a stale tag.
 
+The record's presence is the valid bit of its request word and is covered by
+the same SECDED as the rest of that word. A commit writes the request word
+with the bit set, the retirement writes it back with the bit clear and fresh
+check bits, and the functional reset loads a correctly coded empty word. A
+single-bit error anywhere in the request word, the valid bit included, is
+therefore corrected and reported as ``LOG_CORR``, and the record neither
+disappears nor comes back. The other record words are checked only while the
+record exists.
+
 After a rollback the record is armed exactly when it exists and its tag is
 the serial number of the rollback target, whether or not replay is active.
+An uncorrectable request word at that point escalates by rule 5, because
+neither the presence nor the tag can be trusted and an access answered
+wrongly, or issued a second time, cannot be undone.
 The target then lies immediately before the recorded access, so that access is
 the first instruction after the resume.
 
@@ -452,8 +464,9 @@ as given in the table.
      - An uncorrectable replay entry read by the replayer.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 5
-     - An uncorrectable word of the gate record read to answer an access.
-       Test ``rb_record_uncorrectable``.
+     - An uncorrectable word of the gate record read to answer an access,
+       or an uncorrectable request word when a rollback arms the record (see
+       `Gate record`_). Test ``rb_record_uncorrectable``.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 6
      - An uncorrectable word of the target CSR buffer or of the shadow's
@@ -477,6 +490,20 @@ as given in the table.
        not a device access, or is a device access that differs from the
        record.
      - ``RB_MISMATCH``, ``ESCALATED``
+
+After an escalation
+~~~~~~~~~~~~~~~~~~~
+
+Escalation stops the rollback where it stands. The unwind stops at an entry
+boundary. An entry whose DTCM write has been issued completes with fresh check
+bits, and no later entry is written, so no word is torn. The DTCM then holds
+the result of the entries written back before the escalation, applied newest
+first, and every other word keeps its value from before the rollback. An
+uncorrectable entry is never written back, so after rule 3 exactly the entries
+newer than it have been applied. The restore, the replay log and the record
+arm stop in the same cycle. Replay never starts in or after the escalation
+cycle. The cores stay halted until the functional reset that follows the safe
+state, and no unwind write follows that reset.
 
 Recovery corner cases
 ---------------------
