@@ -8,6 +8,7 @@ dv/sva/cw_apb_chk.sv
 dv/sva/cw_fault_chk.sv
 dv/sva/cw_wdg_chk.sv
 dv/sva/cw_gate_rec_chk.sv
+dv/sva/cw_gate_rec_code_chk.sv
 dv/sva/cw_bus_bind.sv
 dv/sva/cw_lockstep_chk.sv
 dv/sva/cw_top_chk.sv

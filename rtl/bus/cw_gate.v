@@ -463,7 +463,7 @@ module cw_gate (
           (rec_priv == gate_priv_q) && (!gate_write_q || (rec_wdata == gate_wdata_q));
       assign gate_replay_armed = replay_armed_q;
 
-      // a double error at arm time cannot be trusted to name its tag, so it escalates at once
+      // an uncorrectable word at the arm leaves presence or tag in doubt, so it escalates at once
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           replay_armed_q <= 1'b0;

@@ -29,6 +29,7 @@ module cw_gate_rec (
   // shared constant tables, most entries unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
+  `include "cw_tcm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   parameter TAG_W = 8;
@@ -55,6 +56,25 @@ module cw_gate_rec (
   localparam RSP_DONE_BIT = 0;
   localparam RSP_ERR_BIT = 1;
   localparam RSP_W = 2;
+
+  // check byte of a word at a record index, for constants
+  function [CHECK_W-1:0] record_check;
+    input [WORD_W-1:0] data;
+    input [INDEX_W-1:0] index;
+    integer row;
+    begin
+      for (row = 0; row < CHECK_W; row = row + 1) begin
+        record_check[row] = (^(data & cw_secded_data_row(row))) ^
+            (^({{(CW_SECDED_MASK_W - INDEX_W) {1'b0}}, index} & cw_secded_addr_row(row)));
+      end
+    end
+  endfunction
+
+  // coded empty request word, loaded by the reset and the retirement
+  localparam [REQ_W-1:0] REQ_EMPTY = {REQ_W{1'b0}};
+  localparam [CHECK_W-1:0] REQ_EMPTY_CHECK = record_check(
+      {{(WORD_W - REQ_W) {1'b0}}, REQ_EMPTY}, IDX_REQ
+  );
 
   input wire clk;
   input wire rst_n;
@@ -90,7 +110,6 @@ module cw_gate_rec (
   output reg rec_single;
   output reg rec_double;
 
-  reg rec_present_q;
   reg [REQ_W-1:0] rec_req_q;
   reg [CHECK_W-1:0] rec_req_check_q;
   reg [WORD_W-1:0] rec_wdata_q;
@@ -120,6 +139,7 @@ module cw_gate_rec (
   wire dec_wdata_double;
   wire dec_rdata_double;
   wire dec_rsp_double;
+  wire dec_present;
 
   // encode
   assign enc_req_word = {
@@ -163,9 +183,8 @@ module cw_gate_rec (
   // stored words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_present_q <= 1'b0;
-      rec_req_q <= {REQ_W{1'b0}};
-      rec_req_check_q <= {CHECK_W{1'b0}};
+      rec_req_q <= REQ_EMPTY;
+      rec_req_check_q <= REQ_EMPTY_CHECK;
       rec_wdata_q <= {WORD_W{1'b0}};
       rec_wdata_check_q <= {CHECK_W{1'b0}};
       rec_rdata_q <= {WORD_W{1'b0}};
@@ -174,13 +193,13 @@ module cw_gate_rec (
       rec_rsp_check_q <= {CHECK_W{1'b0}};
     end else begin
       if (rec_commit) begin
-        rec_present_q <= 1'b1;
         rec_req_q <= enc_req_word;
         rec_req_check_q <= enc_req_check;
         rec_wdata_q <= rec_commit_wdata;
         rec_wdata_check_q <= enc_wdata_check;
       end else if (rec_retire) begin
-        rec_present_q <= 1'b0;
+        rec_req_q <= REQ_EMPTY;
+        rec_req_check_q <= REQ_EMPTY_CHECK;
       end
       if (rec_commit || rec_resp) begin
         rec_rdata_q <= enc_rdata_word;
@@ -239,7 +258,12 @@ module cw_gate_rec (
 
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // registered view, masked until the first commit because reset does not write valid check bits
+  // An uncorrectable request word is flagged whether or not the record exists, because its valid
+  // bit cannot be trusted. The other words carry no valid code after a reset, so they are checked
+  // only while the record exists.
+  assign dec_present = dec_req_word[REQ_VALID_BIT] && !dec_req_double;
+
+  // registered view
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid <= 1'b0;
@@ -255,8 +279,8 @@ module cw_gate_rec (
       rec_single <= 1'b0;
       rec_double <= 1'b0;
     end else begin
-      rec_valid <= rec_present_q && dec_req_word[REQ_VALID_BIT];
-      rec_done <= rec_present_q && dec_rsp_word[RSP_DONE_BIT];
+      rec_valid <= dec_present;
+      rec_done <= dec_present && dec_rsp_word[RSP_DONE_BIT];
       rec_addr <= dec_req_word[REQ_ADDR_LSB+:CW_ADDR_W];
       rec_size <= dec_req_word[REQ_SIZE_LSB+:CW_SIZE_W];
       rec_write <= dec_req_word[REQ_WRITE_BIT];
@@ -265,10 +289,10 @@ module cw_gate_rec (
       rec_rdata <= dec_rdata_word;
       rec_err <= dec_rsp_word[RSP_ERR_BIT];
       rec_tag <= dec_req_word[REQ_TAG_LSB+:TAG_W];
-      rec_single <= rec_present_q &&
-          (dec_req_single || dec_wdata_single || dec_rdata_single || dec_rsp_single);
-      rec_double <= rec_present_q &&
-          (dec_req_double || dec_wdata_double || dec_rdata_double || dec_rsp_double);
+      rec_single <= dec_req_single ||
+          (dec_present && (dec_wdata_single || dec_rdata_single || dec_rsp_single));
+      rec_double <= dec_req_double ||
+          (dec_present && (dec_wdata_double || dec_rdata_double || dec_rsp_double));
     end
   end
 

@@ -466,7 +466,7 @@ module cw_rb_ctl (
         stat_recovery_cycles <= {{(REG_DATA_W - COUNT_W) {1'b0}}, count_q + 1'b1};
       end
       flt_log_corr <= undo_err_corr || replay_err_corr || (restore_valid && restore_single) ||
-          (rec_armed_q && gate_replay_armed && gate_rec_single);
+          (rec_armed_q && gate_rec_single);
       flt_escalated <= escalate;
       flt_rb_window <= esc_window;
       flt_rb_limit <= esc_limit;

@@ -279,9 +279,11 @@ class Model {
     // a validation retires the record unless a commit rewrites it in the same cycle
     if (in.rec_retire && !issue) stored_next.valid = false;
 
-    // the read port shows the record one cycle after it is stored
+    // the read port shows the record one cycle after it is stored, and hides it while the
+    // request word is uncorrectable
     next.view = stored_;
-    next.view.done = stored_.valid && stored_.done;
+    next.view.valid = stored_.valid && !view_req_double;
+    next.view.done = next.view.valid && stored_.done;
     stored_ = stored_next;
     draining_ = drain_next;
 
@@ -290,7 +292,9 @@ class Model {
     out = next;
   }
 
+  // uncorrectable record and uncorrectable request word, set by the test that corrupts them
   bool view_double = false;
+  bool view_req_double = false;
 
  private:
   bool matches(const Request& req) const {

@@ -6,7 +6,7 @@ build="$(realpath -m "${1:-$root/build/bus}")"
 mkdir -p "$build"
 cd "$root"
 
-sva="dv/sva/cw_gate_chk.sv dv/sva/cw_axi_chk.sv dv/sva/cw_apb_chk.sv dv/sva/cw_fault_chk.sv dv/sva/cw_wdg_chk.sv dv/sva/cw_bus_bind.sv"
+sva="dv/sva/cw_gate_chk.sv dv/sva/cw_axi_chk.sv dv/sva/cw_apb_chk.sv dv/sva/cw_fault_chk.sv dv/sva/cw_wdg_chk.sv dv/sva/cw_gate_rec_code_chk.sv dv/sva/cw_bus_bind.sv"
 secded="rtl/common/cw_secded_enc.v rtl/common/cw_secded_dec.v"
 
 # bench name, top module, extra sources

@@ -812,6 +812,131 @@ void test_replay_corrected(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+// stored request word of the record, 45 bits at the default tag width, and its check byte
+const int kReqBits = 45;
+const int kReqCheckBits = 8;
+const int kReqValidBit = kReqBits - 1;
+
+void flip_request_bit(Bench& b, int bit) {
+  auto* root = b.dut->rootp;
+  if (bit < kReqBits) {
+    root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_req_q ^= 1ull << bit;
+  } else {
+    root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_req_check_q ^= 1u << (bit - kReqBits);
+  }
+}
+
+// a load committed with tag 0x33 whose response is in the record, and a flush after the alarm
+void recorded_load(Bench& b, const Request& load) {
+  b.reset();
+  b.axi_latency = 6;
+  b.in.ckpt_tag = 0x33;
+  b.in.req = load;
+  b.run(8);
+  b.in.cmp_alarm = true;
+  b.in.drop = true;
+  b.tick();
+  b.in.cmp_alarm = false;
+  b.in.drop = false;
+  b.run(2);
+  b.in.req.valid = false;
+  b.run(10);
+  b.in.ckpt_tag = 0x34;
+}
+
+void arm(Bench& b, uint32_t tag) {
+  b.in.replay_arm = true;
+  b.in.replay_tag = tag;
+  b.tick();
+  b.in.replay_arm = false;
+}
+
+// Every bit of the request word and its check byte, the valid bit included, is flipped once in a
+// present record and once in a retired one. The flip is corrected, so the record neither
+// disappears nor comes back, and the re-executed load goes to the bus exactly once in all.
+void test_request_word_single(TestLog& log, uint32_t seed) {
+  log.begin("request_word_single");
+  Request load = axi_read(0x90000100);
+  int lost = 0;
+  int revived = 0;
+  int unflagged = 0;
+  int issued_twice = 0;
+  int unanswered = 0;
+  for (int retired = 0; retired < 2; retired++) {
+    for (int bit = 0; bit < kReqBits + kReqCheckBits; bit++) {
+      Bench b(&log, seed + bit);
+      recorded_load(b, load);
+      if (b.responses != 0 || b.axi_issued != 1) {
+        log.check(false, "bit %d: load answered %d issued %d before the flush", bit, b.responses,
+                  b.axi_issued);
+        continue;
+      }
+      if (retired) {
+        b.in.rec_retire = true;
+        b.tick();
+        b.in.rec_retire = false;
+        b.run(2);
+      }
+      flip_request_bit(b, bit);
+      b.run(2);
+      bool valid = b.dut->rec_valid;
+      lost += !retired && !valid;
+      revived += retired && valid;
+      unflagged += !b.dut->rec_single || b.dut->rec_double;
+      arm(b, 0x33);
+      log.check(b.dut->gate_replay_armed == !retired, "bit %d %s: armed %d", bit,
+                retired ? "retired" : "present", b.dut->gate_replay_armed);
+      b.access(load, 60);
+      issued_twice += b.axi_issued != (retired ? 2 : 1);
+      unanswered += b.responses != 1;
+      b.run(3);
+      log.check(b.mismatches == 0, "bit %d: %d mismatches", bit, b.mismatches);
+    }
+  }
+  log.check(lost == 0 && revived == 0, "%d records lost, %d retired records back", lost, revived);
+  log.check(unflagged == 0, "%d flips not reported as corrected", unflagged);
+  log.check(issued_twice == 0 && unanswered == 0, "%d wrong issue counts, %d loads unanswered",
+            issued_twice, unanswered);
+  log.end();
+}
+
+// Two bits of the request word in error leave presence and tag unknown, so the arm reports the
+// record uncorrectable and does not arm it, for a present and for a retired record.
+void test_request_word_double(TestLog& log, uint32_t seed) {
+  log.begin("request_word_double");
+  Request load = axi_read(0x90000100);
+  const int pairs[][2] = {{3, 20}, {kReqValidBit, 0}, {kReqValidBit, kReqBits + 2}, {40, 41}};
+  for (int retired = 0; retired < 2; retired++) {
+    for (const auto& pair : pairs) {
+      Bench b(&log, seed);
+      recorded_load(b, load);
+      if (retired) {
+        b.in.rec_retire = true;
+        b.tick();
+        b.in.rec_retire = false;
+        b.run(2);
+      }
+      flip_request_bit(b, pair[0]);
+      flip_request_bit(b, pair[1]);
+      b.model.view_double = true;
+      b.model.view_req_double = true;
+      b.run(3);
+      log.check(b.dut->rec_double && !b.dut->rec_valid, "bits %d,%d %s: double %d valid %d",
+                pair[0], pair[1], retired ? "retired" : "present", b.dut->rec_double,
+                b.dut->rec_valid);
+      arm(b, 0x33);
+      log.check(!b.dut->gate_replay_armed && b.dut->gate_replay_mismatch && b.dut->rec_double,
+                "bits %d,%d %s: armed %d, uncorrectable %d%d after the arm", pair[0], pair[1],
+                retired ? "retired" : "present", b.dut->gate_replay_armed,
+                b.dut->gate_replay_mismatch, b.dut->rec_double);
+      b.run(3);
+      log.check(b.axi_issued == 1 && b.responses == 0, "bits %d,%d: issued %d answered %d",
+                pair[0], pair[1], b.axi_issued, b.responses);
+    }
+  }
+  log.end();
+}
+
 void test_split_mode(TestLog& log, uint32_t seed) {
   log.begin("split_no_compare_wait");
   Bench b(&log, seed);
@@ -975,6 +1100,8 @@ int main(int argc, char** argv) {
   test_record_secded(log, seed);
   test_replay(log, seed);
   test_replay_corrected(log, seed);
+  test_request_word_single(log, seed);
+  test_request_word_double(log, seed);
   test_record_retire_and_wait(log, seed);
   test_rsp_wait(log, seed);
   test_split_mode(log, seed);
