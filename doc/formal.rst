@@ -120,7 +120,8 @@ mode (``u_armed``), the checkpoint is validated at most four cycles after the
 access is presented (``u_ckpt_bound``), the register block takes a request
 after at most one wait cycle (``u_reg_ready_bound``), and it answers in the
 cycle after it takes the request (``u_reg_rsp_next``). The AXI side stays
-free, because the bus timeout bounds it.
+free, because the bus timeout bounds it. The ``record_progress`` task takes
+the same four assumptions with the arm free.
 
 Properties
 ----------
@@ -201,6 +202,13 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
      - With a responsive environment, an access that was issued, or saw no
        alarm, is answered within max(T, 4) + max(T, 2) + 3 cycles of its
        presentation.
+   * - ``a_record_bound``
+     - With a responsive environment, an access presented while the record
+       is armed that sees no alarm is answered within max(T, 3) + 3 cycles
+       of its presentation, unless it is refused by a record mismatch. Its
+       original transaction was issued before the presentation, so it has
+       completed into the record by then, including a response that was
+       still outstanding at the alarm.
    * - ``a_rec_view``, ``a_rec_absent``
      - The gate's decoded record (``rec_*``) shows exactly the record of
        the model, one cycle behind it: the request as first presented, the
@@ -211,21 +219,27 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
    * - ``a_rec_double``, ``a_rec_single``
      - Without a flip the record is never reported uncorrectable or
        corrected.
-   * - ``a_rec_stored``, ``a_rec_stored_present``
+   * - ``a_rec_stored``, ``a_rec_stored_present``, ``a_rec_stored_empty``
      - Lemma on the stored words: while the model holds a record, the four
        stored words equal its request word (valid bit, tag, privilege,
        direction, size and address), write data, response data and response
-       flags, and the record's present flop follows the model.
+       flags. The valid bit of the stored request word, which is the
+       record's presence, follows the model, and without a record the
+       request word is the empty word.
    * - ``a_rec_stored_code``
-     - Lemma on the stored words: while a record is present, each check
-       byte is the code of its word and word index.
+     - Lemma on the stored words: the check byte of the request word is
+       always the code of that word and its index, with or without a
+       record, and while a record is present every other check byte is the
+       code of its word and index.
    * - ``a_code_corrected``
      - The record code corrects any one flipped bit of the 72 bits of a
        codeword, for every data value and every word index, and reports it
        as a single error and never as a double one. With the code lemma this
        covers a flip that lands on a stored word in any cycle, because the
        word keeps the flip until its next write, which stores a fresh
-       codeword.
+       codeword. Because the request word is a codeword also without a
+       record, this includes a flip of its valid bit in both directions, so
+       the record neither disappears nor comes back.
    * - ``a_replay_armed``
      - After an arm pulse the gate is armed exactly when the record is
        valid, correctable and tagged with the arm tag, and it stays armed
@@ -255,7 +269,10 @@ drains, a register access beside it, a request withdrawn after issue,
 back-to-back accesses and a reset in mid-transaction. The record task adds
 an answer from the record with data and with an error, an armed access
 waiting for its original transaction, a record mismatch, an arm that finds a
-different tag, and an answer from a record corrected after a flip.
+different tag, an answer from a record corrected after a flip, an answer
+from a present record whose valid bit was flipped (``c_presence_kept``), and
+an arm that finds no record but a flipped valid bit
+(``c_presence_not_revived``).
 
 Tasks
 -----
@@ -305,8 +322,13 @@ Tasks
      - ``smtbmc yices``, k-induction
      - Unbounded, inductive at depth 2.
    * - ``record``
-     - The other record and replay properties, with the three lemmas
+     - The other record and replay properties, with the four lemmas
        assumed, without ``u_core_holds``.
+     - ``abc pdr``
+     - Unbounded.
+   * - ``record_progress``
+     - ``a_record_bound`` with the responsive environment, the arm free and
+       the four lemmas assumed.
      - ``abc pdr``
      - Unbounded.
    * - ``secded``
@@ -377,8 +399,8 @@ within four minutes when they shared a task. The record properties are split for
 reason. A check byte is the parity of its word, which ``abc pdr`` cannot
 learn as clauses, and it did not finish the record properties within twenty
 minutes. The code lemma is therefore proved by k-induction on its own, and
-the record task assumes it together with the two stored-word lemmas, which
-``abc pdr`` proves in their own task. A bounded check with a flipped stored
+the ``record`` and ``record_progress`` tasks assume it together with the
+three stored-word lemmas, which ``abc pdr`` proves in their own task. A bounded check with a flipped stored
 bit (``abc bmc3``) reached only 5 cycles in two minutes, so a flip is proved
 through the lemmas and ``a_code_corrected`` instead, and shown end to end by
 ``cover_record``. There a flip is placed by ``dv/formal/cw_gate_faults.tcl``,
@@ -406,8 +428,10 @@ a testbench or a rollback controller that breaks them fails. It does not
 assume that the core holds its request, because fault injection breaks that
 rule on purpose. It skips the compare properties in split mode and the
 response-source properties of an access that may be answered from the gate
-record, and it checks the two bounds only while the environment has been
-responsive since the reset. It has no ``a_rec_double``, ``a_rec_single``
+record. It checks ``a_issue_bound`` and ``a_answer_bound`` only while the
+environment has been responsive and the record unarmed since the reset, and
+``a_record_bound`` only while the environment has been responsive since the
+reset. It has no ``a_rec_double``, ``a_rec_single``
 and stored-word lemmas, because the tests flip record bits without telling
 it, and no ``a_code_corrected``, which is combinational. Instead its
 ``a_rec_view`` accepts a record that differs from the model only when the
@@ -415,12 +439,19 @@ gate flags it uncorrectable, and it is checked only in the arm cycle and
 while an armed access waits, because a test rewrites the record storage as
 an injected fault some cycles before the flip that starts its rollback.
 
+The stored request word has a checker of its own,
+``dv/sva/cw_gate_rec_code_chk.sv``, bound to every ``cw_gate_rec``. It checks
+that the reset and the retirement load the coded empty word, that a commit
+sets the valid bit, that the stored word is a codeword, and that
+``rec_valid`` follows the commits and retirements whenever the record is not
+flagged uncorrectable. A test changes the stored word to inject a fault, so
+the codeword check is suspended from a change that no write made until the
+next write.
+
 Not covered
 -----------
 
-* Two or more flipped record bits. ``rec_present_q``, the flop that says a
-  record exists, has no check bits. Its flip is not modelled, and a record
-  lost that way leaves the first access after a resume to be issued again.
+* Two or more flipped record bits.
 * A progress bound on an access answered from the record. The progress
   task keeps ``gate_replay_arm`` low (``u_no_arm``), because with a free
   arm ``abc pdr`` did not decide ``a_answer_bound`` within ten minutes.

@@ -47,6 +47,7 @@ module cw_gate_formal (
   localparam PART_STORED = 0;
   localparam PART_REPLAY = 1;
   localparam PART_CODE = 2;
+  localparam PART_ANSWER = 3;
   localparam TAG_W = 2;
   localparam FAULT_W = 8;
   localparam TIMER_W = 32;
@@ -56,6 +57,8 @@ module cw_gate_formal (
   localparam [AGE_W-1:0] AGE_TOP = {AGE_W{1'b1}};
   localparam [AGE_W-1:0] COMPARE_AGE = CW_ALARM_LATENCY;
   localparam CKPT_MAX = 3;
+  // gate state of an access answered from the record
+  localparam [2:0] GATE_REPLAY = 3'd3;
   localparam PAYLOAD_W = CW_ADDR_W + CW_SIZE_W + 1 + CW_XLEN + 1;
   localparam REG_PAYLOAD_W = CW_REG_OFFSET_W + 1 + REG_DATA_W;
 
@@ -244,6 +247,8 @@ module cw_gate_formal (
       cfg_bus_timeout[LEFT_W-1:0] : timeout_max_q;
   wire [AGE_W-1:0] issue_limit = ((timeout_max > COMPARE_AGE) ? timeout_max : COMPARE_AGE) + 2;
   wire [AGE_W-1:0] answer_limit = issue_limit + ((timeout_max > 2) ? timeout_max : 2) + 2;
+  // the original transaction of an armed record was issued before the access was presented
+  wire [AGE_W-1:0] record_limit = ((timeout_max > 3) ? timeout_max : 3) + 4;
 
   // bus side transactions
   reg mst_hold_q;
@@ -277,6 +282,8 @@ module cw_gate_formal (
     mst_req_addr, mst_req_size, mst_req_write, mst_req_wdata, mst_req_priv
   };
   wire [REG_PAYLOAD_W-1:0] reg_payload = {reg_req_addr, reg_req_write, reg_req_wdata};
+  wire [AGE_W-1:0] record_left = {{(AGE_W - LEFT_W) {1'b0}}, mst_left_q} + age;
+  wire [AGE_W-1:0] record_most = {{(AGE_W - LEFT_W) {1'b0}}, timeout_max_q};
 
   // response owed to the core
   reg expect_q;
@@ -400,6 +407,7 @@ module cw_gate_formal (
   reg [CW_XLEN-1:0] expect_replay_rdata_q;
   reg expect_replay_err_q;
   reg fault_seen_q = 1'b0;
+  reg [FAULT_W-1:0] fault_bit_q = {FAULT_W{1'b0}};
   reg ref_present_q;
   reg [PAYLOAD_W-1:0] ref_req_q;
   reg [TAG_W-1:0] ref_tag_q;
@@ -501,13 +509,14 @@ module cw_gate_formal (
   localparam REC_REQ_W = CW_ADDR_W + CW_SIZE_W + 2 + TAG_W + 1;
 
   wire stored_present;
+  wire stored_empty;
+  wire stored_req_code_ok;
   wire stored_code_ok;
   wire stored_ok;
 
   // the record exists only with the rollback path
   generate
     if (CW_HAS_ROLLBACK != 0) begin : g_stored
-      assign stored_present = u_gate.g_record.u_rec.rec_present_q;
       wire [REC_REQ_W-1:0] stored_req = u_gate.g_record.u_rec.rec_req_q;
       wire [REC_WORD_W-1:0] stored_wdata = u_gate.g_record.u_rec.rec_wdata_q;
       wire [REC_WORD_W-1:0] stored_rdata = u_gate.g_record.u_rec.rec_rdata_q;
@@ -549,8 +558,11 @@ module cw_gate_formal (
           .enc_check(stored_rsp_check)
       );
 
-      assign stored_code_ok = (u_gate.g_record.u_rec.rec_req_check_q == stored_req_check) &&
-          (u_gate.g_record.u_rec.rec_wdata_check_q == stored_wdata_check) &&
+      // presence is the valid bit of the request word, whose code holds with or without a record
+      assign stored_present = stored_req[REC_REQ_W-1];
+      assign stored_empty = (stored_req == {REC_REQ_W{1'b0}});
+      assign stored_req_code_ok = (u_gate.g_record.u_rec.rec_req_check_q == stored_req_check);
+      assign stored_code_ok = (u_gate.g_record.u_rec.rec_wdata_check_q == stored_wdata_check) &&
           (u_gate.g_record.u_rec.rec_rdata_check_q == stored_rdata_check) &&
           (u_gate.g_record.u_rec.rec_rsp_check_q == stored_rsp_check);
       assign stored_ok = (stored_req == {1'b1, ref_tag_q, ref_req_q[0], ref_req_q[CW_XLEN+1],
@@ -559,6 +571,8 @@ module cw_gate_formal (
           (stored_rsp == {ref_err_q, ref_done_q});
     end else begin : g_no_stored
       assign stored_present = 1'b0;
+      assign stored_empty = 1'b1;
+      assign stored_req_code_ok = 1'b1;
       assign stored_code_ok = 1'b1;
       assign stored_ok = 1'b1;
     end
@@ -574,6 +588,8 @@ module cw_gate_formal (
   wire replay_commit = gate_commit && expect_armed_q;
   wire replay = present_q && replay_q;
   wire mismatch = present_q && mismatch_q;
+  wire record_wait = live && replay_seen && !alarm_early && !alarm_compare && !mismatch &&
+      !dev_rsp_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -610,6 +626,9 @@ module cw_gate_formal (
 
   always @(posedge clk) begin
     fault_seen_q <= fault_seen_q || (fault_sel != {FAULT_W{1'b0}});
+    if (fault_sel != {FAULT_W{1'b0}}) begin
+      fault_bit_q <= fault_sel;
+    end
     split_last_q <= cfg_split;
     run_last_q   <= rst_n;
   end
@@ -641,10 +660,26 @@ module cw_gate_formal (
     if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_REPLAY) && (FAULTS == 0)) begin
       u_rec_stored_present : assume (stored_present == ref_present_q);
       u_rec_stored : assume (!ref_present_q || stored_ok);
-      u_rec_stored_code : assume (!stored_present || stored_code_ok);
+      u_rec_stored_empty : assume (ref_present_q || stored_empty);
+      u_rec_stored_code : assume (stored_req_code_ok && (!stored_present || stored_code_ok));
+    end
+    // The record bound cuts the record out at its output flops, and the record task's results
+    // take its place.
+    if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_ANSWER)) begin
+      u_rec_view :
+      assume (!view_present_q || rec_double || (rec_valid && (rec_req == view_req_q) &&
+          (rec_tag == view_tag_q) && (rec_done == view_done_q) && (!view_done_q ||
+          ((rec_rdata == view_rdata_q) && (rec_err == view_err_q)))));
+      u_rec_absent : assume (view_present_q || !rec_valid);
+      u_rec_done_valid : assume (!rec_done || rec_valid);
+      u_rec_double : assume (!rec_double);
+      u_replay_armed : assume (gate_replay_armed == expect_armed_q);
     end
     if (rst_n && (PROOF == PROOF_PROGRESS)) begin
       u_no_arm : assume (!gate_replay_arm);
+    end
+    if (rst_n && ((PROOF == PROOF_PROGRESS) ||
+        ((PROOF == PROOF_RECORD) && (RECORD_PART == PART_ANSWER)))) begin
       u_armed : assume (cmp_armed || cfg_split);
       u_ckpt_bound : assume (!(ckpt_pending && (age > CKPT_MAX) && !gate_ckpt_done));
       u_reg_ready_bound : assume (!reg_hold_q || reg_req_ready);
@@ -701,9 +736,23 @@ module cw_gate_formal (
     if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_STORED)) begin
       a_rec_stored_present : assert (stored_present == ref_present_q);
       a_rec_stored : assert (!ref_present_q || stored_ok);
+      a_rec_stored_empty : assert (ref_present_q || stored_empty);
     end
     if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_CODE)) begin
-      a_rec_stored_code : assert (!stored_present || stored_code_ok);
+      a_rec_stored_code : assert (stored_req_code_ok && (!stored_present || stored_code_ok));
+    end
+    if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_ANSWER)) begin
+      a_record_bound :
+      assert (!(live && replay_seen && (age == record_limit) && !alarm_early && !alarm_compare &&
+          !mismatch));
+      // helpers: an open axi transaction ends within the largest timeout, and one the record
+      // waits for was issued before the access was presented
+      a_left_bound : assert (!mst_open_q || mst_expired_q || (mst_left_q <= timeout_max_q));
+      a_record_left : assert (!(live && replay_seen && ref_mst_q) || (record_left <= record_most));
+      a_record_open :
+      assert (!(ref_present_q && !ref_done_q && !ref_issue_q) || ref_mst_q || ref_reg_q);
+      a_record_state :
+      assert (!(record_wait && (age >= COMPARE_AGE + 1)) || (u_gate.gate_state_q == GATE_REPLAY));
     end
     if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_REPLAY)) begin
       a_rec_view :
@@ -711,6 +760,7 @@ module cw_gate_formal (
           (rec_tag == view_tag_q) && (rec_done == view_done_q) && (!view_done_q ||
           ((rec_rdata == view_rdata_q) && (rec_err == view_err_q)))));
       a_rec_absent : assert (view_present_q || !rec_valid);
+      a_rec_done_valid : assert (!rec_done || rec_valid);
       a_rec_double : assert (!rec_double);
       a_rec_single : assert (!rec_single || fault_seen_q);
       a_replay_armed : assert (gate_replay_armed == expect_armed_q);
@@ -723,6 +773,9 @@ module cw_gate_formal (
       a_replay_silent : assert (!(dev_rsp_valid && mismatch));
     end
   end
+
+  // fault_sel value of the valid bit of the request word in cw_gate_faults.tcl
+  localparam [FAULT_W-1:0] PRESENCE_FAULT = REC_REQ_W;
 
   // record code: any word with its index, and at most one of its 72 bits flipped
   localparam CODE_W = 72;
@@ -800,6 +853,10 @@ module cw_gate_formal (
       c_replay_mismatch : cover (gate_replay_mismatch && present_q);
       c_not_armed : cover (gate_replay_arm && view_present_q && (view_tag_q != gate_replay_tag));
       c_fault_corrected : cover (dev_rsp_valid && replay && rec_single);
+      c_presence_kept :
+      cover (dev_rsp_valid && replay && rec_single && (fault_bit_q == PRESENCE_FAULT));
+      c_presence_not_revived :
+      cover (gate_replay_arm && !view_present_q && rec_single && (fault_bit_q == PRESENCE_FAULT));
     end
   end
 

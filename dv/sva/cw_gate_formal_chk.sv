@@ -18,6 +18,7 @@ module cw_gate_formal_chk (
     gate_ckpt_done,
     gate_ckpt_tag,
     gate_commit,
+    gate_state_q,
     gate_replay_arm,
     gate_replay_tag,
     gate_replay_armed,
@@ -69,6 +70,8 @@ module cw_gate_formal_chk (
   localparam [AGE_W-1:0] AGE_TOP = {AGE_W{1'b1}};
   localparam [AGE_W-1:0] COMPARE_AGE = CW_ALARM_LATENCY;
   localparam [AGE_W-1:0] CKPT_MAX = 3;
+  localparam GATE_STATE_W = 3;
+  localparam [GATE_STATE_W-1:0] GATE_REPLAY = 3'd3;
   localparam PAYLOAD_W = CW_ADDR_W + CW_SIZE_W + 1 + CW_XLEN + 1;
   localparam REG_PAYLOAD_W = CW_REG_OFFSET_W + 1 + REG_DATA_W;
 
@@ -91,6 +94,7 @@ module cw_gate_formal_chk (
   input wire gate_ckpt_done;
   input wire [TAG_W-1:0] gate_ckpt_tag;
   input wire gate_commit;
+  input wire [GATE_STATE_W-1:0] gate_state_q;
   input wire gate_replay_arm;
   input wire [TAG_W-1:0] gate_replay_tag;
   input wire gate_replay_armed;
@@ -218,9 +222,22 @@ module cw_gate_formal_chk (
   wire [AGE_W-1:0] timeout_wide = {{(AGE_W - TIMER_W) {1'b0}}, timeout_max};
   wire [AGE_W-1:0] issue_limit = ((timeout_wide > COMPARE_AGE) ? timeout_wide : COMPARE_AGE) + 2;
   wire [AGE_W-1:0] answer_limit = issue_limit + ((timeout_wide > 2) ? timeout_wide : 2) + 2;
-  wire slow = slow_q || cfg_split || gate_replay_arm || (live && !cmp_armed) ||
+  wire unresponsive = cfg_split || (live && !cmp_armed) ||
       (live && (age > CKPT_MAX) && !ckpt_valid && (CW_HAS_ROLLBACK != 0)) ||
       (reg_hold_q && !reg_req_ready) || (reg_accepted_q && !reg_rsp_valid);
+  wire slow = slow_q || gate_replay_arm || unresponsive;
+
+  // the record bound allows arms, and counts from an access presented while the record is armed
+  reg late_q;
+  reg armed_seen_q;
+  reg refused_q;
+
+  wire late = late_q || unresponsive;
+  wire armed_seen = (present_q && armed_seen_q) || (dev_req_valid && gate_replay_armed);
+  wire refused = (present_q && refused_q) || gate_replay_mismatch;
+  wire [AGE_W-1:0] record_limit = ((timeout_wide > 3) ? timeout_wide : 3) + 4;
+  wire [AGE_W-1:0] record_left = {{(AGE_W - TIMER_W) {1'b0}}, mst_left_q} + age;
+  wire [AGE_W-1:0] record_most = {{(AGE_W - TIMER_W) {1'b0}}, timeout_max_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,6 +292,9 @@ module cw_gate_formal_chk (
       timeout_q <= {TIMER_W{1'b0}};
       timeout_max_q <= {TIMER_W{1'b0}};
       slow_q <= 1'b0;
+      late_q <= 1'b0;
+      armed_seen_q <= 1'b0;
+      refused_q <= 1'b0;
     end else begin
       mst_hold_q <= mst_req_valid && !mst_req_ready;
       mst_open_q <= mst_open && !mst_rsp_valid;
@@ -295,6 +315,9 @@ module cw_gate_formal_chk (
       timeout_q <= cfg_bus_timeout;
       timeout_max_q <= timeout_max;
       slow_q <= slow;
+      late_q <= late;
+      armed_seen_q <= armed_seen;
+      refused_q <= refused;
     end
   end
 
@@ -541,6 +564,9 @@ module cw_gate_formal_chk (
   a_rec_absent :
   assert property (@(posedge clk) disable iff (!rst_n) !view_present |-> !rec_valid);
 
+  a_rec_done_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_done |-> rec_valid);
+
   a_replay_armed :
   assert property (@(posedge clk) disable iff (!rst_n) gate_replay_armed == expect_armed_q);
 
@@ -574,6 +600,29 @@ module cw_gate_formal_chk (
   a_answer_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(!slow && live && (age == answer_limit) && (issued || (!alarm_early && !alarm_compare))));
+
+  a_record_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(!late && live && armed_seen && (age == record_limit) && !alarm_early && !alarm_compare &&
+      !refused));
+
+  // helpers of the record bound in the proof
+  a_left_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst_open_q && !mst_expired_q) |-> (mst_left_q <= timeout_max_q));
+
+  a_record_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (live && armed_seen && ref_mst_q) |-> (record_left <= record_most));
+
+  a_record_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ref_present_q && !ref_done_q && !ref_issue_q) |-> (ref_mst_q || ref_reg_q));
+
+  a_record_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!late && live && armed_seen && !alarm_early && !alarm_compare && !refused &&
+      !dev_rsp_valid && (age > COMPARE_AGE)) |-> (gate_state_q == GATE_REPLAY));
   // verilog_format: on
 
 endmodule
@@ -600,6 +649,7 @@ bind cw_gate cw_gate_formal_chk #(
     .gate_ckpt_done      (gate_ckpt_done),
     .gate_ckpt_tag       (gate_ckpt_tag),
     .gate_commit         (gate_commit),
+    .gate_state_q        (gate_state_q),
     .gate_replay_arm     (gate_replay_arm),
     .gate_replay_tag     (gate_replay_tag),
     .gate_replay_armed   (gate_replay_armed),
