@@ -209,13 +209,23 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
        original transaction was issued before the presentation, so it has
        completed into the record by then, including a response that was
        still outstanding at the alarm.
-   * - ``a_rec_view``, ``a_rec_absent``
+   * - ``a_left_bound``, ``a_record_left``, ``a_record_open``,
+       ``a_record_state``
+     - Helpers of ``a_record_bound``. An open AXI transaction that has not
+       timed out has at most T cycles left. For an access presented while
+       the record is armed, the age plus the cycles left to the record's own
+       AXI transaction is at most T. A record whose response is missing has
+       its transaction open on the AXI or register port. An armed access
+       without an alarm or a mismatch is in the gate's record state from
+       cycle t+5 until it is answered.
+   * - ``a_rec_view``, ``a_rec_absent``, ``a_rec_done_valid``
      - The gate's decoded record (``rec_*``) shows exactly the record of
        the model, one cycle behind it: the request as first presented, the
        tag of the checkpoint validated for that access, and the response of
        its own transaction once it has completed (data, or an error with
        zero data for a timeout, a size error or an AXI access refused while
-       a timed-out transaction drains). A retired record is not valid.
+       a timed-out transaction drains). A retired record is not valid, and
+       the record shows a response only while it is valid.
    * - ``a_rec_double``, ``a_rec_single``
      - Without a flip the record is never reported uncorrectable or
        corrected.
@@ -327,8 +337,10 @@ Tasks
      - ``abc pdr``
      - Unbounded.
    * - ``record_progress``
-     - ``a_record_bound`` with the responsive environment, the arm free and
-       the four lemmas assumed.
+     - ``a_record_bound`` and its four helpers with the responsive
+       environment and the arm free. The record is cut out at its output
+       flops, and ``a_rec_view``, ``a_rec_absent``, ``a_rec_done_valid``,
+       ``a_rec_double`` and ``a_replay_armed`` are assumed in its place.
      - ``abc pdr``
      - Unbounded.
    * - ``secded``
@@ -399,13 +411,19 @@ within four minutes when they shared a task. The record properties are split for
 reason. A check byte is the parity of its word, which ``abc pdr`` cannot
 learn as clauses, and it did not finish the record properties within twenty
 minutes. The code lemma is therefore proved by k-induction on its own, and
-the ``record`` and ``record_progress`` tasks assume it together with the
-three stored-word lemmas, which ``abc pdr`` proves in their own task. A bounded check with a flipped stored
-bit (``abc bmc3``) reached only 5 cycles in two minutes, so a flip is proved
-through the lemmas and ``a_code_corrected`` instead, and shown end to end by
-``cover_record``. There a flip is placed by ``dv/formal/cw_gate_faults.tcl``,
-which puts an inverter selected by ``fault_sel`` on the input of every stored
-record bit (201 bits, the four words and their check bytes).
+the record task assumes it together with the three stored-word lemmas,
+which ``abc pdr`` proves in their own task. A bounded check with a flipped
+stored bit (``abc bmc3``) reached only 5 cycles in two minutes, so a flip is
+proved through the lemmas and ``a_code_corrected`` instead, and shown end to
+end by ``cover_record``. There a flip is placed by
+``dv/formal/cw_gate_faults.tcl``, which puts an inverter selected by
+``fault_sel`` on the input of every stored record bit (201 bits, the four
+words and their check bytes). With the record and the lemmas in place,
+``abc pdr`` had not decided ``a_record_bound`` after nine minutes, so
+``record_progress`` replaces the record's output flops with free values
+(``cutpoint``) and constrains them by the record task's results. This is
+sound because those results were proved for a freer environment than the
+responsive one of the bound.
 
 Running
 -------
@@ -430,8 +448,8 @@ rule on purpose. It skips the compare properties in split mode and the
 response-source properties of an access that may be answered from the gate
 record. It checks ``a_issue_bound`` and ``a_answer_bound`` only while the
 environment has been responsive and the record unarmed since the reset, and
-``a_record_bound`` only while the environment has been responsive since the
-reset. It has no ``a_rec_double``, ``a_rec_single``
+``a_record_bound`` and ``a_record_state`` only while the environment has
+been responsive since the reset. It has no ``a_rec_double``, ``a_rec_single``
 and stored-word lemmas, because the tests flip record bits without telling
 it, and no ``a_code_corrected``, which is combinational. Instead its
 ``a_rec_view`` accepts a record that differs from the model only when the
@@ -452,9 +470,6 @@ Not covered
 -----------
 
 * Two or more flipped record bits.
-* A progress bound on an access answered from the record. The progress
-  task keeps ``gate_replay_arm`` low (``u_no_arm``), because with a free
-  arm ``abc pdr`` did not decide ``a_answer_bound`` within ten minutes.
 * The arbitration between the two gates of split mode, which belongs to the
   register block and the AXI master.
 * The rollback sequencing, which has its own bench (see `Rollback sequencing`_).
@@ -467,9 +482,12 @@ Results
 
 Measured with ``make -j2 formal``, which runs two tasks at a time through
 the make jobserver, on a loaded eight-core machine, where wall times vary by
-about a factor of two between runs. The whole run took 258 s. The proofs are
-unbounded, and a cover step is a cycle count from the start of the
-functional reset.
+about a factor of two between runs. The whole run took 258 s. The rows of
+``cw_gate.sby`` and ``cw_gate_record.sby`` come from a later run of those two
+jobs, each alone through ``dv/formal/run.sh`` under ``make -j2``, which took
+48 s and 188 s. There the tasks of one job start together, so a wall time
+includes the time a task waits for a processor. The proofs are unbounded,
+and a cover step is a cycle count from the start of the functional reset.
 
 .. list-table::
    :header-rows: 1
@@ -482,47 +500,51 @@ functional reset.
    * - ``prove``
      - 18
      - All proved.
-     - 60 s
+     - 46 s
    * - ``no_rollback``
      - 18
      - All proved.
-     - 35 s
+     - 34 s
    * - ``progress``
      - 3
      - All proved.
-     - 89 s
+     - 24 s
    * - ``report``
      - 2
      - Both proved.
-     - 87 s
+     - 40 s
    * - ``cover``
      - 18
      - All reached, at steps 3 to 7.
-     - 68 s
+     - 38 s
    * - ``cover_progress``
      - 18
      - All reached, at steps 3 to 7.
-     - 77 s
+     - 44 s
    * - ``record_stored``
-     - 3
+     - 4
      - All proved.
-     - 40 s
+     - 56 s
    * - ``record_code``
      - 2
      - Both proved.
-     - 27 s
+     - 23 s
    * - ``record``
-     - 11
+     - 12
      - All proved.
-     - 117 s
+     - 186 s
+   * - ``record_progress``
+     - 6
+     - All proved.
+     - 150 s
    * - ``secded``
      - 2
      - Both proved.
-     - 31 s
+     - 155 s
    * - ``cover_record``
-     - 24
+     - 26
      - All reached, at steps 3 to 19.
-     - 77 s
+     - 178 s
    * - ``cw_recovery``: ``sequence``
      - 11
      - All proved.
