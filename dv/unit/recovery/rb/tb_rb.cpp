@@ -633,7 +633,8 @@ void test_restore_words(TestLog& log, uint32_t seed) {
 
 enum class Fault {
   kUndoUncorr, kReplayUncorr, kRecordUncorr, kRestoreMain, kRestoreCheck,
-  kReplayMismatch, kGateMismatch, kRetireArmed, kUndoCorr, kReplayCorr, kRecordCorr
+  kReplayMismatch, kGateMismatch, kRetireArmed, kUndoCorr, kReplayCorr, kRecordCorr,
+  kRequestCorr, kRequestUncorr
 };
 
 void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name) {
@@ -674,6 +675,14 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
           b.inject_rec_single = b.armed;
           injected = b.trace.corr > 0;
           break;
+        // the gate reads the request word of a record it does not arm in the cycle after the arm
+        case Fault::kRequestCorr:
+          injected = b.inject_rec_single = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          break;
+        case Fault::kRequestUncorr:
+          injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          b.inject_rec_double = b.inject_gate_mismatch = injected;
+          break;
       }
     }
     b.tick();
@@ -681,7 +690,7 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
   b.inject_rec_single = false;
   b.run(5);
   bool corrected = fault == Fault::kUndoCorr || fault == Fault::kReplayCorr ||
-                   fault == Fault::kRecordCorr;
+                   fault == Fault::kRecordCorr || fault == Fault::kRequestCorr;
   if (corrected) {
     b.run_rollback();
     log.check(b.trace.corr == 1 && b.trace.escalated == 0 && b.trace.recovered == 1,
@@ -690,7 +699,7 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
   } else {
     bool uncorr = fault == Fault::kUndoUncorr || fault == Fault::kReplayUncorr ||
                   fault == Fault::kRecordUncorr || fault == Fault::kRestoreMain ||
-                  fault == Fault::kRestoreCheck;
+                  fault == Fault::kRestoreCheck || fault == Fault::kRequestUncorr;
     log.check(injected, "fault never injected");
     log.check(b.trace.escalated == 1, "escalation reports %d", b.trace.escalated);
     log.check(b.trace.uncorr == (uncorr ? 1 : 0) && b.trace.mismatch == (uncorr ? 0 : 1),
@@ -900,6 +909,8 @@ int main(int argc, char** argv) {
   test_escalation(log, seed, Fault::kUndoCorr, "undo_corrected");
   test_escalation(log, seed, Fault::kReplayCorr, "replay_corrected");
   test_escalation(log, seed, Fault::kRecordCorr, "record_corrected");
+  test_escalation(log, seed, Fault::kRequestCorr, "request_word_corrected");
+  test_escalation(log, seed, Fault::kRequestUncorr, "request_word_uncorrectable");
   test_second_alarm(log, seed, true);
   test_second_alarm(log, seed, false);
   test_limit(log, seed, false);
