@@ -743,7 +743,7 @@ void Recovery::validate(uint64_t cycle) {
   causes_ &= ~(1u << kCauseInterval);
   checkpoint_count_++;
   last_validation_ = cycle;
-  if (record_.exists && record_.tag != buffer.serial && !record_.outstanding) record_.exists = false;
+  if (record_.exists && record_.tag != buffer.serial && !record_.outstanding) retire_record();
   if (record_.exists && record_.tag != buffer.serial && record_.outstanding) record_retire_on_response_ = true;
   if (window_ && buffer.step >= horizon_) window_ = false;
 }
@@ -807,7 +807,7 @@ void Recovery::respond(uint64_t cycle, const Response &response) {
   record_.outstanding = false;
   record_.before_rollback = false;
   if (record_retire_on_response_) {
-    record_.exists = false;
+    retire_record();
     record_retire_on_response_ = false;
   }
 }
@@ -896,6 +896,11 @@ void Recovery::alarm(uint64_t cycle) {
   // an armed record is read before the resume, so its error is seen then
   if (record_armed_ && record_.flipped == 1) report(cycle + 1, kFaultLogCorr);
   if (record_armed_ && record_.flipped >= 2) escalate(cycle + 1, 5, "uncorrectable gate record word of the armed record");
+
+  // The arm decision reads the request word even when the record is absent, because the presence
+  // is its valid bit.
+  if (record_.request_flipped == 1) report(cycle + 1, kFaultLogCorr);
+  if (record_.request_flipped >= 2) escalate(cycle + 1, 5, "uncorrectable gate record request word at the arm");
   result.record_armed = record_armed_;
   answered_ = false;
   outside_wait_ = 0;
@@ -947,6 +952,14 @@ void Recovery::flip_buffer(bool target, int bits) { buffers_[target ? newest_ : 
 
 void Recovery::flip_record(int bits) {
   if (record_.exists) record_.flipped = bits;
+}
+
+void Recovery::flip_request(int bits) { record_.request_flipped = bits; }
+
+// the retirement writes the request word back with fresh check bits
+void Recovery::retire_record() {
+  record_.exists = false;
+  record_.request_flipped = 0;
 }
 
 void Recovery::replace_replay(size_t age, const ReplayEntry &entry) {

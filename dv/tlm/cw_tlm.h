@@ -316,6 +316,7 @@ class Recovery {
   void flip_replay(size_t age, int bits);  // age 0 is the newest entry
   void flip_buffer(bool target, int bits);
   void flip_record(int bits);
+  void flip_request(int bits);  // the record's request word, read by every arm decision
 
   // stored words changed together with their check bits
   void replace_replay(size_t age, const ReplayEntry &entry);
@@ -383,6 +384,7 @@ class Recovery {
     bool outstanding = false;
     bool before_rollback = false;
     int flipped = 0;
+    int request_flipped = 0;
   };
 
   // cycles from a cause to its boundary: the freeze limit, the compare pipeline and the verified stream
@@ -393,6 +395,7 @@ class Recovery {
   void report(uint64_t cycle, int source);
   void alarm(uint64_t cycle);
   void validate(uint64_t cycle);
+  void retire_record();
   void verify(uint64_t cycle, const Pending &pending);
   void read_replay_entry(uint64_t cycle);
   void violation(uint64_t cycle, const std::string &text);

@@ -892,6 +892,58 @@ void rb_storage_errors() {
   expect(p.model.fault_status() & bit(kFaultLogUncorr), "LOG_UNCORR for the record");
 }
 
+void rb_record_presence() {
+  // present record, one bit of its request word in error
+  Player p(256);
+  p.retire(10);
+  p.device(kLoad, 300, false, false);
+  p.model.flip_request(1);
+  p.flip();
+  expect(p.model.rollbacks().at(0).record_armed, "present record with a corrected request word not armed");
+  p.resume();
+  expect(p.reexecute(kLoad), "load issued again over a corrected request word");
+  expect(p.model.bus_transactions() == 1, "load not seen exactly once on AXI");
+  expect(p.model.fault_status() & bit(kFaultLogCorr), "no LOG_CORR for the present record");
+  expect(p.clean(), "escalation or violation with a present record");
+
+  // retired record, serial wrapped to its tag
+  Player q(256);
+  q.retire(10);
+  q.device(kStore, 4);
+  for (int k = 0; k < 4; k++) {
+    q.retire(256);
+    q.checkpoint();
+    q.settle();
+  }
+  q.model.flip_request(1);
+  q.retire(30);
+  q.flip();
+  expect(!q.model.rollbacks().at(0).record_armed, "retired record came back");
+  expect(q.model.fault_status() & bit(kFaultLogCorr), "no LOG_CORR for the retired record");
+  q.resume();
+  q.retire(30);
+  expect(q.clean(), "escalation or violation with a retired record");
+
+  // an uncorrectable request word escalates whether or not the record is present
+  for (bool retired : {false, true}) {
+    Player r(256);
+    r.retire(10);
+    r.device(kStore, 4);
+    if (retired) {
+      r.retire(256);
+      r.checkpoint();
+      r.settle();
+    }
+    r.model.flip_request(2);
+    r.retire(5);
+    r.flip();
+    r.resume();
+    bool ok = !r.model.escalations().empty() && r.model.escalations()[0].rule == 5 &&
+              (r.model.fault_status() & bit(kFaultLogUncorr));
+    expect(ok, retired ? "uncorrectable request word of a retired record" : "uncorrectable request word");
+  }
+}
+
 void rb_mismatch() {
   // replay entry changed with its check bits
   Rig rig;
@@ -1151,6 +1203,7 @@ int main() {
       {"rb_unarmed_behind_response", rb_unarmed_behind_response},
       {"rb_window", rb_window},
       {"rb_storage_errors", rb_storage_errors},
+      {"rb_record_presence", rb_record_presence},
       {"rb_mismatch", rb_mismatch},
       {"rb_interrupted", rb_interrupted},
       {"ckpt_counters", ckpt_counters},
