@@ -200,10 +200,12 @@ Review of the architecture
        core.
      - Gate record SECDED: ``record_secded`` in the gate unit tests. Restore
        data: the rollback unit test ``tb_recovery`` checks that every restore
-       word leaves the recovery unit as a codeword, and the safety test
+       word leaves the recovery unit as a codeword, the safety test
        ``rb_buffer_uncorrectable`` that an uncorrectable buffer word
-       escalates. No test flips a restore word after the decoder of one
-       core.
+       escalates, and the safety tests ``rb_restore_flip_main`` and
+       ``rb_restore_flip_checker`` that a bit flipped in one core's register
+       right after its restore write raises the alarm after the resume and
+       escalates by rule 1.
    * - DR-19
      - Load-use through SECDED correction (about 3.45 ns), PMP on the
        execute-stage address (about 3.05 ns) and the store merge from read to
