@@ -1,0 +1,258 @@
+#include <algorithm>
+
+#include "rollback_run.h"
+
+using namespace cw_tlm;
+
+namespace {
+
+constexpr uint32_t kSecondLoad = kSlowBase + 8;
+
+struct StateBit {
+  size_t word;
+  int bit;
+};
+
+// the gate record as found from outside: its request word and the bits its retirement changes
+struct RecordState {
+  size_t request = 0;
+  int address_at = -1;
+  std::vector<StateBit> presence;
+  bool found = false;
+};
+
+int address_shift(const std::vector<uint32_t> &data, int width, uint32_t address) {
+  for (int at = 0; at + 32 <= width; at++) {
+    uint64_t low = data[at / 32] >> (at % 32);
+    if (at % 32 && at / 32 + 1 < int(data.size())) low |= uint64_t(data[at / 32 + 1]) << (32 - at % 32);
+    if (uint32_t(low) == address) return at;
+  }
+  return -1;
+}
+
+// a flop keeps a bit written through vpi until the next edge, a combinational reg does not
+bool keeps_flip(RollbackRun &run, size_t word, int bit) {
+  std::vector<uint32_t> old = run.state.read(word);
+  run.state.flip(word, bit);
+  run.bench.top()->eval();
+  bool kept = run.state.read(word) != old;
+  run.state.write(word, old);
+  run.bench.top()->eval();
+  return kept;
+}
+
+std::string scope_of(const std::string &name) { return name.substr(0, name.rfind('.')); }
+
+// The request word holds the address of the first slow load from its commit on. The presence
+// bits are those of the record's own flops that change when a later validation retires it.
+RecordState find_record(RollbackRun &run) {
+  RecordState record;
+  Bench &bench = run.bench;
+  run.state.collect();
+  std::vector<size_t> plain = run.state.plain_registers();
+  DesignState::Snapshot before = run.state.snapshot(plain);
+
+  if (!bench.run_until([&] { return run.axi_issued.count(kSlowBase) > 0; }, 20000, "the first slow load on AXI"))
+    return record;
+  bench.run(2);
+  DesignState::Snapshot committed = run.state.snapshot(plain);
+  bench.run(10);
+  std::vector<size_t> moving = changed_words(committed, run.state.snapshot(plain), plain);
+  std::vector<size_t> holding;
+  for (size_t i : changed_words(before, committed, plain)) {
+    if (std::find(moving.begin(), moving.end(), i) != moving.end()) continue;
+    int at = address_shift(committed[i], run.state.words[i].width, kSlowBase);
+    if (at >= 0 && keeps_flip(run, i, at)) holding.push_back(i);
+  }
+
+  // a flop of the record first, then any record word, by the naming rule of the RTL
+  auto rank = [&](size_t i) {
+    const std::string &name = run.state.words[i].name;
+    bool flop = name.size() > 2 && name.compare(name.size() - 2, 2, "_q") == 0;
+    return (flop ? 2 : 0) + (name.find("rec") != std::string::npos ? 1 : 0);
+  };
+  std::stable_sort(holding.begin(), holding.end(), [&](size_t a, size_t b) { return rank(a) > rank(b); });
+  if (holding.empty()) {
+    fail("vpi: no flop holding 0x%08x after its commit", kSlowBase);
+    return record;
+  }
+  record.request = holding[0];
+  record.address_at = address_shift(committed[holding[0]], run.state.words[holding[0]].width, kSlowBase);
+  std::string scope = scope_of(run.state.words[record.request].name);
+  std::vector<size_t> own;
+  for (size_t i : plain) {
+    const std::string &name = run.state.words[i].name;
+    if (scope_of(name) == scope && name.size() > 2 && name.compare(name.size() - 2, 2, "_q") == 0) own.push_back(i);
+  }
+
+  // the tap after the load retired is validated next and retires the record
+  uint64_t retired = 0;
+  run.watch->on_retire = [&](uint64_t cycle, const Recovery::Event &event) {
+    if (event.device && !retired) retired = cycle;
+  };
+  if (!bench.run_until([&] { return retired != 0; }, 20000, "the retirement of the first slow load")) return record;
+  run.watch->on_retire = nullptr;
+  size_t taps = run.watch->taps.size();
+  uint32_t validated = run.model().checkpoint_count();
+  if (!bench.run_until([&] { return run.watch->taps.size() > taps; }, 20000, "a tap after the load")) return record;
+  DesignState::Snapshot present = run.state.snapshot(own);
+  if (!bench.run_until([&] { return run.model().checkpoint_count() > validated; }, 40, "the validation of the tap"))
+    return record;
+  bench.run(3);
+  DesignState::Snapshot absent = run.state.snapshot(own);
+
+  for (size_t i : changed_words(present, absent, own)) {
+    for (int bit = 0; bit < run.state.words[i].width; bit++) {
+      if (!((present[i][bit / 32] ^ absent[i][bit / 32]) >> (bit % 32) & 1)) continue;
+      if (keeps_flip(run, i, bit)) record.presence.push_back({i, bit});
+    }
+  }
+  if (record.presence.empty()) {
+    fail("vpi: no flop of %s changes when the record retires", scope.c_str());
+    return record;
+  }
+  std::stable_sort(record.presence.begin(), record.presence.end(), [&](const StateBit &a, const StateBit &b) {
+    return (a.word == record.request) > (b.word == record.request);
+  });
+  std::string names;
+  for (const StateBit &bit : record.presence)
+    names += " " + run.state.words[bit.word].name.substr(scope.size() + 1) + "[" + std::to_string(bit.bit) + "]";
+  note("request word %s, address at bit %d, presence bits:%s", run.state.words[record.request].name.c_str(),
+       record.address_at, names.c_str());
+  record.found = true;
+  return record;
+}
+
+void flip_bits(RollbackRun &run, const std::vector<StateBit> &bits) {
+  run.bench.set_flipped();
+  for (const StateBit &bit : bits) run.state.flip(bit.word, bit.bit);
+  run.bench.top()->eval();
+}
+
+std::string describe(RollbackRun &run, const std::vector<StateBit> &bits) {
+  std::string text;
+  for (const StateBit &bit : bits)
+    text += (text.empty() ? "" : " and ") + run.state.words[bit.word].name + "[" + std::to_string(bit.bit) + "]";
+  return text;
+}
+
+enum Access { kLoad, kStore };
+
+// A present record loses presence while its access is outstanding or just answered, and the
+// rollback then targets the record's own checkpoint. Bits in error in the request word: one is
+// corrected and the access is answered from the record, two escalate by rule 5.
+void present_record(Bench &bench, Access access, int bits) {
+  RecordState record;
+  size_t runs = 1;
+  for (size_t pick = 0; pick < runs; pick++) {
+    RollbackRun run(bench);
+    if (!run.start(kModeSlowLoads)) return;
+    RecordState found = find_record(run);
+    if (!found.found) return;
+    if (pick == 0) {
+      record = found;
+      if (bits == 1) runs = record.presence.size();
+    } else if (found.request != record.request || found.presence.size() != record.presence.size()) {
+      fail("run %zu found another record state than the first run", pick + 1);
+      return;
+    }
+
+    // the flipped bits: one presence bit, or two bits of the request word
+    std::vector<StateBit> flipped = {record.presence[pick]};
+    if (bits == 2) {
+      for (const StateBit &bit : record.presence)
+        if (bit.word == record.request) flipped = {bit};
+      int other = record.address_at + 4;
+      if (flipped[0].word == record.request && flipped[0].bit == other) other++;
+      flipped.push_back({record.request, other});
+    }
+
+    uint32_t address = access == kLoad ? kSecondLoad : kEndAddr;
+    if (!bench.run_until([&] { return run.axi_issued.count(address) > 0; }, 40000, "the access on AXI")) return;
+    bench.run(2);
+    flip_bits(run, flipped);
+    run.model().flip_request(bits);
+    note("%s flipped after the commit of the access to 0x%08x", describe(run, flipped).c_str(), address);
+    bench.run(4);
+    if (!run.alarm()) return;
+    if (!run.model().rollbacks().back().record_armed) fail("the model did not arm the record for the rollback");
+
+    if (bits == 2) {
+      bench.run_until([&] { return bench.safe_state_seen(); }, 2000, "the escalation");
+      const std::vector<Recovery::Escalation> &escalations = run.model().escalations();
+      if (escalations.empty() || escalations[0].rule != 5)
+        fail("the model escalates by rule %d, expected rule 5", escalations.empty() ? 0 : escalations[0].rule);
+      uint32_t wanted = (1u << cw_tlm::kFaultEscalated) | (1u << cw_tlm::kFaultLogUncorr);
+      run.expect_escalation(wanted, "uncorrectable request word");
+      run.expect_issued({{kSlowBase, 1}, {address, 1}}, "uncorrectable request word");
+      return;
+    }
+    if (!run.wait_first_retirement()) return;
+    bench.run(10);
+    if (!(bench.read(reg(kFaultStatus)) & (1u << cw_tlm::kFaultLogCorr)))
+      fail("no LOG_CORR for the corrected request word");
+    run.expect_recovered("presence bit flipped in a present record");
+    bench.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 40000, "the end of the program");
+    bench.run(1000);
+    run.expect_issued({{kSlowBase, 1}, {kSecondLoad, 1}, {kEndAddr, 1}}, "presence bit flipped in a present record");
+  }
+}
+
+void presence_load(Bench &bench) { present_record(bench, kLoad, 1); }
+void presence_store(Bench &bench) { present_record(bench, kStore, 1); }
+void request_double(Bench &bench) { present_record(bench, kLoad, 2); }
+
+// The end store's record is retired by the next validation. The first presence bit, the one in
+// the request word when there is one, is flipped once the serial number has come round to the
+// record's tag after 256 more validations, so a record that came back would be armed and met by
+// an event that is not the store. Each other bit is flipped right after the retirement.
+void retired_record(Bench &bench) {
+  RecordState record;
+  size_t runs = 1;
+  for (size_t pick = 0; pick < runs; pick++) {
+    RollbackRun run(bench);
+    if (!run.start(kModeSlowLoads)) return;
+    RecordState found = find_record(run);
+    if (!found.found) return;
+    if (pick == 0) {
+      record = found;
+      runs = record.presence.size();
+    }
+
+    if (!bench.run_until([&] { return run.axi_issued.count(kEndAddr) > 0; }, 40000, "the end store on AXI")) return;
+    uint32_t tag = run.model().newest_serial();
+    uint32_t validated = run.model().checkpoint_count();
+    uint32_t rounds = pick == 0 ? 256 : 1;
+    if (!bench.run_until(
+            [&] { return run.model().checkpoint_count() >= validated + rounds; }, 1000000,
+            pick == 0 ? "the serial number back at the record's tag" : "the retirement of the record"))
+      return;
+    uint32_t serial = run.model().newest_serial();
+    if (pick == 0 && serial != tag) {
+      fail("serial number %u after 256 validations, the record's tag is %u", serial, tag);
+      return;
+    }
+    bench.run(3);
+    flip_bits(run, {record.presence[pick]});
+    run.model().flip_request(1);
+    note("%s flipped in the retired record, tag %u, newest serial %u", describe(run, {record.presence[pick]}).c_str(),
+         tag, serial);
+    bench.run(4);
+    if (!run.alarm()) return;
+    if (run.model().rollbacks().back().record_armed) fail("the model armed a retired record");
+    if (!run.wait_first_retirement()) return;
+    bench.run(10);
+    if (!(bench.read(reg(kFaultStatus)) & (1u << cw_tlm::kFaultLogCorr)))
+      fail("no LOG_CORR for the corrected request word");
+    run.expect_recovered("presence bit flipped in a retired record");
+    bench.run(1000);
+    run.expect_issued({{kSlowBase, 1}, {kSecondLoad, 1}, {kEndAddr, 1}}, "presence bit flipped in a retired record");
+  }
+}
+
+Register rb_record_presence_load("rb_record_presence_load", presence_load, 1000000);
+Register rb_record_presence_store("rb_record_presence_store", presence_store, 1000000);
+Register rb_record_presence_retired("rb_record_presence_retired", retired_record, 8000000);
+Register rb_record_request_double("rb_record_request_double", request_double, 400000);
+
+}  // namespace
