@@ -35,6 +35,8 @@ bool RollbackRun::start(ProgramMode mode, const std::function<void()> &before_ru
     bench.model().divergence(unsigned(bench.cycle() - bench.divergence_cycle()));
   });
   axi_issued.clear();
+  register_writes.clear();
+  register_reads.clear();
   bench.axi().on_request = [this](bool, uint32_t address, int, uint64_t, uint64_t) { axi_issued[address]++; };
 
   bool ok = boot_program(bench, mode, [&] {
@@ -45,6 +47,39 @@ bool RollbackRun::start(ProgramMode mode, const std::function<void()> &before_ru
   });
   bench.track_divergence(true);
   return ok;
+}
+
+bool RollbackRun::watch_registers() {
+  if (state.words.empty()) state.collect();
+  std::string scope;
+  for (const StorageWord &word : state.words) {
+    size_t at = word.name.find(".u_regs.");
+    if (at != std::string::npos) {
+      scope = word.name.substr(0, at + 7);
+      break;
+    }
+  }
+  std::vector<vpiHandle> port;
+  for (const char *leaf : {"reg0_req_valid", "reg0_req_ready", "reg0_req_write", "reg0_req_addr"}) {
+    std::string name = scope + "." + leaf;
+    vpiHandle handle = scope.empty() ? nullptr : vpi_handle_by_name(const_cast<char *>(name.c_str()), nullptr);
+    if (!handle) {
+      fail("vpi: register block port %s not found", scope.empty() ? leaf : name.c_str());
+      return false;
+    }
+    port.push_back(handle);
+  }
+  bench.monitors.push_back([this, port] {
+    auto value = [](vpiHandle handle) {
+      s_vpi_value read;
+      read.format = vpiIntVal;
+      vpi_get_value(handle, &read);
+      return uint32_t(read.value.integer);
+    };
+    if (!value(port[0]) || !value(port[1])) return;
+    (value(port[2]) ? register_writes : register_reads)[value(port[3])]++;
+  });
+  return true;
 }
 
 bool RollbackRun::flip_gpr(int core, int index, int bit) {
@@ -124,8 +159,11 @@ void RollbackRun::expect_issued(const std::map<uint32_t, int> &wanted, const cha
   }
   uint64_t total = 0;
   for (const auto &item : axi_issued) total += item.second;
+  for (const auto &item : register_writes) total += item.second;
+  for (const auto &item : register_reads) total += item.second;
   if (total != model().bus_transactions())
-    fail("%s: %lu AXI requests against %lu commits of the model", what, total, model().bus_transactions());
+    fail("%s: %lu requests on AXI and at the register block against %lu commits of the model", what, total,
+         model().bus_transactions());
   for (size_t i = 0; i < model().violations().size() && i < 5; i++)
     fail("%s: model rule broken at %s", what, model().violations()[i].c_str());
 }

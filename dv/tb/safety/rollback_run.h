@@ -14,6 +14,10 @@ class RollbackRun {
   DesignState state;
   std::map<uint32_t, int> axi_issued;
 
+  // core requests at the register block by offset, once watch_registers has found its port
+  std::map<uint32_t, int> register_writes, register_reads;
+  bool watch_registers();
+
   cw_tlm::Recovery &model() { return *bench.model().recovery(); }
   bool start(ProgramMode mode, const std::function<void()> &before_run = nullptr);
 
@@ -29,6 +33,7 @@ class RollbackRun {
   void expect_recovered(const char *what);
   void expect_escalation(uint32_t wanted, const char *what);
 
-  // every AXI request to the addresses given, and the total against the model's commits
+  // every AXI request to the addresses given, and with the register requests the total against
+  // the model's commits
   void expect_issued(const std::map<uint32_t, int> &wanted, const char *what);
 };

@@ -4,6 +4,8 @@
 
 using namespace cw_tlm;
 
+uint32_t read_dtcm(Bench &bench, const char *name, int index);
+
 namespace {
 
 constexpr uint32_t kSecondLoad = kSlowBase + 8;
@@ -136,26 +138,43 @@ std::string describe(RollbackRun &run, const std::vector<StateBit> &bits) {
   return text;
 }
 
-enum Access { kLoad, kStore };
+enum Access { kLoad, kStore, kRegisterStore };
 
-// A present record loses presence while its access is outstanding or just answered, and the
-// rollback then targets the record's own checkpoint. Bits in error in the request word: one is
-// corrected and the access is answered from the record, two escalate by rule 5.
+// the record state as found by a run of the slow loads, checked by name in the later runs
+bool same_record(RollbackRun &run, const RecordState &record, const std::vector<std::string> &names) {
+  run.state.collect();
+  for (size_t i = 0; i < names.size(); i++) {
+    size_t word = i ? record.presence[i - 1].word : record.request;
+    if (word >= run.state.words.size() || run.state.words[word].name != names[i]) {
+      fail("vpi: %s is not where the first run found it", names[i].c_str());
+      return false;
+    }
+  }
+  return true;
+}
+
+// A present record loses presence right after its commit, and the rollback then targets the
+// record's own checkpoint. Bits in error in the request word: one is corrected and the access is
+// answered from the record, two escalate by rule 5. The register store is committed about 150
+// cycles before the forced checkpoint of the register load that follows it.
 void present_record(Bench &bench, Access access, int bits) {
   RecordState record;
-  size_t runs = 1;
-  for (size_t pick = 0; pick < runs; pick++) {
+  std::vector<std::string> names;
+  {
     RollbackRun run(bench);
     if (!run.start(kModeSlowLoads)) return;
-    RecordState found = find_record(run);
-    if (!found.found) return;
-    if (pick == 0) {
-      record = found;
-      if (bits == 1) runs = record.presence.size();
-    } else if (found.request != record.request || found.presence.size() != record.presence.size()) {
-      fail("run %zu found another record state than the first run", pick + 1);
-      return;
-    }
+    record = find_record(run);
+    if (!record.found) return;
+    names.push_back(run.state.words[record.request].name);
+    for (const StateBit &bit : record.presence) names.push_back(run.state.words[bit.word].name);
+  }
+
+  size_t runs = bits == 1 ? record.presence.size() : 1;
+  for (size_t pick = 0; pick < runs; pick++) {
+    RollbackRun run(bench);
+    if (!run.start(access == kRegisterStore ? kModeRegister : kModeSlowLoads)) return;
+    if (!same_record(run, record, names)) return;
+    if (access == kRegisterStore && !run.watch_registers()) return;
 
     // the flipped bits: one presence bit, or two bits of the request word
     std::vector<StateBit> flipped = {record.presence[pick]};
@@ -167,13 +186,24 @@ void present_record(Bench &bench, Access access, int bits) {
       flipped.push_back({record.request, other});
     }
 
-    uint32_t address = access == kLoad ? kSecondLoad : kEndAddr;
-    if (!bench.run_until([&] { return run.axi_issued.count(address) > 0; }, 40000, "the access on AXI")) return;
-    bench.run(2);
+    uint32_t address = access == kLoad ? kSecondLoad : access == kStore ? kEndAddr : kRegsBase + kScrubInterval;
+    if (access == kRegisterStore) {
+      if (!bench.run_until([&] { return run.register_writes.count(kScrubInterval) > 0; }, 40000,
+                           "the register store at the register block"))
+        return;
+    } else if (!bench.run_until([&] { return run.axi_issued.count(address) > 0; }, 40000, "the access on AXI")) {
+      return;
+    }
+    bench.run(1);
+    std::vector<std::vector<uint32_t>> before;
+    for (const StateBit &bit : flipped) before.push_back(run.state.read(bit.word));
     flip_bits(run, flipped);
     run.model().flip_request(bits);
     note("%s flipped after the commit of the access to 0x%08x", describe(run, flipped).c_str(), address);
-    bench.run(4);
+    bench.run(2);
+    for (size_t i = 0; i < flipped.size(); i++)
+      if (run.state.read(flipped[i].word) == before[i])
+        fail("%s written again two cycles after the flip", run.state.words[flipped[i].word].name.c_str());
     if (!run.alarm()) return;
     if (!run.model().rollbacks().back().record_armed) fail("the model did not arm the record for the rollback");
 
@@ -194,12 +224,23 @@ void present_record(Bench &bench, Access access, int bits) {
     run.expect_recovered("presence bit flipped in a present record");
     bench.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 40000, "the end of the program");
     bench.run(1000);
-    run.expect_issued({{kSlowBase, 1}, {kSecondLoad, 1}, {kEndAddr, 1}}, "presence bit flipped in a present record");
+    if (access != kRegisterStore) {
+      run.expect_issued({{kSlowBase, 1}, {kSecondLoad, 1}, {kEndAddr, 1}}, "presence bit flipped in a present record");
+      continue;
+    }
+    run.expect_issued({{kEndAddr, 1}}, "presence bit flipped in a present register store record");
+    int writes = run.register_writes[kScrubInterval], reads = run.register_reads[kScrubInterval];
+    if (writes != 1 || reads != 2)
+      fail("%d writes and %d reads of SCRUB_INTERVAL at the register block, expected 1 and 2", writes, reads);
+    if (read_dtcm(bench, "result", 0) != 0x1234 || read_dtcm(bench, "result", 2) != 0x1234)
+      fail("SCRUB_INTERVAL read back as 0x%x and 0x%x, expected 0x1234", read_dtcm(bench, "result", 0),
+           read_dtcm(bench, "result", 2));
   }
 }
 
 void presence_load(Bench &bench) { present_record(bench, kLoad, 1); }
 void presence_store(Bench &bench) { present_record(bench, kStore, 1); }
+void presence_register(Bench &bench) { present_record(bench, kRegisterStore, 1); }
 void request_double(Bench &bench) { present_record(bench, kLoad, 2); }
 
 // The end store's record is retired by the next validation. The first presence bit, the one in
@@ -252,6 +293,7 @@ void retired_record(Bench &bench) {
 
 Register rb_record_presence_load("rb_record_presence_load", presence_load, 1000000);
 Register rb_record_presence_store("rb_record_presence_store", presence_store, 1000000);
+Register rb_record_presence_register("rb_record_presence_register", presence_register, 1000000);
 Register rb_record_presence_retired("rb_record_presence_retired", retired_record, 8000000);
 Register rb_record_request_double("rb_record_request_double", request_double, 400000);
 
