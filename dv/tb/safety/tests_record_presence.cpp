@@ -243,41 +243,51 @@ void presence_store(Bench &bench) { present_record(bench, kStore, 1); }
 void presence_register(Bench &bench) { present_record(bench, kRegisterStore, 1); }
 void request_double(Bench &bench) { present_record(bench, kLoad, 2); }
 
-// The end store's record is retired by the next validation. The first presence bit, the one in
-// the request word when there is one, is flipped once the serial number has come round to the
-// record's tag after 256 more validations, so a record that came back would be armed and met by
-// an event that is not the store. Each other bit is flipped right after the retirement.
-void retired_record(Bench &bench) {
+// A retired record must stay absent. The end store's record is retired by the next validation,
+// and its first presence bit, the one in the request word when there is one, is flipped once the
+// serial number has come round to the record's tag after 256 more validations, so a record that
+// came back would be armed and met by an event that is not the store. Every other bit of the
+// store, and every bit of the second slow load, is flipped right after the retirement, which
+// leaves the rollback target and the tag apart.
+void retired_record(Bench &bench, Access access) {
   RecordState record;
-  size_t runs = 1;
-  for (size_t pick = 0; pick < runs; pick++) {
+  std::vector<std::string> names;
+  {
     RollbackRun run(bench);
     if (!run.start(kModeSlowLoads)) return;
-    RecordState found = find_record(run);
-    if (!found.found) return;
-    if (pick == 0) {
-      record = found;
-      runs = record.presence.size();
-    }
+    record = find_record(run);
+    if (!record.found) return;
+    names.push_back(run.state.words[record.request].name);
+    for (const StateBit &bit : record.presence) names.push_back(run.state.words[bit.word].name);
+  }
 
-    if (!bench.run_until([&] { return run.axi_issued.count(kEndAddr) > 0; }, 40000, "the end store on AXI")) return;
+  for (size_t pick = 0; pick < record.presence.size(); pick++) {
+    RollbackRun run(bench);
+    if (!run.start(kModeSlowLoads)) return;
+    if (!same_record(run, record, names)) return;
+    uint32_t address = access == kLoad ? kSecondLoad : kEndAddr;
+    uint64_t retired = 0;
+    run.watch->on_retire = [&](uint64_t cycle, const Recovery::Event &event) {
+      if (event.device && run.axi_issued.count(address)) retired = cycle;
+    };
+    if (!bench.run_until([&] { return retired != 0; }, 40000, "the retirement of the access")) return;
     uint32_t tag = run.model().newest_serial();
     uint32_t validated = run.model().checkpoint_count();
-    uint32_t rounds = pick == 0 ? 256 : 1;
-    if (!bench.run_until(
-            [&] { return run.model().checkpoint_count() >= validated + rounds; }, 1000000,
-            pick == 0 ? "the serial number back at the record's tag" : "the retirement of the record"))
+    bool wrap = access == kStore && pick == 0;
+    uint32_t rounds = wrap ? 256 : 1;
+    if (!bench.run_until([&] { return run.model().checkpoint_count() >= validated + rounds; }, 1000000,
+                         wrap ? "the serial number back at the record's tag" : "the retirement of the record"))
       return;
     uint32_t serial = run.model().newest_serial();
-    if (pick == 0 && serial != tag) {
+    if (wrap && serial != tag) {
       fail("serial number %u after 256 validations, the record's tag is %u", serial, tag);
       return;
     }
     bench.run(3);
     flip_bits(run, {record.presence[pick]});
     run.model().flip_request(1);
-    note("%s flipped in the retired record, tag %u, newest serial %u", describe(run, {record.presence[pick]}).c_str(),
-         tag, serial);
+    note("%s flipped in the retired record of the access to 0x%08x, tag %u, newest serial %u",
+         describe(run, {record.presence[pick]}).c_str(), address, tag, serial);
     bench.run(4);
     if (!run.alarm()) return;
     if (run.model().rollbacks().back().record_armed) fail("the model armed a retired record");
@@ -286,15 +296,20 @@ void retired_record(Bench &bench) {
     if (!(bench.read(reg(kFaultStatus)) & (1u << cw_tlm::kFaultLogCorr)))
       fail("no LOG_CORR for the corrected request word");
     run.expect_recovered("presence bit flipped in a retired record");
+    bench.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 40000, "the end of the program");
     bench.run(1000);
     run.expect_issued({{kSlowBase, 1}, {kSecondLoad, 1}, {kEndAddr, 1}}, "presence bit flipped in a retired record");
   }
 }
 
+void retired_load(Bench &bench) { retired_record(bench, kLoad); }
+void retired_store(Bench &bench) { retired_record(bench, kStore); }
+
 Register rb_record_presence_load("rb_record_presence_load", presence_load, 1000000);
 Register rb_record_presence_store("rb_record_presence_store", presence_store, 1000000);
 Register rb_record_presence_register("rb_record_presence_register", presence_register, 1000000);
-Register rb_record_presence_retired("rb_record_presence_retired", retired_record, 8000000);
+Register rb_record_presence_retired_load("rb_record_presence_retired_load", retired_load, 1000000);
+Register rb_record_presence_retired_store("rb_record_presence_retired_store", retired_store, 8000000);
 Register rb_record_request_double("rb_record_request_double", request_double, 400000);
 
 }  // namespace
