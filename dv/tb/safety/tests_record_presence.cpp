@@ -20,6 +20,7 @@ struct RecordState {
   size_t request = 0;
   int address_at = -1;
   std::vector<StateBit> presence;
+  std::vector<std::string> names;
   bool found = false;
 };
 
@@ -116,11 +117,11 @@ RecordState find_record(RollbackRun &run) {
   std::stable_sort(record.presence.begin(), record.presence.end(), [&](const StateBit &a, const StateBit &b) {
     return (a.word == record.request) > (b.word == record.request);
   });
-  std::string names;
+  std::string listed;
   for (const StateBit &bit : record.presence)
-    names += " " + run.state.words[bit.word].name.substr(scope.size() + 1) + "[" + std::to_string(bit.bit) + "]";
+    listed += " " + run.state.words[bit.word].name.substr(scope.size() + 1) + "[" + std::to_string(bit.bit) + "]";
   note("request word %s, address at bit %d, presence bits:%s", run.state.words[record.request].name.c_str(),
-       record.address_at, names.c_str());
+       record.address_at, listed.c_str());
   record.found = true;
   return record;
 }
@@ -140,13 +141,23 @@ std::string describe(RollbackRun &run, const std::vector<StateBit> &bits) {
 
 enum Access { kLoad, kStore, kRegisterStore };
 
-// the record state as found by a run of the slow loads, checked by name in the later runs
-bool same_record(RollbackRun &run, const RecordState &record, const std::vector<std::string> &names) {
+// the record state found by a run of the slow loads, checked by name in each later run
+RecordState discover(Bench &bench) {
+  RollbackRun run(bench);
+  if (!run.start(kModeSlowLoads)) return RecordState();
+  RecordState record = find_record(run);
+  if (!record.found) return record;
+  record.names.push_back(run.state.words[record.request].name);
+  for (const StateBit &bit : record.presence) record.names.push_back(run.state.words[bit.word].name);
+  return record;
+}
+
+bool same_record(RollbackRun &run, const RecordState &record) {
   run.state.collect();
-  for (size_t i = 0; i < names.size(); i++) {
+  for (size_t i = 0; i < record.names.size(); i++) {
     size_t word = i ? record.presence[i - 1].word : record.request;
-    if (word >= run.state.words.size() || run.state.words[word].name != names[i]) {
-      fail("vpi: %s is not where the first run found it", names[i].c_str());
+    if (word >= run.state.words.size() || run.state.words[word].name != record.names[i]) {
+      fail("vpi: %s is not where the first run found it", record.names[i].c_str());
       return false;
     }
   }
@@ -158,22 +169,14 @@ bool same_record(RollbackRun &run, const RecordState &record, const std::vector<
 // answered from the record, two escalate by rule 5. The register store is committed about 150
 // cycles before the forced checkpoint of the register load that follows it.
 void present_record(Bench &bench, Access access, int bits) {
-  RecordState record;
-  std::vector<std::string> names;
-  {
-    RollbackRun run(bench);
-    if (!run.start(kModeSlowLoads)) return;
-    record = find_record(run);
-    if (!record.found) return;
-    names.push_back(run.state.words[record.request].name);
-    for (const StateBit &bit : record.presence) names.push_back(run.state.words[bit.word].name);
-  }
+  RecordState record = discover(bench);
+  if (!record.found) return;
 
   size_t runs = bits == 1 ? record.presence.size() : 1;
   for (size_t pick = 0; pick < runs; pick++) {
     RollbackRun run(bench);
     if (!run.start(access == kRegisterStore ? kModeRegister : kModeSlowLoads)) return;
-    if (!same_record(run, record, names)) return;
+    if (!same_record(run, record)) return;
     if (access == kRegisterStore && !run.watch_registers()) return;
 
     // the flipped bits: one presence bit, or two bits of the request word
@@ -250,21 +253,13 @@ void request_double(Bench &bench) { present_record(bench, kLoad, 2); }
 // store, and every bit of the second slow load, is flipped right after the retirement, which
 // leaves the rollback target and the tag apart.
 void retired_record(Bench &bench, Access access) {
-  RecordState record;
-  std::vector<std::string> names;
-  {
-    RollbackRun run(bench);
-    if (!run.start(kModeSlowLoads)) return;
-    record = find_record(run);
-    if (!record.found) return;
-    names.push_back(run.state.words[record.request].name);
-    for (const StateBit &bit : record.presence) names.push_back(run.state.words[bit.word].name);
-  }
+  RecordState record = discover(bench);
+  if (!record.found) return;
 
   for (size_t pick = 0; pick < record.presence.size(); pick++) {
     RollbackRun run(bench);
     if (!run.start(kModeSlowLoads)) return;
-    if (!same_record(run, record, names)) return;
+    if (!same_record(run, record)) return;
     uint32_t address = access == kLoad ? kSecondLoad : kEndAddr;
     uint64_t retired = 0;
     run.watch->on_retire = [&](uint64_t cycle, const Recovery::Event &event) {
