@@ -69,12 +69,12 @@ RecordState find_record(RollbackRun &run) {
   }
 
   // a flop of the record first, then any record word, by the naming rule of the RTL
-  auto rank = [&](size_t i) {
+  auto word_rank = [&](size_t i) {
     const std::string &name = run.state.words[i].name;
     bool flop = name.size() > 2 && name.compare(name.size() - 2, 2, "_q") == 0;
     return (flop ? 2 : 0) + (name.find("rec") != std::string::npos ? 1 : 0);
   };
-  std::stable_sort(holding.begin(), holding.end(), [&](size_t a, size_t b) { return rank(a) > rank(b); });
+  std::stable_sort(holding.begin(), holding.end(), [&](size_t a, size_t b) { return word_rank(a) > word_rank(b); });
   if (holding.empty()) {
     fail("vpi: no flop holding 0x%08x after its commit", kSlowBase);
     return record;
@@ -114,9 +114,17 @@ RecordState find_record(RollbackRun &run) {
     fail("vpi: no flop of %s changes when the record retires", scope.c_str());
     return record;
   }
-  std::stable_sort(record.presence.begin(), record.presence.end(), [&](const StateBit &a, const StateBit &b) {
-    return (a.word == record.request) > (b.word == record.request);
-  });
+
+  // A one-bit flop of its own is the presence, and otherwise the valid bit is taken to be the
+  // highest bit of the request word outside its address field. That bit comes first, for the
+  // serial wrap, and check bits come last.
+  auto bit_rank = [&](const StateBit &bit) {
+    if (bit.word != record.request) return run.state.words[bit.word].width == 1 ? 1000 : -1;
+    bool address = bit.bit >= record.address_at && bit.bit < record.address_at + 32;
+    return address ? 0 : 100 + bit.bit;
+  };
+  std::stable_sort(record.presence.begin(), record.presence.end(),
+                   [&](const StateBit &a, const StateBit &b) { return bit_rank(a) > bit_rank(b); });
   std::string listed;
   for (const StateBit &bit : record.presence)
     listed += " " + run.state.words[bit.word].name.substr(scope.size() + 1) + "[" + std::to_string(bit.bit) + "]";
@@ -183,7 +191,10 @@ void present_record(Bench &bench, Access access, int bits) {
     std::vector<StateBit> flipped = {record.presence[pick]};
     if (bits == 2) {
       for (const StateBit &bit : record.presence)
-        if (bit.word == record.request) flipped = {bit};
+        if (bit.word == record.request) {
+          flipped = {bit};
+          break;
+        }
       int other = record.address_at + 4;
       if (flipped[0].word == record.request && flipped[0].bit == other) other++;
       flipped.push_back({record.request, other});
