@@ -194,7 +194,7 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
 | recovery proof tasks not finished | the `bounded` (13 properties) and `data` (6 properties) tasks of the rollback sequencing proof reached depths 56 and 17 of 100 without a failure before they were stopped, and `cover_replay` reached 5 of its 6 cover points; its sixth had a wrong expression, which was corrected and not run again. `make formal` leaves the three out and names them, `make formal-deep` runs them |
 | gate progress with an armed record | no progress bound is proved for an access answered from the gate record, because `abc pdr` did not decide it within ten minutes |
-| gate record presence bit | the record's present flag carries no check bits, so a flip of it loses the record and the first device access after a resume is issued to the device a second time, or brings a retired record back, which escalates by rule 10 once the serial number has come round to its tag. The safety tests `rb_record_presence_load`, `rb_record_presence_store`, `rb_record_presence_register`, `rb_record_presence_retired_load`, `rb_record_presence_retired_store` and `rb_record_request_double` fail for this reason and are listed in `dv/tests/safety_known_issues.txt` |
+| gate record presence bit | the record's present flag carries no check bits, so a flip of it loses the record and the first device access after a resume is issued to the device a second time, or brings a retired record back, which escalates with `RB_MISMATCH` once the serial number has come round to its tag. The safety tests `rb_record_presence_load`, `rb_record_presence_store`, `rb_record_presence_register`, `rb_record_presence_retired_load`, `rb_record_presence_retired_store` and `rb_record_request_double` fail for this reason and are listed in `dv/tests/safety_known_issues.txt` |
 | escalation during the unwind | the undo log goes on writing old data into the DTCM after an escalation in mid-unwind, and the replay log can start in the escalation cycle; both cores stay halted (found in the rollback proof and by reading the RTL, no test) |
 | gate-level testbench | `dv/gate/tb_top.v` answers every access OKAY, so it fails at parse time on expected-access lists with SLVERR or DECERR (`dev_traffic`, `rb_slverr_handler`) |
 | Verible lint | `make lint-style` reports 64 lines over 100 columns in the RTL, so it is not part of `make ci` |
