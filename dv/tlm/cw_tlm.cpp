@@ -469,6 +469,14 @@ void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
   if (rule >= 3 && rule <= 6) report(cycle, kFaultLogUncorr);
   if (rule >= 7) report(cycle, kFaultRbMismatch);
   replay_ = false;
+
+  // The unwind stops where it stands. An alarm in the window comes after the resume, when the
+  // unwind is over, and rule 3 sets its own count when the bad entry is read.
+  if (in_rollback() && rule != 1 && !rollbacks_.empty()) {
+    RollbackResult &rollback = rollbacks_.back();
+    rollback.applied_min = 0;
+    rollback.applied_max = std::min<size_t>(rollback.unwound.size(), cycle - rollback.alarm_cycle);
+  }
   phase_ = kFailed;
 }
 
@@ -599,7 +607,7 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
     answered_ = false;
   }
   if (held_ && event.kind != kRetire) violation(cycle, "trap entry during a checkpoint freeze");
-  if (event.store) store(cycle, 0, 0);
+  if (event.store && !performed_stores_) store(cycle, 0, 0);
 
   bool record = false;
   if (replay_) {
@@ -874,10 +882,12 @@ void Recovery::alarm(uint64_t cycle) {
   for (size_t i = target.replay_position; i < replay_log_.size(); i++) result.to_replay.push_back(replay_log_[i]);
 
   // the unwind reads one entry a cycle from T+1, the restore reads the target buffer
+  result.applied_min = result.applied_max = result.unwound.size();
   for (size_t i = 0; i < result.unwound.size(); i++) {
     if (result.unwound[i].flipped == 1) report(cycle + 1 + i, kFaultLogCorr);
     if (result.unwound[i].flipped >= 2) {
       escalate(cycle + 1 + i, 3, "uncorrectable undo entry read by the unwind");
+      result.applied_min = result.applied_max = i;
       break;
     }
   }
@@ -897,6 +907,12 @@ void Recovery::alarm(uint64_t cycle) {
   if (record_armed_ && record_.flipped == 1) report(cycle + 1, kFaultLogCorr);
   if (record_armed_ && record_.flipped >= 2) escalate(cycle + 1, 5, "uncorrectable gate record word of the armed record");
   result.record_armed = record_armed_;
+
+  // the restore or the record arm escalates in the first cycles of the unwind
+  if (!escalations_.empty() && escalations_[0].rule != 3) {
+    result.applied_min = 0;
+    result.applied_max = std::min<size_t>(result.unwound.size(), escalations_[0].cycle - cycle);
+  }
   answered_ = false;
   outside_wait_ = 0;
   wfi_cycle_ = ~0ull;
@@ -947,6 +963,23 @@ void Recovery::flip_buffer(bool target, int bits) { buffers_[target ? newest_ : 
 
 void Recovery::flip_record(int bits) {
   if (record_.exists) record_.flipped = bits;
+}
+
+void Recovery::skip_counted_cycles(uint64_t cycles) {
+  if (in_rollback()) rollback_start_ -= cycles;
+}
+
+Recovery::Dtcm Recovery::unwind(const Dtcm &before, const std::vector<UndoEntry> &unwound, size_t applied) {
+  Dtcm after = before;
+  for (size_t i = 0; i < applied && i < unwound.size(); i++) after[unwound[i].address] = unwound[i].old_data;
+  return after;
+}
+
+std::vector<size_t> Recovery::unwind_counts(const RollbackResult &rollback, const Dtcm &before, const Dtcm &after) {
+  std::vector<size_t> counts;
+  for (size_t applied = rollback.applied_min; applied <= rollback.applied_max; applied++)
+    if (unwind(before, rollback.unwound, applied) == after) counts.push_back(applied);
+  return counts;
 }
 
 void Recovery::replace_replay(size_t age, const ReplayEntry &entry) {

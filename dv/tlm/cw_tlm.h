@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -287,11 +288,22 @@ class Recovery {
     uint64_t flush_cycle = 0;
     uint64_t first_retire_cycle = 0;
     uint64_t recovery_cycles = 0;
+    // Entries of unwound written back, counted from the newest. Bank waits can hold the unwind
+    // back, so an escalation by the cycle limit leaves a count anywhere in the range.
+    size_t applied_min = 0;
+    size_t applied_max = 0;
   };
+
+  // DTCM data by word address
+  using Dtcm = std::map<uint32_t, uint64_t>;
 
   explicit Recovery(uint32_t interval = 1024, bool rollback = true, uint32_t serial_bits = 8);
 
   void set_interval(uint32_t interval) { interval_ = interval; }
+
+  // undo entries given by store() as each store is performed, with the word and its old data,
+  // instead of empty entries taken from the retire stream
+  void set_performed_stores(bool on) { performed_stores_ = on; }
 
   // inputs, each in the cycle given; cycles must not go backwards
   void retire(uint64_t cycle, const Event &event);
@@ -320,6 +332,14 @@ class Recovery {
   // stored words changed together with their check bits
   void replace_replay(size_t age, const ReplayEntry &entry);
   void replace_record(const Request &request);
+
+  // the rollback controller's cycle count moved forward by a write to its state
+  void skip_counted_cycles(uint64_t cycles);
+
+  // DTCM after the first applied entries of a rollback have been written back
+  static Dtcm unwind(const Dtcm &before, const std::vector<UndoEntry> &unwound, size_t applied);
+  // every count in the rollback's range that turns before into after
+  static std::vector<size_t> unwind_counts(const RollbackResult &rollback, const Dtcm &before, const Dtcm &after);
 
   // during re-execution: what the replayer presents and the gate answers
   bool replay_active() const { return replay_; }
@@ -426,6 +446,7 @@ class Recovery {
 
   std::vector<UndoEntry> undo_;
   size_t undo_freed_ = 0;
+  bool performed_stores_ = false;
 
   std::vector<ReplayEntry> replay_log_;
   size_t replay_freed_ = 0;

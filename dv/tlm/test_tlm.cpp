@@ -892,6 +892,71 @@ void rb_storage_errors() {
   expect(p.model.fault_status() & bit(kFaultLogUncorr), "LOG_UNCORR for the record");
 }
 
+// DTCM after an escalation in mid-unwind: newest first, nothing past the stop
+void rb_unwind_stop() {
+  const uint32_t a = 0x80010100u, b = 0x80010108u, c = 0x80010110u;
+  Recovery::Dtcm before = {{a, 30}, {b, 20}, {c, 5}};
+
+  // a double error in the middle entry stops the unwind after the one newer entry
+  Player p;
+  p.model.set_performed_stores(true);
+  p.retire(10);
+  p.checkpoint();
+  p.settle();
+  p.model.store(p.cycle, a, 10);
+  p.retire();
+  p.model.store(p.cycle, b, 20);
+  p.retire();
+  p.model.store(p.cycle, a, 30);
+  p.retire();
+  p.model.flip_undo(1, 2);
+  p.flip();
+  const auto &rollback = p.model.rollbacks().at(0);
+  expect(rollback.unwound.size() == 3 && rollback.unwound[0].old_data == 30 && rollback.unwound[2].old_data == 10,
+         "entries not unwound newest first");
+  expect(rollback.applied_min == 1 && rollback.applied_max == 1, "uncorrectable entry does not stop the unwind at it");
+  expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 3, "rule 3 for the uncorrectable entry");
+  expect(Recovery::unwind(before, rollback.unwound, 1) == before, "first entry restores the word it overwrote");
+  Recovery::Dtcm all = Recovery::unwind(before, rollback.unwound, 3);
+  expect(all.at(a) == 10 && all.at(b) == 20 && all.at(c) == 5, "full unwind leaves the oldest data of each word");
+
+  // an entry that leaves its word unchanged cannot be told from one not written
+  Recovery::RollbackResult open = rollback;
+  open.applied_min = 0;
+  open.applied_max = 3;
+  std::vector<size_t> counts = Recovery::unwind_counts(open, before, before);
+  expect(counts.size() == 3 && counts[0] == 0 && counts[2] == 2, "counts that fit an unchanged DTCM");
+  expect(Recovery::unwind_counts(open, before, all).size() == 1, "one count fits the full unwind");
+
+  // the cycle limit in mid-unwind leaves any count up to the entries read by then
+  Player q;
+  q.model.set_performed_stores(true);
+  q.retire(10);
+  q.checkpoint();
+  q.settle();
+  for (uint32_t i = 0; i < 40; i++) {
+    q.model.store(q.cycle, 0x80010000u + 8 * i, i);
+    q.retire();
+  }
+  q.flip(0);
+  uint64_t alarm = q.model.rollbacks().at(0).alarm_cycle;
+  q.idle(10 - int(q.cycle - alarm));
+  q.model.skip_counted_cycles(400);
+  q.idle();
+  const auto &limited = q.model.rollbacks().at(0);
+  expect(!q.model.escalations().empty() && q.model.escalations()[0].rule == 2, "rule 2 after a skip of the count");
+  expect(limited.applied_min == 0 && limited.applied_max == q.model.escalations()[0].cycle - alarm,
+         "limit in mid-unwind bounds the count by the entries read");
+
+  // stores from the retire stream are not entries when the performed stores are given
+  Rig rig;
+  rig.model().set_performed_stores(true);
+  rig.retire(10);
+  rig.checkpoint();
+  rig.retire(5, true);
+  expect(rig.model().undo_live() == 0, "retired store taken as an entry with the performed stores given");
+}
+
 void rb_mismatch() {
   // replay entry changed with its check bits
   Rig rig;
@@ -1151,6 +1216,7 @@ int main() {
       {"rb_unarmed_behind_response", rb_unarmed_behind_response},
       {"rb_window", rb_window},
       {"rb_storage_errors", rb_storage_errors},
+      {"rb_unwind_stop", rb_unwind_stop},
       {"rb_mismatch", rb_mismatch},
       {"rb_interrupted", rb_interrupted},
       {"ckpt_counters", ckpt_counters},
