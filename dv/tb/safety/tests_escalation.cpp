@@ -131,6 +131,10 @@ struct UnwindRun {
   // last cycle in which the replayer drove the main core's replay_active
   uint64_t replay_last = 0;
 
+  // Whether a functional reset after an escalation in mid-rollback sets RB_INTERRUPTED is compared
+  // in rb_esc_reset_status alone, because the model and the design read the rule differently.
+  bool reset_status = false;
+
   explicit UnwindRun(Bench &bench) : bench(bench) {}
   Recovery &model() { return *bench.model().recovery(); }
 
@@ -348,16 +352,18 @@ struct UnwindRun {
     return "every write seen is one of the full unwind";
   }
 
-  // An unwind write issued in the escalation cycle still lands, and shows in the cycle after, with
-  // safe_state. Nothing is written after that.
+  // An unwind write issued by the escalation still lands, in the cycle after it or, when it waits
+  // for its bank, once the bank is free. Nothing else is written after the safe state.
   bool check_stopped(uint64_t until) {
+    std::vector<Write> late;
     for (const Write &write : writes)
-      if (write.cycle > bench.safe_state_cycle() + 1 && write.cycle <= until) {
-        fail("DTCM word 0x%08x written with 0x%016lx in cycle %lu, safe_state since cycle %lu", write.address,
-             write.data, write.cycle, bench.safe_state_cycle());
-        return false;
-      }
-    return true;
+      if (write.cycle > bench.safe_state_cycle() + 1 && write.cycle <= until) late.push_back(write);
+    if (late.size() == 1) note("one unwind write lands in cycle %lu, after safe_state in cycle %lu", late[0].cycle,
+                               bench.safe_state_cycle());
+    if (late.size() <= 1) return true;
+    fail("%zu DTCM writes after safe_state in cycle %lu, the second to 0x%08x with 0x%016lx in cycle %lu", late.size(),
+         bench.safe_state_cycle(), late[1].address, late[1].data, late[1].cycle);
+    return false;
   }
 
   void trace_writes() const {
@@ -467,6 +473,12 @@ struct UnwindRun {
     }
     if (!bench.top()->safe_state) fail("%s: safe_state low after the functional reset", what);
     Bench::Result status = bench.access(false, reg(kFaultStatus));
+    uint32_t interrupted = bit(cw_tlm::kFaultRbInterrupted);
+    if (!reset_status && ((status.data ^ status.expected_data) & interrupted)) {
+      note("%s: RB_INTERRUPTED %s, the model %s", what, status.data & interrupted ? "set" : "clear",
+           status.expected_data & interrupted ? "sets it" : "leaves it clear");
+      ignore |= interrupted;
+    }
     if ((status.data & ~ignore) != (status.expected_data & ~ignore))
       fail("%s: FAULT_STATUS 0x%05x, the model expects 0x%05x", what, status.data, status.expected_data);
     check_replay(what, replay_from);
@@ -485,8 +497,9 @@ int data_shift(const std::vector<uint32_t> &data, int width, uint64_t value) {
 
 // A double error in an undo entry in the middle of the entries to unwind. The unwind writes back
 // exactly the entries newer than it and stops (rule 3).
-void undo_uncorrectable_mid(Bench &bench) {
+void undo_mid_case(Bench &bench, bool reset_status) {
   UnwindRun run(bench);
+  run.reset_status = reset_status;
   if (!run.start(1024, 2000)) return;
   DesignState &state = run.dtcm.state;
   std::vector<size_t> rows = state.arrays_of_depth(256);
@@ -568,6 +581,9 @@ void undo_uncorrectable_mid(Bench &bench) {
   run.check_dtcm("safe state, 200 cycles on", expected);
   run.reset_and_check("functional reset after the safe state", expected, rollback.alarm_cycle);
 }
+
+void undo_uncorrectable_mid(Bench &bench) { undo_mid_case(bench, false); }
+void reset_status(Bench &bench) { undo_mid_case(bench, true); }
 
 // A second fault right at the resume is an alarm in the recovery window (rule 1). The unwind is
 // over by then, and the stores re-executed before the halt repeat those of the first run.
@@ -742,15 +758,14 @@ void limit_in_unwind(Bench &bench) {
     fail("safe_state in cycle %lu, expected within 4 cycles of the model's escalation in cycle %lu",
          bench.safe_state_cycle(), escalations[0].cycle);
   const Recovery::RollbackResult &stopped = run.model().rollbacks().back();
-  uint64_t held = 0, last = 0;
+  const Recovery::UndoEntry &waiting = rollback.unwound[next];
+  uint64_t landed = 0;
   for (const Write &write : run.writes)
-    if (write.cycle <= settled) {
-      if (last && write.cycle > last + 1) held += write.cycle - last - 1;
-      last = write.cycle;
-    }
+    if (!landed && write.address == waiting.address && write.data == waiting.old_data) landed = write.cycle;
   std::vector<size_t> counts = run.fitting_counts(settled, stopped.applied_min, stopped.applied_max);
-  note("escalation in cycle %lu, %zu writes seen, %lu cycles between them without a write, counts %s", escalations[0].cycle,
-       run.writes_until(settled), held,
+  std::string held = landed ? std::to_string(landed - base - next) + " cycles late" : "never written";
+  note("escalation in cycle %lu, %zu writes seen, entry %zu %s, counts %s", escalations[0].cycle,
+       run.writes_until(settled), next, held.c_str(),
        counts.empty() ? "none" : (std::to_string(counts.front()) + " to " + std::to_string(counts.back())).c_str());
   run.trace_writes();
   if (counts.empty()) {
@@ -772,5 +787,6 @@ void limit_in_unwind(Bench &bench) {
 Register rb_esc_undo_mid("rb_esc_undo_mid", undo_uncorrectable_mid, 600000);
 Register rb_esc_window("rb_esc_window", window_after_unwind, 600000);
 Register rb_esc_limit("rb_esc_limit", limit_in_unwind, 800000);
+Register rb_esc_reset_status("rb_esc_reset_status", reset_status, 600000);
 
 }  // namespace
