@@ -649,9 +649,9 @@ void window_after_unwind(Bench &bench) {
 
 // The cycle limit passes while the unwind is held off by scrub write-backs on its bank (rule 2).
 // An interrupt handler's frame puts a stretch of bank 3 entries among the bank 0 entries. The
-// scrubber starts late in that stretch on bank 0 words with a check bit flipped, so its
-// write-backs are in flight when the unwind comes back to bank 0, and the count is moved up to the
-// limit then. How many entries are written back depends on that timing.
+// scrubber runs during that stretch on bank 0 words with a check bit flipped, so its write-backs
+// are in flight when the unwind comes back to bank 0, and the count is moved up to the limit while
+// that write waits. How many entries are written back depends on that timing.
 void limit_in_unwind(Bench &bench) {
   UnwindRun run(bench);
   if (!run.start(4096, 4000, [&] { bench.check_write(reg(kScrubInterval), 0, "setup"); })) return;
