@@ -572,7 +572,10 @@ Recovery corner cases
    * - ``rst_n`` during a rollback
      - The functional reset goes ahead. A functional reset asserted between
        T and F sets ``FAULT_STATUS.RB_INTERRUPTED`` in the power-on domain,
-       which is fatal. The DTCM can hold stores that were not unwound.
+       which is fatal. The DTCM can hold stores that were not unwound. An
+       escalation between T and F does not end this interval, because F never
+       comes, so the functional reset that follows such an escalation also
+       sets ``RB_INTERRUPTED``.
    * - A build without the rollback path
      - An alarm is fatal. ``FAULT_STATUS.ALARM``, ``ALARM_FATAL`` and
        ``safe_state`` are set in cycle t+5, the cores are halted and the AXI

@@ -1,4 +1,6 @@
 #include <algorithm>
+#include <cstdlib>
+#include <string>
 
 #include "rollback_run.h"
 
@@ -134,6 +136,17 @@ RecordState find_record(RollbackRun &run) {
   return record;
 }
 
+// Each flip is a whole program run, so by default only the valid bit and the last check bit are
+// flipped. CW_PRESENCE_ALL=1 flips every presence bit; the gate unit test flips every request
+// word bit in any case.
+std::vector<size_t> picks(size_t count) {
+  const char *all = std::getenv("CW_PRESENCE_ALL");
+  std::vector<size_t> chosen;
+  for (size_t i = 0; i < count; i++)
+    if ((all && std::string(all) == "1") || i == 0 || i + 1 == count) chosen.push_back(i);
+  return chosen;
+}
+
 void flip_bits(RollbackRun &run, const std::vector<StateBit> &bits) {
   run.bench.set_flipped();
   for (const StateBit &bit : bits) run.state.flip(bit.word, bit.bit);
@@ -180,8 +193,8 @@ void present_record(Bench &bench, Access access, int bits) {
   RecordState record = discover(bench);
   if (!record.found) return;
 
-  size_t runs = bits == 1 ? record.presence.size() : 1;
-  for (size_t pick = 0; pick < runs; pick++) {
+  std::vector<size_t> chosen = bits == 1 ? picks(record.presence.size()) : std::vector<size_t>{0};
+  for (size_t pick : chosen) {
     RollbackRun run(bench);
     if (!run.start(access == kRegisterStore ? kModeRegister : kModeSlowLoads)) return;
     if (!same_record(run, record)) return;
@@ -267,7 +280,7 @@ void retired_record(Bench &bench, Access access) {
   RecordState record = discover(bench);
   if (!record.found) return;
 
-  for (size_t pick = 0; pick < record.presence.size(); pick++) {
+  for (size_t pick : picks(record.presence.size())) {
     RollbackRun run(bench);
     if (!run.start(kModeSlowLoads)) return;
     if (!same_record(run, record)) return;
