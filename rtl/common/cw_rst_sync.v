@@ -21,9 +21,9 @@ module cw_rst_sync (
   wire func_request_n;
   wire func_run_next;
 
-  // inverted copy of the reset state for the next-state logic, so func_rst_n, which drives the
-  // whole functional reset tree, feeds no logic here. an equal copy would be merged back into
-  // func_rst_n by synthesis and put the tree's fanout on this feedback path.
+  // the next-state logic reads an inverted copy of the reset state, so func_rst_n and its reset
+  // tree feed no logic here, because synthesis would merge an equal copy back into func_rst_n
+  // and put the fanout of the tree on this feedback path
   reg  func_hold_q;
 
   // por_n clears both synchronizers at once, so it also asserts the functional reset

@@ -41,7 +41,8 @@ module cw_secded_dec #(
       assign dec_check_hit[row] = dec_syndrome == (1 << row);
 
       // bit i of this slice is set where column i agrees with the syndrome in this row
-      assign dec_match[row*CW_TCM_DATA_W+:CW_TCM_DATA_W] = dec_syndrome[row] ? DATA_MASK : ~DATA_MASK;
+      assign dec_match[row*CW_TCM_DATA_W+:CW_TCM_DATA_W] = dec_syndrome[row] ? DATA_MASK :
+          ~DATA_MASK;
     end
   endgenerate
 

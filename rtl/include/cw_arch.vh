@@ -38,8 +38,9 @@ localparam CW_TAP_WORDS = 27;
 localparam CW_TAP_W = CW_TAP_WORDS * 64;
 
 // privilege levels
-localparam [1:0] CW_PRIV_U = 2'b00;
-localparam [1:0] CW_PRIV_M = 2'b11;
+localparam CW_PRIV_W = 2;
+localparam [CW_PRIV_W-1:0] CW_PRIV_U = 2'b00;
+localparam [CW_PRIV_W-1:0] CW_PRIV_M = 2'b11;
 
 // retire port trap kinds
 localparam CW_TRAP_KIND_W = 2;
@@ -84,6 +85,7 @@ localparam [11:0] CW_CSR_MTVAL = 12'h343;
 localparam [11:0] CW_CSR_MIP = 12'h344;
 localparam [11:0] CW_CSR_PMPCFG0 = 12'h3A0;
 localparam [11:0] CW_CSR_PMPADDR0 = 12'h3B0;
+localparam [11:0] CW_CSR_PMPADDR63 = 12'h3EF;
 localparam [11:0] CW_CSR_MCYCLE = 12'hB00;
 localparam [11:0] CW_CSR_MINSTRET = 12'hB02;
 localparam [11:0] CW_CSR_CYCLE = 12'hC00;
@@ -99,11 +101,13 @@ localparam [11:0] CW_CSR_DSCRATCH0 = 12'h7B2;
 
 // pmp
 localparam CW_PMP_ENTRIES = 8;
+localparam CW_PMP_IDX_W = 3;
 localparam CW_PMP_ADDR_W = 54;
-localparam [1:0] CW_PMP_A_OFF = 2'd0;
-localparam [1:0] CW_PMP_A_TOR = 2'd1;
-localparam [1:0] CW_PMP_A_NA4 = 2'd2;
-localparam [1:0] CW_PMP_A_NAPOT = 2'd3;
+localparam CW_PMP_A_W = 2;
+localparam [CW_PMP_A_W-1:0] CW_PMP_A_OFF = 2'd0;
+localparam [CW_PMP_A_W-1:0] CW_PMP_A_TOR = 2'd1;
+localparam [CW_PMP_A_W-1:0] CW_PMP_A_NA4 = 2'd2;
+localparam [CW_PMP_A_W-1:0] CW_PMP_A_NAPOT = 2'd3;
 
 // replay event kinds presented to the core
 localparam CW_REPLAY_KIND_W = 2;

@@ -14,6 +14,7 @@ localparam [CW_ALU_OP_W-1:0] CW_ALU_OR = 4'd8;
 localparam [CW_ALU_OP_W-1:0] CW_ALU_AND = 4'd9;
 
 // branch conditions (funct3)
+localparam CW_FUNCT3_W = 3;
 localparam CW_BR_W = 3;
 localparam [CW_BR_W-1:0] CW_BR_EQ = 3'b000;
 localparam [CW_BR_W-1:0] CW_BR_NE = 3'b001;

@@ -65,12 +65,15 @@ localparam [CW_SIZE_W-1:0] CW_SIZE_W32 = 2'd2;
 localparam [CW_SIZE_W-1:0] CW_SIZE_D = 2'd3;
 
 // lockstep
+localparam CW_HARTS = 2;
 localparam CW_SKEW_CYCLES = 2;
 localparam CW_ALARM_LATENCY = 4;
 
 // apb
 localparam CW_APB_ADDR_W = 18;
 localparam CW_APB_DATA_W = 32;
+localparam CW_APB_STRB_W = 4;
+localparam CW_APB_PROT_W = 3;
 localparam [CW_APB_ADDR_W-1:0] CW_APB_ITCM_BASE = 18'h0_0000;
 localparam [CW_APB_ADDR_W-1:0] CW_APB_DTCM_BASE = 18'h1_0000;
 localparam [CW_APB_ADDR_W-1:0] CW_APB_REGS_BASE = 18'h2_0000;
@@ -78,11 +81,19 @@ localparam [CW_APB_ADDR_W-1:0] CW_APB_REGS_BASE = 18'h2_0000;
 // axi
 localparam CW_AXI_ID_W = 4;
 localparam CW_AXI_DATA_W = 64;
+localparam CW_AXI_LEN_W = 8;
+localparam CW_AXI_SIZE_W = 3;
+localparam CW_AXI_BURST_W = 2;
+localparam CW_AXI_CACHE_W = 4;
+localparam CW_AXI_PROT_W = 3;
+localparam CW_AXI_QOS_W = 4;
+localparam CW_AXI_RESP_W = 2;
+localparam CW_AXI_RESP_ERR_BIT = 1;
 localparam [CW_AXI_ID_W-1:0] CW_AXI_ID_CORE0 = 4'd0;
 localparam [CW_AXI_ID_W-1:0] CW_AXI_ID_CORE1 = 4'd1;
-localparam [1:0] CW_AXI_RESP_OKAY = 2'b00;
-localparam [1:0] CW_AXI_RESP_EXOKAY = 2'b01;
-localparam [1:0] CW_AXI_RESP_SLVERR = 2'b10;
-localparam [1:0] CW_AXI_RESP_DECERR = 2'b11;
+localparam [CW_AXI_RESP_W-1:0] CW_AXI_RESP_OKAY = 2'b00;
+localparam [CW_AXI_RESP_W-1:0] CW_AXI_RESP_EXOKAY = 2'b01;
+localparam [CW_AXI_RESP_W-1:0] CW_AXI_RESP_SLVERR = 2'b10;
+localparam [CW_AXI_RESP_W-1:0] CW_AXI_RESP_DECERR = 2'b11;
 
 // verilator lint_on UNUSEDPARAM

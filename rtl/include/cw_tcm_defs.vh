@@ -39,9 +39,8 @@ localparam CW_SECDED_WEIGHT3_COLS = 56;
 localparam CW_SECDED_PATTERNS = 256;
 localparam CW_SECDED_MASK_W = 18;
 
-// Every module that includes this file declares the functions below. The
-// linter inlines small modules and then reports the child's copies as hiding
-// the parent's, so that warning is waived here.
+// every module that includes this file declares the functions below, and the linter
+// inlines small modules and then reports the copies of a child as hiding those of its parent
 /* verilator lint_off VARHIDDEN */
 function integer cw_secded_weight;
   input integer value;
@@ -78,11 +77,10 @@ function [CW_TCM_DATA_W-1:0] cw_secded_data_row;
   end
 endfunction
 
-// address columns: every second weight-4 pattern with the top bit set, in
-// ascending order. Their even weight keeps a wrong address from ever looking
-// like a single-bit error, the common top bit keeps any one, two or three
-// address bits from cancelling out, and skipping every other pattern gives
-// the set full rank.
+// address columns: every second weight-4 pattern with the top bit set, in ascending order
+// even weight keeps a wrong address from looking like a single-bit error, the common top bit
+// keeps one, two or three address bits from cancelling out, and the skipped patterns give the
+// set full rank
 function [CW_SECDED_MASK_W-1:0] cw_secded_addr_row;
   input integer row;
   integer value;
