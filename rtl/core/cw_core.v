@@ -165,7 +165,7 @@ module cw_core (
 
   // state signature and status
   output wire [CW_XLEN-1:0] sig_value;
-  output wire [1:0] stat_priv;
+  output wire [CW_PRIV_W-1:0] stat_priv;
   output wire stat_debug_mode;
   output wire stat_wfi;
   output wire stat_idle;
@@ -175,11 +175,11 @@ module cw_core (
 
   // csr unit outputs
   wire [CW_XLEN-1:0] csr_pc;
-  wire [1:0] csr_priv;
+  wire [CW_PRIV_W-1:0] csr_priv;
   wire csr_debug_mode;
   wire csr_mstatus_mie;
   wire csr_mstatus_mprv;
-  wire [1:0] csr_mstatus_mpp;
+  wire [CW_PRIV_W-1:0] csr_mstatus_mpp;
   wire csr_mstatus_tw;
   wire [CW_XLEN-1:0] csr_mie;
   wire [CW_COUNTER_W-1:0] csr_mcounteren;
@@ -322,7 +322,7 @@ module cw_core (
   reg de_opa_zero;
   reg de_opb_imm;
   reg de_branch;
-  reg [2:0] de_funct3;
+  reg [CW_FUNCT3_W-1:0] de_funct3;
   reg de_jal;
   reg de_jalr;
   reg de_load;
@@ -395,7 +395,7 @@ module cw_core (
   wire [CW_REG_IDX_W-1:0] dec_rs2;
   wire dec_rs1_use;
   wire dec_rs2_use;
-  wire [2:0] dec_funct3;
+  wire [CW_FUNCT3_W-1:0] dec_funct3;
   wire [CW_XLEN-1:0] dec_imm;
   wire [CW_ALU_OP_W-1:0] dec_alu_op;
   wire dec_alu_word;
@@ -628,12 +628,13 @@ module cw_core (
       .div_result(div_result)
   );
 
-  wire [CW_XLEN-1:0] e_result = (de_jal || de_jalr) ? de_pc_next : ((de_mul || de_div) ? md_value : ex_alu_result);
+  wire [CW_XLEN-1:0] e_result = (de_jal || de_jalr) ? de_pc_next :
+      ((de_mul || de_div) ? md_value : ex_alu_result);
   wire e_load_tcm = (de_load || de_lr) && ex_tcm && !e_exc;
   wire e_mispredict = (ex_taken != de_predicted);
   wire [CW_XLEN-1:0] e_correct_pc = ex_taken ? ex_target : de_pc_next;
-  wire [CW_XLEN-1:0] e_value = de_csr ? (de_csr_imm ? {{(CW_XLEN - CW_REG_IDX_W) {1'b0}}, de_rs1} : ex_rs1) :
-      e_result;
+  wire [CW_XLEN-1:0] e_value = de_csr ?
+      (de_csr_imm ? {{(CW_XLEN - CW_REG_IDX_W) {1'b0}}, de_rs1} : ex_rs1) : e_result;
 
 
   // pipeline control and hazards
@@ -971,7 +972,8 @@ module cw_core (
       .rf_write(w_rf_write),
       .rf_write_addr(mw_rd),
       .rf_write_data(w_value),
-      .rf_restore     (restore_valid && restore_index >= CW_ARCH_GPR_FIRST && restore_index <= CW_ARCH_GPR_LAST),
+      .rf_restore(restore_valid && restore_index >= CW_ARCH_GPR_FIRST &&
+          restore_index <= CW_ARCH_GPR_LAST),
       .rf_restore_addr(restore_index[CW_REG_IDX_W-1:0]),
       .rf_restore_data(restore_data),
       .rf_flat(rf_flat)
@@ -1078,7 +1080,7 @@ module cw_core (
       de_opa_zero <= 1'b0;
       de_opb_imm <= 1'b0;
       de_branch <= 1'b0;
-      de_funct3 <= 3'd0;
+      de_funct3 <= {CW_FUNCT3_W{1'b0}};
       de_jal <= 1'b0;
       de_jalr <= 1'b0;
       de_load <= 1'b0;

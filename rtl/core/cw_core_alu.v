@@ -49,7 +49,8 @@ module cw_core_alu (
       CW_ALU_AND: result_full = alu_a & alu_b;
       default: result_full = sum;
     endcase
-    alu_result = alu_word ? {{WORD_W{result_full[WORD_W-1]}}, result_full[WORD_W-1:0]} : result_full;
+    alu_result = alu_word ? {{WORD_W{result_full[WORD_W-1]}}, result_full[WORD_W-1:0]} :
+        result_full;
   end
 
 endmodule

@@ -61,7 +61,8 @@ module cw_core_ckpt (
   assign ckpt_hold = (state_q != CKPT_IDLE);
   assign ckpt_tap_valid = (state_q == CKPT_TAP);
 
-  // the tap reads the architectural flops directly, nothing retires between the boundary and the tap cycle
+  // the tap reads the architectural flops directly, as nothing retires between the boundary and
+  // the tap cycle
   wire [TAP_CSR_W-1:0] tap_csr = ckpt_arch_words[ARCH_W-1:CW_ARCH_MODE*CW_XLEN];
   wire [  CW_XLEN-1:0] tap_pc = ckpt_arch_words[CW_ARCH_PC*CW_XLEN+:CW_XLEN];
   assign ckpt_tap_data = {CW_TAP_W{ckpt_tap_valid}} & {tap_csr, tap_pc};

@@ -68,6 +68,8 @@ module cw_core_csr (
   localparam PMP_W_BIT = 1;
   localparam PMP_A_LSB = 3;
   localparam PMP_L_BIT = 7;
+  localparam PMP_GROUP_W = CW_CSR_ADDR_W - CW_PMP_IDX_W;
+  localparam [PMP_GROUP_W-1:0] PMPADDR_GROUP = CW_CSR_PMPADDR0[CW_CSR_ADDR_W-1:CW_PMP_IDX_W];
   localparam [CW_XLEN-1:0] PC_ALIGN_MASK = ~64'd1;
 
   input wire clk;
@@ -107,11 +109,11 @@ module cw_core_csr (
   input wire [CW_XLEN-1:0] restore_data;
 
   output wire [CW_XLEN-1:0] csr_pc;
-  output wire [1:0] csr_priv;
+  output wire [CW_PRIV_W-1:0] csr_priv;
   output wire csr_debug_mode;
   output wire csr_mstatus_mie;
   output wire csr_mstatus_mprv;
-  output wire [1:0] csr_mstatus_mpp;
+  output wire [CW_PRIV_W-1:0] csr_mstatus_mpp;
   output wire csr_mstatus_tw;
   output wire [CW_XLEN-1:0] csr_mie;
   output wire [CW_COUNTER_W-1:0] csr_mcounteren;
@@ -133,11 +135,11 @@ module cw_core_csr (
   // architectural state
   reg [CW_XLEN-1:0] pc_q;
   reg booted_q;
-  reg [1:0] priv_q;
+  reg [CW_PRIV_W-1:0] priv_q;
   reg debug_q;
   reg mie_bit_q;
   reg mpie_q;
-  reg [1:0] mpp_q;
+  reg [CW_PRIV_W-1:0] mpp_q;
   reg mprv_q;
   reg tw_q;
   reg [CW_XLEN-1:0] mtvec_q;
@@ -161,7 +163,7 @@ module cw_core_csr (
   reg dcsr_ebreakm_q;
   reg dcsr_ebreaku_q;
   reg [CW_DCSR_CAUSE_W-1:0] dcsr_cause_q;
-  reg [1:0] dcsr_prv_q;
+  reg [CW_PRIV_W-1:0] dcsr_prv_q;
   reg [CW_XLEN-1:0] dpc_q;
   reg [CW_XLEN-1:0] dscratch0_q;
 
@@ -210,10 +212,18 @@ module cw_core_csr (
     napot_mask = ~(value ^ (value + 1'b1));
   endfunction
 
-  function [1:0] legal_priv;
-    input [1:0] value;
+  function [CW_PRIV_W-1:0] legal_priv;
+    input [CW_PRIV_W-1:0] value;
     legal_priv = (value == CW_PRIV_M) ? CW_PRIV_M : CW_PRIV_U;
   endfunction
+
+  // pmpaddr decode
+  wire rd_pmpaddr = csr_rd_addr[CW_CSR_ADDR_W-1:CW_PMP_IDX_W] == PMPADDR_GROUP;
+  wire [CW_PMP_IDX_W-1:0] rd_pmp_entry = csr_rd_addr[CW_PMP_IDX_W-1:0];
+  wire wr_pmpaddr = csr_wr_addr[CW_CSR_ADDR_W-1:CW_PMP_IDX_W] == PMPADDR_GROUP;
+  wire [CW_PMP_IDX_W-1:0] wr_pmp_entry = csr_wr_addr[CW_PMP_IDX_W-1:0];
+  wire [CW_PMP_IDX_W-1:0] restore_entry = restore_index[CW_PMP_IDX_W-1:0] -
+      CW_ARCH_PMPADDR0[CW_PMP_IDX_W-1:0];
 
   // csr read
   always @(*) begin
@@ -239,8 +249,8 @@ module cw_core_csr (
       CW_CSR_DPC: csr_rd_data = dpc_q;
       CW_CSR_DSCRATCH0: csr_rd_data = dscratch0_q;
       default: begin
-        if (csr_rd_addr[11:3] == CW_CSR_PMPADDR0[11:3]) begin
-          csr_rd_data = pmpaddr_word(pmpaddr_q[csr_rd_addr[2:0]]);
+        if (rd_pmpaddr) begin
+          csr_rd_data = pmpaddr_word(pmpaddr_q[rd_pmp_entry]);
         end
       end
     endcase
@@ -270,14 +280,15 @@ module cw_core_csr (
       if (pmpcfg_q[e*CW_PMP_CFG_W+PMP_L_BIT]) begin
         pmpcfg_written[e*CW_PMP_CFG_W+:CW_PMP_CFG_W] = pmpcfg_q[e*CW_PMP_CFG_W+:CW_PMP_CFG_W];
       end else begin
-        pmpcfg_written[e*CW_PMP_CFG_W+:CW_PMP_CFG_W] = csr_wr_data[e*CW_PMP_CFG_W+:CW_PMP_CFG_W] & PMP_CFG_MASK;
+        pmpcfg_written[e*CW_PMP_CFG_W+:CW_PMP_CFG_W] =
+            csr_wr_data[e*CW_PMP_CFG_W+:CW_PMP_CFG_W] & PMP_CFG_MASK;
         // write without read is reserved and reads back as no access
         if (!csr_wr_data[e*CW_PMP_CFG_W+PMP_R_BIT]) pmpcfg_written[e*CW_PMP_CFG_W+PMP_W_BIT] = 1'b0;
       end
       pmpaddr_locked[e] = pmpcfg_q[e*CW_PMP_CFG_W+PMP_L_BIT];
       if (e + 1 < CW_PMP_ENTRIES) begin
         if (pmpcfg_q[(e+1)*CW_PMP_CFG_W+PMP_L_BIT] &&
-            pmpcfg_q[(e+1)*CW_PMP_CFG_W+PMP_A_LSB+:2] == CW_PMP_A_TOR) begin
+            pmpcfg_q[(e+1)*CW_PMP_CFG_W+PMP_A_LSB+:CW_PMP_A_W] == CW_PMP_A_TOR) begin
           pmpaddr_locked[e] = 1'b1;
         end
       end
@@ -285,12 +296,14 @@ module cw_core_csr (
   end
 
   // write strobes
-  wire restore_csr = restore_valid && (restore_index == CW_ARCH_PC || restore_index >= CW_ARCH_MODE);
+  wire restore_csr = restore_valid &&
+      (restore_index == CW_ARCH_PC || restore_index >= CW_ARCH_MODE);
   wire wr_mcycle = csr_wr_en && csr_wr_addr == CW_CSR_MCYCLE;
   wire wr_minstret = csr_wr_en && csr_wr_addr == CW_CSR_MINSTRET;
   wire trap_machine = ev_trap && !trap_to_debug;
   // an instruction that writes mcountinhibit is counted by the value it writes
-  wire inhibit_ir_next = (csr_wr_en && csr_wr_addr == CW_CSR_MCOUNTINHIBIT) ? csr_wr_data[CW_COUNTER_IR] : inhibit_ir_q;
+  wire inhibit_ir_next = (csr_wr_en && csr_wr_addr == CW_CSR_MCOUNTINHIBIT) ?
+      csr_wr_data[CW_COUNTER_IR] : inhibit_ir_q;
   wire trap_debug_entry = ev_trap && (ev_trap_kind == CW_TRAP_DEBUG) && !debug_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -346,7 +359,7 @@ module cw_core_csr (
         CW_ARCH_MSTATUS: begin
           mie_bit_q <= restore_data[CW_MSTATUS_MIE];
           mpie_q <= restore_data[CW_MSTATUS_MPIE];
-          mpp_q <= restore_data[CW_MSTATUS_MPP_LSB+:2];
+          mpp_q <= restore_data[CW_MSTATUS_MPP_LSB+:CW_PRIV_W];
           mprv_q <= restore_data[CW_MSTATUS_MPRV];
           tw_q <= restore_data[CW_MSTATUS_TW];
         end
@@ -369,13 +382,13 @@ module cw_core_csr (
           dcsr_ebreakm_q <= restore_data[CW_DCSR_EBREAKM];
           dcsr_ebreaku_q <= restore_data[CW_DCSR_EBREAKU];
           dcsr_cause_q <= restore_data[CW_DCSR_CAUSE_LSB+:CW_DCSR_CAUSE_W];
-          dcsr_prv_q <= restore_data[CW_DCSR_PRV_LSB+:2];
+          dcsr_prv_q <= restore_data[CW_DCSR_PRV_LSB+:CW_PRIV_W];
         end
         CW_ARCH_DPC: dpc_q <= restore_data;
         CW_ARCH_DSCRATCH0: dscratch0_q <= restore_data;
         default: begin
           if (restore_index >= CW_ARCH_PMPADDR0 && restore_index <= CW_ARCH_PMPADDR7) begin
-            pmpaddr_q[restore_index[2:0]-CW_ARCH_PMPADDR0[2:0]] <= restore_data[CW_PMP_ADDR_W-1:0];
+            pmpaddr_q[restore_entry] <= restore_data[CW_PMP_ADDR_W-1:0];
           end
         end
       endcase
@@ -420,7 +433,7 @@ module cw_core_csr (
           CW_CSR_MSTATUS: begin
             mie_bit_q <= csr_wr_data[CW_MSTATUS_MIE];
             mpie_q <= csr_wr_data[CW_MSTATUS_MPIE];
-            mpp_q <= legal_priv(csr_wr_data[CW_MSTATUS_MPP_LSB+:2]);
+            mpp_q <= legal_priv(csr_wr_data[CW_MSTATUS_MPP_LSB+:CW_PRIV_W]);
             mprv_q <= csr_wr_data[CW_MSTATUS_MPRV];
             tw_q <= csr_wr_data[CW_MSTATUS_TW];
           end
@@ -444,13 +457,13 @@ module cw_core_csr (
           CW_CSR_DCSR: begin
             dcsr_ebreakm_q <= csr_wr_data[CW_DCSR_EBREAKM];
             dcsr_ebreaku_q <= csr_wr_data[CW_DCSR_EBREAKU];
-            dcsr_prv_q <= legal_priv(csr_wr_data[CW_DCSR_PRV_LSB+:2]);
+            dcsr_prv_q <= legal_priv(csr_wr_data[CW_DCSR_PRV_LSB+:CW_PRIV_W]);
           end
           CW_CSR_DPC: dpc_q <= {csr_wr_data[CW_XLEN-1:1], 1'b0};
           CW_CSR_DSCRATCH0: dscratch0_q <= csr_wr_data;
           default: begin
-            if (csr_wr_addr[11:3] == CW_CSR_PMPADDR0[11:3] && !pmpaddr_locked[csr_wr_addr[2:0]]) begin
-              pmpaddr_q[csr_wr_addr[2:0]] <= csr_wr_data[CW_PMP_ADDR_W-1:0];
+            if (wr_pmpaddr && !pmpaddr_locked[wr_pmp_entry]) begin
+              pmpaddr_q[wr_pmp_entry] <= csr_wr_data[CW_PMP_ADDR_W-1:0];
             end
           end
         endcase
@@ -488,9 +501,9 @@ module cw_core_csr (
   end
 
   // napot masks follow every pmpaddr write, the flush clears them and the restore rebuilds them
-  wire restore_pmpaddr = restore_valid && restore_index >= CW_ARCH_PMPADDR0 && restore_index <= CW_ARCH_PMPADDR7;
-  wire [2:0] restore_entry = restore_index[2:0] - CW_ARCH_PMPADDR0[2:0];
-  wire write_pmpaddr = csr_wr_en && csr_wr_addr[11:3] == CW_CSR_PMPADDR0[11:3] && !pmpaddr_locked[csr_wr_addr[2:0]];
+  wire restore_pmpaddr = restore_valid && restore_index >= CW_ARCH_PMPADDR0 &&
+      restore_index <= CW_ARCH_PMPADDR7;
+  wire write_pmpaddr = csr_wr_en && wr_pmpaddr && !pmpaddr_locked[wr_pmp_entry];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -500,7 +513,7 @@ module cw_core_csr (
     end else if (restore_pmpaddr) begin
       pmpmask_q[restore_entry] <= napot_mask(restore_data[CW_PMP_ADDR_W-1:0]);
     end else if (write_pmpaddr && !restore_csr) begin
-      pmpmask_q[csr_wr_addr[2:0]] <= napot_mask(csr_wr_data[CW_PMP_ADDR_W-1:0]);
+      pmpmask_q[wr_pmp_entry] <= napot_mask(csr_wr_data[CW_PMP_ADDR_W-1:0]);
     end
   end
 

@@ -118,7 +118,7 @@ module cw_core_ctrl (
 
   // architectural state
   input wire [CW_XLEN-1:0] csr_pc;
-  input wire [1:0] csr_priv;
+  input wire [CW_PRIV_W-1:0] csr_priv;
   input wire csr_debug_mode;
   input wire csr_mstatus_mie;
   input wire [CW_XLEN-1:0] csr_mie;
@@ -238,9 +238,9 @@ module cw_core_ctrl (
   // load-use and late-result hazards
   assign e_live = de_valid && !redirect_q;
 
-  // A late result may be in writeback when its consumer leaves decode, and execute then waits
-  // for it. Keep these terms as expressions rather than functions, because a continuous assignment
-  // that calls a function is not re-evaluated when a signal read inside the function changes.
+  // a late result may still be in writeback when its consumer leaves decode, and execute then
+  // waits for it. these terms stay expressions rather than functions, because a continuous
+  // assignment that calls a function is not re-evaluated when a signal read inside it changes
   wire e_late_rd = e_live && de_rd_we && de_late;
   wire m_late_rd = em_valid && em_rd_we && em_late;
   wire m_early_rd = em_valid && em_rd_we && !em_late;
@@ -265,7 +265,8 @@ module cw_core_ctrl (
   wire e_accept = !e_live || e_move;
   wire m_replay_hold;
 
-  assign e_move = e_live && m_accept && e_md_ready && !e_late_wait && !ckpt_freeze && !flush_w && !m_convert;
+  assign e_move = e_live && m_accept && e_md_ready && !e_late_wait && !ckpt_freeze && !flush_w &&
+      !m_convert;
   assign d_move = fd_valid && e_accept && !d_hazard && !ckpt_freeze && !ctl_halt && !flush_w &&
       !m_convert && !redirect_q && !predict_q;
 
@@ -292,7 +293,8 @@ module cw_core_ctrl (
   wire live_debug = debug_req && !csr_debug_mode;
   wire live_take = !replay_active && !ctl_input_hold &&
       (live_debug || (irq_enabled && (irq_pending != {CW_XLEN{1'b0}})));
-  wire replay_step_hit = w_done ? (replay_event_step == csr_step_plus_one) : (replay_event_step == csr_step);
+  wire replay_step_hit = w_done ? (replay_event_step == csr_step_plus_one) :
+      (replay_event_step == csr_step);
   wire replay_take = replay_active && replay_event_valid && replay_step_hit;
 
   assign irq_wake = (irq_pending != {CW_XLEN{1'b0}}) || live_debug || replay_active;
@@ -300,7 +302,8 @@ module cw_core_ctrl (
   always @(*) begin
     if (replay_active) begin
       take_kind = (replay_event_kind == CW_REPLAY_DEBUG) ? CW_TRAP_DEBUG : CW_TRAP_INTERRUPT;
-      take_cause = (replay_event_kind == CW_REPLAY_DEBUG) ? CW_DEBUG_CAUSE_HALTREQ : replay_event_cause;
+      take_cause = (replay_event_kind == CW_REPLAY_DEBUG) ? CW_DEBUG_CAUSE_HALTREQ :
+          replay_event_cause;
     end else if (live_debug) begin
       take_kind  = CW_TRAP_DEBUG;
       take_cause = CW_DEBUG_CAUSE_HALTREQ;
@@ -346,11 +349,13 @@ module cw_core_ctrl (
   end
 
   // checkpoint boundary
-  // in the request cycle memory is not frozen yet, only a trap or a replay hold keeps its instruction there
+  // memory is not frozen yet in the request cycle, and only a trap or a replay hold keeps its
+  // instruction there
   wire m_frozen_kind = m_exc || m_replay_hold || (ckpt_freeze && (m_outside || m_load_tcm));
   wire w_outside = mw_dev || mw_wfi || w_input_held || (lsu_w_pending && !dmem_req_ready);
 
-  assign ckpt_boundary = mw_valid ? (!w_done && (w_outside || w_trap_blocked)) : (!em_valid || m_frozen_kind);
+  assign ckpt_boundary = mw_valid ? (!w_done && (w_outside || w_trap_blocked)) :
+      (!em_valid || m_frozen_kind);
 
   // idle: no memory traffic in flight and nothing left that can complete, so a flush is safe
   wire traffic = fetch_busy || lsu_busy;

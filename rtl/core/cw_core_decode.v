@@ -96,7 +96,7 @@ module cw_core_decode (
 
   input wire [CW_INSN_W-1:0] dec_insn_raw;
   input wire dec_compressed;
-  input wire [1:0] dec_priv;
+  input wire [CW_PRIV_W-1:0] dec_priv;
   input wire dec_debug_mode;
   input wire dec_mstatus_tw;
   input wire [CW_COUNTER_W-1:0] dec_mcounteren;
@@ -109,7 +109,7 @@ module cw_core_decode (
   output wire [CW_REG_IDX_W-1:0] dec_rs2;
   output reg dec_rs1_use;
   output reg dec_rs2_use;
-  output wire [2:0] dec_funct3;
+  output wire [CW_FUNCT3_W-1:0] dec_funct3;
   output reg [CW_XLEN-1:0] dec_imm;
   output reg [CW_ALU_OP_W-1:0] dec_alu_op;
   output reg dec_alu_word;
@@ -158,7 +158,7 @@ module cw_core_decode (
 
   // fields
   wire [OPCODE_W-1:0] opcode = insn[6:0];
-  wire [2:0] funct3 = insn[14:12];
+  wire [CW_FUNCT3_W-1:0] funct3 = insn[14:12];
   wire [6:0] funct7 = insn[31:25];
   wire [4:0] funct5 = insn[31:27];
   wire [5:0] funct6 = insn[31:26];
@@ -211,10 +211,10 @@ module cw_core_decode (
         csr_counter_ok = dec_mcounteren[CW_COUNTER_IR];
       end
       default: begin
-        // pmpcfg0 and even pmpcfg2..14 (read zero); odd ones do not exist on rv64
+        // pmpcfg0 and the even pmpcfg2 to pmpcfg14, which read zero, since rv64 has no odd ones
         if (csr_addr[11:4] == CW_CSR_PMPCFG0[11:4]) csr_exists = !csr_addr[0];
         // pmpaddr0..63, entries from 8 up read zero
-        if (csr_addr >= CW_CSR_PMPADDR0 && csr_addr <= 12'h3EF) csr_exists = 1'b1;
+        if (csr_addr >= CW_CSR_PMPADDR0 && csr_addr <= CW_CSR_PMPADDR63) csr_exists = 1'b1;
       end
     endcase
   end

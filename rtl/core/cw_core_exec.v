@@ -69,7 +69,7 @@ module cw_core_exec (
   input wire de_opa_zero;
   input wire de_opb_imm;
   input wire de_branch;
-  input wire [2:0] de_funct3;
+  input wire [CW_FUNCT3_W-1:0] de_funct3;
   input wire de_jal;
   input wire de_jalr;
   input wire de_load;

@@ -47,7 +47,7 @@ module cw_core_fetch (
   input wire fetch_enable;
   input wire fetch_redirect;
   input wire [CW_XLEN-1:0] fetch_redirect_pc;
-  input wire [1:0] fetch_priv;
+  input wire [CW_PRIV_W-1:0] fetch_priv;
   input wire [CW_PMP_CFG_ALL_W-1:0] fetch_pmp_cfg;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] fetch_pmp_addr;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] fetch_pmp_mask;
@@ -130,7 +130,8 @@ module cw_core_fetch (
   wire req_free = !req_valid_q || imem_req_ready;
   wire [COUNT_W-1:0] slots_used = buf_count_q + {2'd0, s1_live_q} + {2'd0, s2_live_q} +
       {2'd0, req_valid_q && req_live_q};
-  wire [CW_XLEN-1:0] issue_addr = fetch_redirect ? {fetch_redirect_pc[CW_XLEN-1:3], 3'b000} : next_addr_q;
+  wire [CW_XLEN-1:0] issue_addr = fetch_redirect ? {fetch_redirect_pc[CW_XLEN-1:3], 3'b000} :
+      next_addr_q;
   wire out_of_range = (issue_addr[CW_XLEN-1:16] != ITCM_PAGE);
   wire can_issue = fetch_enable && (fetch_redirect || (!stop_q && slots_used <= ISSUE_LIMIT));
   wire issue_real = can_issue && req_free && !out_of_range;
@@ -217,13 +218,15 @@ module cw_core_fetch (
   wire [CW_XLEN-1:0] head_word = head_from_push ? push_data : buf_data_q[buf_rd_q];
   wire head_fault_lo = head_from_push ? push_fault_lo : buf_fault_lo_q[buf_rd_q];
   wire head_fault_hi = head_from_push ? push_fault_hi : buf_fault_hi_q[buf_rd_q];
-  wire [HALF_W-1:0] next_half = next_from_push ? push_data[HALF_W-1:0] : buf_data_q[buf_next][HALF_W-1:0];
+  wire [HALF_W-1:0] next_half = next_from_push ? push_data[HALF_W-1:0] :
+      buf_data_q[buf_next][HALF_W-1:0];
   wire next_fault_lo = next_from_push ? push_fault_lo : buf_fault_lo_q[buf_next];
   wire [CW_XLEN+HALF_W-1:0] window = {next_half, head_word};
   wire [HALF_W-1:0] half_lo = window[half_q*HALF_W+:HALF_W];
   wire [HALF_W-1:0] half_hi = window[{1'b0, half_q}*HALF_W+HALF_W+:HALF_W];
   wire fault_lo = half_q[1] ? head_fault_hi : head_fault_lo;
-  wire fault_hi = (half_q == 2'd3) ? next_fault_lo : ((half_q == 2'd0) ? head_fault_lo : head_fault_hi);
+  wire fault_hi = (half_q == 2'd3) ? next_fault_lo :
+      ((half_q == 2'd0) ? head_fault_lo : head_fault_hi);
   wire is_wide = (half_lo[1:0] == 2'b11) && !fault_lo;
   wire need_next = is_wide && (half_q == 2'd3);
   wire available = (words_seen != 3'd0) && (!need_next || words_seen >= 3'd2);

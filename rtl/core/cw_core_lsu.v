@@ -49,7 +49,8 @@ module cw_core_lsu (
   input wire rst_n;
   input wire ctl_flush;
 
-  // request sources: a store or amo leaving memory, a load waiting in memory, a load leaving execute
+  // request sources: a store or amo leaving memory, a load waiting in memory and a load leaving
+  // execute
   input wire lsu_store_issue;
   input wire lsu_load_issue_m;
   input wire lsu_load_issue_e;
@@ -187,7 +188,8 @@ module cw_core_lsu (
     end else begin
       dmem_flight_s1_q <= dreq_valid_q && dmem_req_ready && dreq_read_q;
       dmem_flight_s2_q <= dmem_flight_s1_q;
-      rsp_s1_q <= dreq_valid_q && dmem_req_ready && dreq_read_q && dreq_live_q && !(lsu_kill && !dreq_owner_w_q);
+      rsp_s1_q <= dreq_valid_q && dmem_req_ready && dreq_read_q && dreq_live_q &&
+          !(lsu_kill && !dreq_owner_w_q);
       rsp_s2_q <= rsp_s1_q && !lsu_kill;
     end
   end

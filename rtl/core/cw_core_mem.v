@@ -171,10 +171,10 @@ module cw_core_mem (
   input wire e_load_tcm;
 
   // privilege, pmp and reservation
-  input wire [1:0] csr_priv;
+  input wire [CW_PRIV_W-1:0] csr_priv;
   input wire csr_debug_mode;
   input wire csr_mstatus_mprv;
-  input wire [1:0] csr_mstatus_mpp;
+  input wire [CW_PRIV_W-1:0] csr_mstatus_mpp;
   input wire [CW_PMP_CFG_ALL_W-1:0] csr_pmp_cfg;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] csr_pmp_addr;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] csr_pmp_mask;
@@ -374,7 +374,7 @@ module cw_core_mem (
   // pmp check of the data address
   wire priv_effective_m = (csr_mstatus_mprv && !csr_debug_mode) ? (csr_mstatus_mpp == CW_PRIV_M) :
       (csr_priv == CW_PRIV_M);
-  wire [1:0] priv_effective = priv_effective_m ? CW_PRIV_M : CW_PRIV_U;
+  wire [CW_PRIV_W-1:0] priv_effective = priv_effective_m ? CW_PRIV_M : CW_PRIV_U;
   wire em_memop = em_load || em_store || em_amo || em_lr || em_sc;
   wire pmp_fault;
 
@@ -396,7 +396,8 @@ module cw_core_mem (
   wire m_pmp_fault = em_memop && !em_exc && pmp_fault;
 
   assign m_exc = em_exc || m_pmp_fault;
-  assign m_exc_cause = em_exc ? em_exc_cause : ((em_load || em_lr) ? CW_EXC_LOAD_ACCESS : CW_EXC_STORE_ACCESS);
+  assign m_exc_cause = em_exc ? em_exc_cause :
+      ((em_load || em_lr) ? CW_EXC_LOAD_ACCESS : CW_EXC_STORE_ACCESS);
   assign m_exc_tval = em_exc ? em_exc_tval : em_addr;
 
   // reservation as it will be after the writeback instruction

@@ -28,9 +28,8 @@ module cw_core_mul (
   localparam PRODUCT_W = 2 * CW_XLEN;
   localparam WORD_W = 32;
 
-  // The two sign corrections each need +1 at bit 64. Their sum rides in the
-  // bit-64 partial product, which has room because a 16x16 product stays
-  // below 2^32 - 2^17.
+  // the two sign corrections each need +1 at bit 64, and their sum rides in the bit-64
+  // partial product, which has room because a 16x16 product stays below 2^32 - 2^17
   localparam [PP_W-1:0] CORRECTION_ONES = 2;
   localparam CORRECTION_SLICE = 2;
 
@@ -110,9 +109,8 @@ module cw_core_mul (
     end
   endgenerate
 
-  // A negative operand x stands for x - 2^64, which takes 2^64 times the other
-  // operand off the unsigned product. The subtrahend enters as its inverse, or
-  // all ones when no correction applies, plus one.
+  // a negative operand x stands for x - 2^64, which takes 2^64 times the other operand off the
+  // unsigned product, so the subtrahend enters as its inverse plus one (all ones if none)
   wire [CW_XLEN-1:0] mul_corr_a_s1 = mul_a_neg_s1 ? ~mul_b_s1 : {CW_XLEN{1'b1}};
   wire [CW_XLEN-1:0] mul_corr_b_s1 = mul_b_neg_s1 ? ~mul_a_s1 : {CW_XLEN{1'b1}};
 

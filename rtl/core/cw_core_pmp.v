@@ -32,7 +32,7 @@ module cw_core_pmp (
   input wire [CW_PMP_ENTRIES*CFG_W-1:0] pmp_cfg;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] pmp_addr;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] pmp_mask;
-  // Accesses are naturally aligned, so the byte offset never changes a match.
+  // accesses are naturally aligned, so the byte offset never changes a match
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CW_XLEN-1:0] chk_addr;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -44,9 +44,8 @@ module cw_core_pmp (
 
   output wire chk_fault;
 
-  // An access covers one 4-byte word, or two for a doubleword. Both words share
-  // address bits 55:3, so every bound is compared once on those bits and each
-  // word only adds its own bit 2.
+  // a doubleword covers two 4-byte words that share address bits 55:3, so every bound is
+  // compared once on those bits and each word only adds its own bit 2
   wire chk_in_range = (chk_addr[CW_XLEN-1:PHYS_ADDR_W] == {(CW_XLEN - PHYS_ADDR_W) {1'b0}});
   wire chk_double = (chk_size == CW_SIZE_D);
   wire [PAIR_ADDR_W-1:0] chk_pair = chk_addr[PHYS_ADDR_W-1:3];
@@ -146,6 +145,7 @@ module cw_core_pmp (
       (chk_write && !pmp_hit_cfg[CFG_W_BIT]) ||
       (chk_exec && !pmp_hit_cfg[CFG_X_BIT]);
 
-  assign chk_fault = chk_access && (pmp_hit ? (!pmp_hit_all || (pmp_enforced && pmp_denied)) : !chk_machine);
+  assign chk_fault = chk_access &&
+      (pmp_hit ? (!pmp_hit_all || (pmp_enforced && pmp_denied)) : !chk_machine);
 
 endmodule

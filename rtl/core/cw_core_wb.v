@@ -332,7 +332,8 @@ module cw_core_wb (
       mw_next_pc <= em_next_pc;
       mw_insn <= m_convert ? {CW_INSN_W{1'b0}} : em_insn;
       mw_exc <= m_convert || m_exc;
-      mw_exc_kind <= m_convert ? take_kind : (em_exc ? em_exc_kind : (m_exc ? CW_TRAP_EXCEPTION : CW_TRAP_NONE));
+      mw_exc_kind <= m_convert ? take_kind :
+          (em_exc ? em_exc_kind : (m_exc ? CW_TRAP_EXCEPTION : CW_TRAP_NONE));
       mw_exc_cause <= m_convert ? take_cause : (m_exc ? m_exc_cause : {CW_CAUSE_W{1'b0}});
       mw_exc_tval <= (m_exc && !m_convert) ? m_exc_tval : {CW_XLEN{1'b0}};
       mw_rd <= em_rd;
@@ -384,17 +385,20 @@ module cw_core_wb (
   assign w_rsp_data = mw_got ? mw_data : (mw_dev ? dev_rsp_rdata : dmem_rsp_rdata);
   assign w_rsp_err  = mw_got ? mw_err : (mw_dev ? dev_rsp_err : dmem_rsp_err);
 
-  // the replay unit follows the retire port, so an input read waits two cycles after the previous one
-  reg [1:0] input_read_history_q;
+  // the replay unit follows the retire port, so an input read waits two cycles after the
+  // previous one
+  localparam INPUT_READ_GAP = 2;
+
+  reg [INPUT_READ_GAP-1:0] input_read_history_q;
   wire input_read_recent = |input_read_history_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      input_read_history_q <= 2'b00;
+      input_read_history_q <= {INPUT_READ_GAP{1'b0}};
     end else if (ctl_flush) begin
-      input_read_history_q <= 2'b00;
+      input_read_history_q <= {INPUT_READ_GAP{1'b0}};
     end else begin
-      input_read_history_q <= {input_read_history_q[0], w_retire && mw_input_read};
+      input_read_history_q <= {input_read_history_q[INPUT_READ_GAP-2:0], w_retire && mw_input_read};
     end
   end
 
@@ -433,8 +437,10 @@ module cw_core_wb (
   // csr read-modify-write
   wire input_replayed = mw_input_read && replay_read_valid;
   wire [CW_XLEN-1:0] csr_value = input_replayed ? replay_read_value : csr_rd_data;
-  // a replayed cycle read loads mcycle with the recorded value, except with rd = x0, which records zero
-  wire w_cycle_replayed = input_replayed && (mw_csr_addr == CW_CSR_MCYCLE || mw_csr_addr == CW_CSR_CYCLE);
+  // a replayed cycle read loads mcycle with the recorded value, except with rd = x0, which
+  // records zero
+  wire w_cycle_replayed = input_replayed &&
+      (mw_csr_addr == CW_CSR_MCYCLE || mw_csr_addr == CW_CSR_CYCLE);
 
   assign csr_cycle_load = w_cycle_replayed && w_rf_write;
   assign csr_wr_en = w_retire && mw_csr && mw_csr_write;
@@ -459,7 +465,8 @@ module cw_core_wb (
 
   assign w_value = w_value_sel;
   assign w_rf_write = w_retire && mw_rd_we && (mw_rd != 5'd0);
-  assign w_target = w_trap ? csr_trap_target : (mw_mret ? csr_mepc : (mw_dret ? csr_dpc : mw_next_pc));
+  assign w_target = w_trap ? csr_trap_target :
+      (mw_mret ? csr_mepc : (mw_dret ? csr_dpc : mw_next_pc));
 
   // retire port
 
