@@ -390,7 +390,7 @@ module cw_tcm_pair (
       .err_addr        (dtcm_err_addr)
   );
 
-  // dtcm recovery ports; the itcm takes no stores, so it has nothing to undo
+  // dtcm recovery ports, as the itcm takes no stores and has nothing to undo
   assign undo_valid = dtcm_undo_valid;
   assign undo_addr = dtcm_undo_addr;
   assign undo_data = dtcm_undo_data;

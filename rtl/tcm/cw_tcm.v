@@ -265,9 +265,8 @@ module cw_tcm #(
 
   assign tcm_arb_open = tcm_run_q & init_done & ~quiesce;
 
-  // Port group 0 reaches every bank in lockstep and the low half in split
-  // mode, port group 1 the high half in split mode and nothing in lockstep.
-  // A request outside its port's banks is refused without a bank access.
+  // port group 0 reaches every bank in lockstep and the low half in split mode, and port group
+  // 1 only the high half in split mode, so a request outside them is refused without a bank access
   assign tcm_split = cfg_split & (CW_HAS_SPLIT != 0);
   assign port0_banks = tcm_split ? BANKS_LOW : BANKS_ALL;
   assign port1_banks = tcm_split ? BANKS_HIGH : {CW_TCM_BANKS{1'b0}};
@@ -275,10 +274,14 @@ module cw_tcm #(
   genvar bank;
   generate
     for (bank = 0; bank < CW_TCM_BANKS; bank = bank + 1) begin : gen_route
-      assign data0_route[bank] = port0_banks[bank] & (data_req_addr[CW_TCM_OFFSET_W-1-:CW_TCM_BANK_SEL_W] == bank);
-      assign data1_route[bank] = port1_banks[bank] & (data1_req_addr[CW_TCM_OFFSET_W-1-:CW_TCM_BANK_SEL_W] == bank);
-      assign fetch0_route[bank] = port0_banks[bank] & (fetch_req_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
-      assign fetch1_route[bank] = port1_banks[bank] & (fetch1_req_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
+      assign data0_route[bank] = port0_banks[bank] &
+          (data_req_addr[CW_TCM_OFFSET_W-1-:CW_TCM_BANK_SEL_W] == bank);
+      assign data1_route[bank] = port1_banks[bank] &
+          (data1_req_addr[CW_TCM_OFFSET_W-1-:CW_TCM_BANK_SEL_W] == bank);
+      assign fetch0_route[bank] = port0_banks[bank] &
+          (fetch_req_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
+      assign fetch1_route[bank] = port1_banks[bank] &
+          (fetch1_req_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
     end
   endgenerate
 
@@ -342,9 +345,11 @@ module cw_tcm #(
       wire [CW_TCM_ROW_W-1:0] fetch_row;
 
       assign data_hit = data_wr_valid & (data_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
-      assign data1_hit = data1_wr_valid & (data1_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
+      assign data1_hit = data1_wr_valid &
+          (data1_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
       assign win_hit = win_wr_valid & (win_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
-      assign scrub_hit = scrub_wr_valid & (scrub_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
+      assign scrub_hit = scrub_wr_valid &
+          (scrub_wr_addr[CW_TCM_WORD_ADDR_W-1:CW_TCM_ROW_W] == bank);
 
       assign merge_valid[bank] = data_hit | data1_hit | win_hit | scrub_hit;
       assign merge_row[bank*CW_TCM_ROW_W+:CW_TCM_ROW_W] =
@@ -359,14 +364,16 @@ module cw_tcm #(
           | ({CW_TCM_DATA_W{scrub_hit}} & scrub_wr_data);
       assign merge_flip[bank*CW_TCM_DATA_W+:CW_TCM_DATA_W] = {CW_TCM_DATA_W{win_hit}} & win_wr_flip;
 
-      assign rmw_busy[bank] = (data_rmw_s1 & (data_bank_s1 == bank)) | (data1_rmw_s1 & (data1_bank_s1 == bank))
-          | (win_write_s1 & (win_bank_s1 == bank)) | (scrub_valid_s1 & (scrub_bank_s1 == bank));
+      assign rmw_busy[bank] = (data_rmw_s1 & (data_bank_s1 == bank)) |
+          (data1_rmw_s1 & (data1_bank_s1 == bank)) | (win_write_s1 & (win_bank_s1 == bank)) |
+          (scrub_valid_s1 & (scrub_bank_s1 == bank));
       assign inject_busy[bank] = win_inject_s1 & (win_bank_s1 == bank);
 
       // core rows, from the port that owns the bank in the current mode
       assign data_row = port1_banks[bank] ? data1_req_addr[DATA_LANE_W+:CW_TCM_ROW_W] :
           data_req_addr[DATA_LANE_W+:CW_TCM_ROW_W];
-      assign fetch_row = port1_banks[bank] ? fetch1_req_addr[CW_TCM_ROW_W-1:0] : fetch_req_addr[CW_TCM_ROW_W-1:0];
+      assign fetch_row = port1_banks[bank] ? fetch1_req_addr[CW_TCM_ROW_W-1:0] :
+          fetch_req_addr[CW_TCM_ROW_W-1:0];
 
       // bank port
       assign bank_sel[bank*CW_TCM_ACCS+CW_TCM_ACC_INIT] = tcm_init_write;
@@ -601,14 +608,18 @@ module cw_tcm #(
 
   // error reports, both port groups on one source bit
   assign err_corr[CW_TCM_SRC_FETCH] = fetch_rep_corr | fetch1_rep_corr;
-  assign err_corr[CW_TCM_SRC_DATA] = (data_rep_corr & ~data_rep_merge) | (data1_rep_corr & ~data1_rep_merge);
-  assign err_corr[CW_TCM_SRC_MERGE] = (data_rep_corr & data_rep_merge) | (data1_rep_corr & data1_rep_merge);
+  assign err_corr[CW_TCM_SRC_DATA] = (data_rep_corr & ~data_rep_merge) |
+      (data1_rep_corr & ~data1_rep_merge);
+  assign err_corr[CW_TCM_SRC_MERGE] = (data_rep_corr & data_rep_merge) |
+      (data1_rep_corr & data1_rep_merge);
   assign err_corr[CW_TCM_SRC_WINDOW] = win_rep_corr;
   assign err_corr[CW_TCM_SRC_SCRUB] = scrub_rep_corr;
 
   assign err_uncorr[CW_TCM_SRC_FETCH] = fetch_rep_uncorr | fetch1_rep_uncorr;
-  assign err_uncorr[CW_TCM_SRC_DATA] = (data_rep_uncorr & ~data_rep_merge) | (data1_rep_uncorr & ~data1_rep_merge);
-  assign err_uncorr[CW_TCM_SRC_MERGE] = (data_rep_uncorr & data_rep_merge) | (data1_rep_uncorr & data1_rep_merge);
+  assign err_uncorr[CW_TCM_SRC_DATA] = (data_rep_uncorr & ~data_rep_merge) |
+      (data1_rep_uncorr & ~data1_rep_merge);
+  assign err_uncorr[CW_TCM_SRC_MERGE] = (data_rep_uncorr & data_rep_merge) |
+      (data1_rep_uncorr & data1_rep_merge);
   assign err_uncorr[CW_TCM_SRC_WINDOW] = win_rep_uncorr;
   assign err_uncorr[CW_TCM_SRC_SCRUB] = scrub_rep_uncorr;
 

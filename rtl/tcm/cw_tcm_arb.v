@@ -130,19 +130,17 @@ module cw_tcm_arb (
     end
   endgenerate
 
-  // The two halves are disjoint in split mode, so each bank sees at most one
-  // core's data port and one core's fetch port. Only port 0 feeds the undo log.
+  // the halves are disjoint in split mode, so each bank sees at most one data port and one fetch
+  // port, and only port 0 feeds the undo log
   assign arb_data0_room = ~data0_rmw | undo_ready;
   assign arb_data_req = ({CW_TCM_BANKS{data0_valid & arb_data0_room}} & data0_route)
       | ({CW_TCM_BANKS{data1_valid}} & data1_route);
   assign arb_fetch_req = ({CW_TCM_BANKS{fetch0_valid}} & fetch0_route)
       | ({CW_TCM_BANKS{fetch1_valid}} & fetch1_route);
 
-  // A merge write owns its bank in its slot. Unwind also waits for a
-  // read-modify-write in its read stage, which would otherwise overwrite the
-  // restored word one cycle later. An injected window write closes its bank
-  // for one cycle, because forwarding would hide the injected error from the
-  // next read.
+  // a merge write owns its bank in its slot, and unwind also waits for a read-modify-write in its
+  // read stage, which would overwrite the restored word one cycle later. an injected window write
+  // closes its bank for one cycle, because forwarding would hide the error from the next read
   assign arb_bank_open = {CW_TCM_BANKS{arb_open}} & ~merge_valid & ~inject_busy;
   assign arb_unwind_free = arb_bank_open & ~rmw_busy;
   assign arb_take_unwind = arb_unwind_free & {CW_TCM_BANKS{unwind_valid}} & arb_unwind_hit;
@@ -150,10 +148,11 @@ module cw_tcm_arb (
   // priority chain per bank
 
   assign arb_promoted_free = arb_bank_open & ~arb_take_unwind;
-  assign arb_take_win_promoted = arb_promoted_free & {CW_TCM_BANKS{arb_win_promoted & win_valid}} & arb_win_hit;
+  assign arb_take_win_promoted = arb_promoted_free & {CW_TCM_BANKS{arb_win_promoted & win_valid}} &
+      arb_win_hit;
   assign arb_scrub_promoted_free = arb_promoted_free & ~arb_take_win_promoted;
-  assign arb_take_scrub_promoted = arb_scrub_promoted_free & {CW_TCM_BANKS{arb_scrub_promoted & scrub_valid}}
-      & arb_scrub_hit;
+  assign arb_take_scrub_promoted = arb_scrub_promoted_free &
+      {CW_TCM_BANKS{arb_scrub_promoted & scrub_valid}} & arb_scrub_hit;
 
   assign arb_free_data = arb_scrub_promoted_free & ~arb_take_scrub_promoted;
   assign arb_take_data = arb_free_data & arb_data_req;
@@ -177,11 +176,14 @@ module cw_tcm_arb (
   // request is taken at once without a bank
   assign unwind_ready = |(arb_unwind_hit & arb_unwind_free);
   assign data0_ready = data0_refuse ? arb_open : (|(data0_route & arb_free_data) & arb_data0_room);
-  assign data1_ready = (CW_HAS_SPLIT != 0) & (data1_refuse ? arb_open : |(data1_route & arb_free_data));
+  assign data1_ready = (CW_HAS_SPLIT != 0) &
+      (data1_refuse ? arb_open : |(data1_route & arb_free_data));
   assign fetch0_ready = fetch0_refuse ? arb_open : |(fetch0_route & arb_free_fetch);
-  assign fetch1_ready = (CW_HAS_SPLIT != 0) & (fetch1_refuse ? arb_open : |(fetch1_route & arb_free_fetch));
+  assign fetch1_ready = (CW_HAS_SPLIT != 0) &
+      (fetch1_refuse ? arb_open : |(fetch1_route & arb_free_fetch));
   assign win_ready = |(arb_win_hit & (arb_win_promoted ? arb_promoted_free : arb_free_win));
-  assign scrub_ready = |(arb_scrub_hit & (arb_scrub_promoted ? arb_scrub_promoted_free : arb_free_scrub));
+  assign scrub_ready = |(arb_scrub_hit &
+      (arb_scrub_promoted ? arb_scrub_promoted_free : arb_free_scrub));
 
   // waiting time of the two low-priority requesters
   always @(posedge clk or negedge rst_n) begin

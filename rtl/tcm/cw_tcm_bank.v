@@ -37,12 +37,14 @@ module cw_tcm_bank #(
   always @(*) begin
     bank_row = {CW_TCM_ROW_W{1'b0}};
     for (access = 0; access < CW_TCM_ACCS; access = access + 1) begin
-      bank_row = bank_row | ({CW_TCM_ROW_W{bank_sel[access]}} & bank_rows[access*CW_TCM_ROW_W+:CW_TCM_ROW_W]);
+      bank_row = bank_row |
+          ({CW_TCM_ROW_W{bank_sel[access]}} & bank_rows[access*CW_TCM_ROW_W+:CW_TCM_ROW_W]);
     end
   end
 
   assign bank_en = |bank_sel;
-  assign bank_we = bank_sel[CW_TCM_ACC_INIT] | bank_sel[CW_TCM_ACC_UNWIND] | bank_sel[CW_TCM_ACC_MERGE];
+  assign bank_we = bank_sel[CW_TCM_ACC_INIT] | bank_sel[CW_TCM_ACC_UNWIND] |
+      bank_sel[CW_TCM_ACC_MERGE];
 
   // write data, zero for the initialization sweep
   assign bank_wdata = ({CW_TCM_DATA_W{bank_sel[CW_TCM_ACC_UNWIND]}} & bank_unwind_data)

@@ -176,7 +176,8 @@ module cw_tcm_data #(
     end
   endgenerate
 
-  assign data_operand_s1 = data_amo_kind_s1 ? data_wdata_s1 : data_wdata_s1 << {data_lane_s1, 3'b000};
+  assign data_operand_s1 = data_amo_kind_s1 ? data_wdata_s1 :
+      data_wdata_s1 << {data_lane_s1, 3'b000};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

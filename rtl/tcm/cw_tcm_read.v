@@ -51,7 +51,8 @@ module cw_tcm_read #(
   );
 
   // a merge write to this word in this cycle replaces the stale read
-  assign rd_forward = merge_valid[rd_bank] & (merge_row[rd_bank*CW_TCM_ROW_W+:CW_TCM_ROW_W] == rd_row);
+  assign rd_forward = merge_valid[rd_bank] &
+      (merge_row[rd_bank*CW_TCM_ROW_W+:CW_TCM_ROW_W] == rd_row);
 
   assign rd_data = rd_forward ? merge_data[rd_bank*CW_TCM_DATA_W+:CW_TCM_DATA_W] : rd_corrected;
   assign rd_single = rd_dec_single & ~rd_forward;

@@ -147,11 +147,11 @@ module cw_tcm_win #(
     end
   endgenerate
 
-  assign win_merged_s1 = (win_old_s1 & ~win_bit_mask_s1) | ({win_wdata_s1, win_wdata_s1} & win_bit_mask_s1);
+  assign win_merged_s1 = (win_old_s1 & ~win_bit_mask_s1) |
+      ({win_wdata_s1, win_wdata_s1} & win_bit_mask_s1);
 
-  // A write over an uncorrectable word goes ahead only when it covers its
-  // whole half, so that the host can repair an injected double error. The
-  // response still carries the error.
+  // a write over an uncorrectable word goes ahead only when it covers its whole half, so that
+  // the host can repair an injected double error, and the response still carries the error
   assign win_perform_s1 = win_write_s1 & (~win_double_s1 | (&win_strb_s1));
 
   // injected errors land in the low bits of the written half
