@@ -273,9 +273,9 @@ module cw_lockstep_pair (
 
   wire check_rst_n;
 
-  // After a change of MODE.SPLIT in boot hold the checker keeps core 1's
-  // state for a few cycles, so the comparators see the main outputs on both
-  // sides until it has followed the skewed inputs again.
+  // after a change of MODE.SPLIT in boot hold the checker keeps the state of core 1 for a few
+  // cycles, so the comparators see the main outputs on both sides until it has followed the
+  // skewed inputs again
   localparam CMP_SPLIT_HOLD = 4;
 
   // core 1 in split mode: hart id 1 and the debug entry in its own half of the itcm
@@ -329,7 +329,7 @@ module cw_lockstep_pair (
   wire [CW_XLEN-1:0] main_ret_rd_data;
   wire [CW_XLEN-1:0] main_ret_trap_tval;
   wire [CW_XLEN-1:0] main_sig_value;
-  wire [1:0] main_stat_priv;
+  wire [CW_PRIV_W-1:0] main_stat_priv;
   wire main_stat_debug_mode;
   wire [CW_XLEN-1:0] main_tap_fold;
 
@@ -405,7 +405,7 @@ module cw_lockstep_pair (
   wire [CW_CAUSE_W-1:0] check_ret_trap_cause;
   wire [CW_XLEN-1:0] check_ret_trap_tval;
   wire [CW_XLEN-1:0] check_sig_value;
-  wire [1:0] check_stat_priv;
+  wire [CW_PRIV_W-1:0] check_stat_priv;
   wire check_stat_debug_mode;
   wire check_stat_wfi;
   wire check_stat_idle;
@@ -678,7 +678,7 @@ module cw_lockstep_pair (
 
   assign restore_uncorr_check = check_restore_valid & check_restore_double;
 
-  // the checker's requests are never served; its outputs reach the comparator only
+  // the checker's requests are never served, and its outputs reach only the comparator
   cw_core u_check (
       .clk               (clk),
       .rst_n             (check_rst_n),
@@ -865,7 +865,8 @@ module cw_lockstep_pair (
     check_ret_trap_tval
   };
   assign cmp_check_sig = cmp_split ? cmp_main_sig : check_sig_value;
-  assign cmp_check_ckpt = cmp_split ? cmp_main_ckpt : {check_ckpt_hold, check_ckpt_tap_valid, check_tap_fold};
+  assign cmp_check_ckpt = cmp_split ? cmp_main_ckpt :
+      {check_ckpt_hold, check_ckpt_tap_valid, check_tap_fold};
   assign cmp_check_status = cmp_split ? cmp_main_status : {
     check_stat_priv, check_stat_debug_mode, check_stat_wfi, check_stat_idle
   };
@@ -964,7 +965,7 @@ module cw_lockstep_pair (
         end
       end
 
-      // own inputs, in the order of the checker copy; core 1 has no recovery
+      // own inputs in the order of the checker copy, without recovery
       assign core1_in_bus = {
         cfg_boot_addr1,
         cfg_debug_addr | CORE1_HALF,

@@ -208,7 +208,7 @@ module cw_cmp (
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_STATUS])
       );
 
-      // rail of this comparator, cleared while the mask is high; B keeps the inverted
+      // rail of this comparator, cleared while the mask is high. B keeps the inverted
       // value in its flop, so a fault common to both flops shows as an invalid pair
       assign cmp_rail_d = cmp_armed_lane_q & ~cmp_mask & (|cmp_lane_q[side*LANES+:LANES]);
 
@@ -230,7 +230,8 @@ module cw_cmp (
   assign cmp_armed = cmp_armed_side[0];
 
   // in a self-test step the alarm comes from the comparator not under test
-  assign cmp_alarm = cmp_window_a ? ~cmp_rail_b_n : cmp_window_b ? cmp_rail_a : (cmp_rail_a | ~cmp_rail_b_n);
+  assign cmp_alarm = cmp_window_a ? ~cmp_rail_b_n :
+      (cmp_window_b ? cmp_rail_a : (cmp_rail_a | ~cmp_rail_b_n));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -159,8 +159,8 @@ module cw_cmp_selftest (
   assign st_other_fired = (st_side_q == SIDE_A) ? ~st_rail_b_n : st_rail_a;
   assign st_step_pass = st_lane_ok_q & st_rail_fired;
 
-  // a masked rail or a real mismatch in the same compare voids the step, which is
-  // then issued again; a real difference on the flipped bit would cancel the flip
+  // a masked rail or a real mismatch in the same compare voids the step, which is then issued
+  // again, because a real difference on the flipped bit would cancel the flip
   assign st_step_done = st_step2_q & st_enable2_q & ~st_other_fired;
   assign st_last_step = (st_side_q == SIDE_B) && (st_lane_q == LAST_LANE);
 
@@ -259,7 +259,8 @@ module cw_cmp_selftest (
   assign st_status[STATUS_FAIL_SIDE] = st_fail_side_q;
   assign st_status[STATUS_NEXT_SIDE-1:STATUS_NEXT_LANE_LSB] = st_lane_q;
   assign st_status[STATUS_NEXT_SIDE] = st_side_q;
-  assign st_status[STATUS_PASS_LSB-1:STATUS_NEXT_SIDE+1] = {(STATUS_PASS_LSB - STATUS_NEXT_SIDE - 1) {1'b0}};
+  assign st_status[STATUS_PASS_LSB-1:STATUS_NEXT_SIDE+1] =
+      {(STATUS_PASS_LSB - STATUS_NEXT_SIDE - 1) {1'b0}};
   assign st_status[STATUS_W-1:STATUS_PASS_LSB] = st_pass_count_q;
 
 endmodule

@@ -15,7 +15,7 @@ module cw_tap_fold (
   integer word;
   reg [CW_XLEN-1:0] fold_word;
 
-  // each word is rotated left by its index before the XOR, so the same bit of
+  // each word is rotated left by its index before the xor, so the same bit of
   // two neighbouring words lands on two different fold bits and cannot cancel
   always @(*) begin
     fold_value = {CW_XLEN{1'b0}};
