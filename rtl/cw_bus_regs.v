@@ -159,13 +159,13 @@ module cw_bus_regs (
   // axi4 master, write address
   output wire [CW_AXI_ID_W-1:0] axi_awid;
   output wire [CW_ADDR_W-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
+  output wire [CW_AXI_LEN_W-1:0] axi_awlen;
+  output wire [CW_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [CW_AXI_BURST_W-1:0] axi_awburst;
   output wire axi_awlock;
-  output wire [3:0] axi_awcache;
-  output wire [2:0] axi_awprot;
-  output wire [3:0] axi_awqos;
+  output wire [CW_AXI_CACHE_W-1:0] axi_awcache;
+  output wire [CW_AXI_PROT_W-1:0] axi_awprot;
+  output wire [CW_AXI_QOS_W-1:0] axi_awqos;
   output wire axi_awvalid;
   input wire axi_awready;
 
@@ -178,27 +178,27 @@ module cw_bus_regs (
 
   // axi4 master, write response
   input wire [CW_AXI_ID_W-1:0] axi_bid;
-  input wire [1:0] axi_bresp;
+  input wire [CW_AXI_RESP_W-1:0] axi_bresp;
   input wire axi_bvalid;
   output wire axi_bready;
 
   // axi4 master, read address
   output wire [CW_AXI_ID_W-1:0] axi_arid;
   output wire [CW_ADDR_W-1:0] axi_araddr;
-  output wire [7:0] axi_arlen;
-  output wire [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
+  output wire [CW_AXI_LEN_W-1:0] axi_arlen;
+  output wire [CW_AXI_SIZE_W-1:0] axi_arsize;
+  output wire [CW_AXI_BURST_W-1:0] axi_arburst;
   output wire axi_arlock;
-  output wire [3:0] axi_arcache;
-  output wire [2:0] axi_arprot;
-  output wire [3:0] axi_arqos;
+  output wire [CW_AXI_CACHE_W-1:0] axi_arcache;
+  output wire [CW_AXI_PROT_W-1:0] axi_arprot;
+  output wire [CW_AXI_QOS_W-1:0] axi_arqos;
   output wire axi_arvalid;
   input wire axi_arready;
 
   // axi4 master, read data
   input wire [CW_AXI_ID_W-1:0] axi_rid;
   input wire [CW_AXI_DATA_W-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
+  input wire [CW_AXI_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
   input wire axi_rvalid;
   output wire axi_rready;
@@ -209,8 +209,8 @@ module cw_bus_regs (
   input wire apb_pwrite;
   input wire [CW_APB_ADDR_W-1:0] apb_paddr;
   input wire [CW_APB_DATA_W-1:0] apb_pwdata;
-  input wire [3:0] apb_pstrb;
-  input wire [2:0] apb_pprot;
+  input wire [CW_APB_STRB_W-1:0] apb_pstrb;
+  input wire [CW_APB_PROT_W-1:0] apb_pprot;
   output wire apb_pready;
   output wire [CW_APB_DATA_W-1:0] apb_prdata;
   output wire apb_pslverr;
@@ -476,8 +476,8 @@ module cw_bus_regs (
       .gate_timeout_addr   (gate_timeout_addr)
   );
 
-  // Core 1 has its own gate in split mode. It never waits for a compare and
-  // is never recorded, so its checkpoint hook answers at once.
+  // core 1 has its own gate in split mode, which never waits for a compare and is never
+  // recorded, so its checkpoint hook answers at once
   generate
     if (CW_HAS_SPLIT != 0) begin : g_gate1
       wire gate1_ckpt_req;
@@ -779,8 +779,8 @@ module cw_bus_regs (
       .cfg_ecc_inject      (cfg_ecc_inject)
   );
 
-  // fault sources; the watchdog, the interrupted rollback, the reaction timer and the software
-  // request come from the power-on domain
+  // fault sources, where the watchdog, the interrupted rollback, the reaction timer and the
+  // software request come from the power-on domain
   assign flt_src_func[CW_FAULT_TCM_CORR] = src_tcm_corr;
   assign flt_src_func[CW_FAULT_LOG_CORR] = src_log_corr;
   assign flt_src_func[CW_FAULT_ALARM] = src_alarm;
@@ -808,7 +808,8 @@ module cw_bus_regs (
       ({{(CW_FAULT_SRC_W - 1) {1'b0}}, src_rb_interrupted} << CW_FAULT_RB_INTERRUPTED);
 
   // a time-out of core 0 is recorded before one of core 1 in the same cycle
-  assign flt_src_bus_addr = gate_timeout ? gate_timeout_addr : (gate1_timeout ? gate1_timeout_addr : mst_fault_addr);
+  assign flt_src_bus_addr = gate_timeout ? gate_timeout_addr :
+      (gate1_timeout ? gate1_timeout_addr : mst_fault_addr);
 
   cw_fault u_fault (
       .clk               (clk),

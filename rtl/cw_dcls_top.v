@@ -76,13 +76,13 @@ module cw_dcls_top (
   // axi4 master, write address
   output wire [CW_AXI_ID_W-1:0] axi_awid;
   output wire [CW_ADDR_W-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
+  output wire [CW_AXI_LEN_W-1:0] axi_awlen;
+  output wire [CW_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [CW_AXI_BURST_W-1:0] axi_awburst;
   output wire axi_awlock;
-  output wire [3:0] axi_awcache;
-  output wire [2:0] axi_awprot;
-  output wire [3:0] axi_awqos;
+  output wire [CW_AXI_CACHE_W-1:0] axi_awcache;
+  output wire [CW_AXI_PROT_W-1:0] axi_awprot;
+  output wire [CW_AXI_QOS_W-1:0] axi_awqos;
   output wire axi_awvalid;
   input wire axi_awready;
 
@@ -95,27 +95,27 @@ module cw_dcls_top (
 
   // axi4 master, write response
   input wire [CW_AXI_ID_W-1:0] axi_bid;
-  input wire [1:0] axi_bresp;
+  input wire [CW_AXI_RESP_W-1:0] axi_bresp;
   input wire axi_bvalid;
   output wire axi_bready;
 
   // axi4 master, read address
   output wire [CW_AXI_ID_W-1:0] axi_arid;
   output wire [CW_ADDR_W-1:0] axi_araddr;
-  output wire [7:0] axi_arlen;
-  output wire [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
+  output wire [CW_AXI_LEN_W-1:0] axi_arlen;
+  output wire [CW_AXI_SIZE_W-1:0] axi_arsize;
+  output wire [CW_AXI_BURST_W-1:0] axi_arburst;
   output wire axi_arlock;
-  output wire [3:0] axi_arcache;
-  output wire [2:0] axi_arprot;
-  output wire [3:0] axi_arqos;
+  output wire [CW_AXI_CACHE_W-1:0] axi_arcache;
+  output wire [CW_AXI_PROT_W-1:0] axi_arprot;
+  output wire [CW_AXI_QOS_W-1:0] axi_arqos;
   output wire axi_arvalid;
   input wire axi_arready;
 
   // axi4 master, read data
   input wire [CW_AXI_ID_W-1:0] axi_rid;
   input wire [CW_AXI_DATA_W-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
+  input wire [CW_AXI_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
   input wire axi_rvalid;
   output wire axi_rready;
@@ -126,17 +126,17 @@ module cw_dcls_top (
   input wire apb_pwrite;
   input wire [CW_APB_ADDR_W-1:0] apb_paddr;
   input wire [CW_APB_DATA_W-1:0] apb_pwdata;
-  input wire [3:0] apb_pstrb;
-  input wire [2:0] apb_pprot;
+  input wire [CW_APB_STRB_W-1:0] apb_pstrb;
+  input wire [CW_APB_PROT_W-1:0] apb_pprot;
   output wire apb_pready;
   output wire [CW_APB_DATA_W-1:0] apb_prdata;
   output wire apb_pslverr;
 
   // per-hart interrupts and debug request, hart 1 used in split mode
-  input wire [1:0] irq_ext;
-  input wire [1:0] irq_timer;
-  input wire [1:0] irq_soft;
-  input wire [1:0] debug_req;
+  input wire [CW_HARTS-1:0] irq_ext;
+  input wire [CW_HARTS-1:0] irq_timer;
+  input wire [CW_HARTS-1:0] irq_soft;
+  input wire [CW_HARTS-1:0] debug_req;
   input wire [CW_XLEN-1:0] mtime;
 
   // safety outputs
@@ -481,9 +481,9 @@ module cw_dcls_top (
 
   assign core_parked = gate_dev_parked | (main_dmem_req_valid & ~main_dmem_req_ready);
 
-  // the alarm drop lasts while the rollback holds the cores. a device access that reaches the
-  // gate after the alarm cycle could never be compared, because the comparators stay masked
-  // until the resume, so it must be dropped and parked for the flush instead of left waiting.
+  // keep the alarm drop while the rollback holds the cores, because a device access that reaches
+  // the gate after the alarm cycle cannot be compared until the resume unmasks the comparators,
+  // and it must be dropped and parked for the flush instead of left waiting
   assign gate_drop_alarm = gate_cmp_alarm | rb_halt;
 
   // both tcms and their routing
@@ -552,8 +552,8 @@ module cw_dcls_top (
       .err_addr             (tcm_err_addr)
   );
 
-  // recovery subsystem; without it an alarm is fatal and the gate's checkpoint hook is answered
-  // as the compare of the request passes
+  // recovery subsystem, without which an alarm is fatal and the checkpoint hook of the gate is
+  // answered as the compare of its request passes
   generate
     if (CW_HAS_ROLLBACK != 0) begin : g_recovery
       cw_recovery u_recovery (

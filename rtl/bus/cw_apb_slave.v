@@ -42,7 +42,7 @@ module cw_apb_slave (
   `include "cw_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam STRB_W = 4;
+  localparam STRB_W = CW_APB_STRB_W;
   localparam INJECT_W = 2;
   localparam WIN_ADDR_LSB = 2;
 
@@ -66,7 +66,7 @@ module cw_apb_slave (
   input wire [STRB_W-1:0] apb_pstrb;
   /* verilator lint_off UNUSEDSIGNAL */
   // protection attributes are not checked, the island has no secure or privileged split on apb
-  input wire [2:0] apb_pprot;
+  input wire [CW_APB_PROT_W-1:0] apb_pprot;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg apb_pready;
   output reg [CW_APB_DATA_W-1:0] apb_prdata;
@@ -113,7 +113,8 @@ module cw_apb_slave (
   // decode in the setup cycle
   assign apb_setup = apb_psel && !apb_penable && (apb_state_q == ST_IDLE);
   assign apb_done = apb_psel && apb_penable && apb_pready;
-  assign apb_in_window = (apb_paddr[CW_APB_ADDR_W-1:CW_TCM_OFFSET_W+1] == {(CW_APB_ADDR_W - CW_TCM_OFFSET_W - 1) {1'b0}});
+  assign apb_in_window = (apb_paddr[CW_APB_ADDR_W-1:CW_TCM_OFFSET_W+1] ==
+      {(CW_APB_ADDR_W - CW_TCM_OFFSET_W - 1) {1'b0}});
   assign apb_in_regs = (apb_paddr[CW_APB_ADDR_W-1:CW_REG_OFFSET_W] ==
       CW_APB_REGS_BASE[CW_APB_ADDR_W-1:CW_REG_OFFSET_W]);
 
@@ -159,7 +160,8 @@ module cw_apb_slave (
             end else begin
               apb_state_q <= ST_DONE;
               apb_pready <= 1'b1;
-              apb_prdata  <= (apb_in_regs && !apb_pwrite && !apb_reg_err) ? apb_reg_rdata : {CW_APB_DATA_W{1'b0}};
+              apb_prdata <= (apb_in_regs && !apb_pwrite && !apb_reg_err) ? apb_reg_rdata :
+                  {CW_APB_DATA_W{1'b0}};
               apb_pslverr <= apb_in_regs ? apb_reg_err : 1'b1;
             end
           end else if (apb_psel && apb_penable) begin
@@ -187,7 +189,8 @@ module cw_apb_slave (
           if (!rst_n || win_rsp_valid) begin
             apb_state_q <= ST_DONE;
             apb_pready <= 1'b1;
-            apb_prdata  <= (rst_n && !win_rsp_err && !win_req_write) ? win_rsp_rdata : {CW_APB_DATA_W{1'b0}};
+            apb_prdata <= (rst_n && !win_rsp_err && !win_req_write) ? win_rsp_rdata :
+                {CW_APB_DATA_W{1'b0}};
             apb_pslverr <= !rst_n || win_rsp_err;
           end
         end

@@ -69,7 +69,7 @@ module cw_axi_master (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PORTS = 2;
-  localparam [1:0] BURST_INCR = 2'b01;
+  localparam [CW_AXI_BURST_W-1:0] BURST_INCR = 2'b01;
 
   input wire clk;
   input wire rst_n;
@@ -106,13 +106,13 @@ module cw_axi_master (
   // write address
   output reg [CW_AXI_ID_W-1:0] axi_awid;
   output reg [CW_ADDR_W-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output reg [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
+  output wire [CW_AXI_LEN_W-1:0] axi_awlen;
+  output reg [CW_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [CW_AXI_BURST_W-1:0] axi_awburst;
   output wire axi_awlock;
-  output wire [3:0] axi_awcache;
-  output reg [2:0] axi_awprot;
-  output wire [3:0] axi_awqos;
+  output wire [CW_AXI_CACHE_W-1:0] axi_awcache;
+  output reg [CW_AXI_PROT_W-1:0] axi_awprot;
+  output wire [CW_AXI_QOS_W-1:0] axi_awqos;
   output reg axi_awvalid;
   input wire axi_awready;
 
@@ -127,7 +127,7 @@ module cw_axi_master (
   input wire [CW_AXI_ID_W-1:0] axi_bid;
   /* verilator lint_off UNUSEDSIGNAL */
   // bit 0 only separates okay from exokay and slverr from decerr, which are treated alike
-  input wire [1:0] axi_bresp;
+  input wire [CW_AXI_RESP_W-1:0] axi_bresp;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire axi_bvalid;
   output wire axi_bready;
@@ -135,13 +135,13 @@ module cw_axi_master (
   // read address
   output reg [CW_AXI_ID_W-1:0] axi_arid;
   output reg [CW_ADDR_W-1:0] axi_araddr;
-  output wire [7:0] axi_arlen;
-  output reg [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
+  output wire [CW_AXI_LEN_W-1:0] axi_arlen;
+  output reg [CW_AXI_SIZE_W-1:0] axi_arsize;
+  output wire [CW_AXI_BURST_W-1:0] axi_arburst;
   output wire axi_arlock;
-  output wire [3:0] axi_arcache;
-  output reg [2:0] axi_arprot;
-  output wire [3:0] axi_arqos;
+  output wire [CW_AXI_CACHE_W-1:0] axi_arcache;
+  output reg [CW_AXI_PROT_W-1:0] axi_arprot;
+  output wire [CW_AXI_QOS_W-1:0] axi_arqos;
   output reg axi_arvalid;
   input wire axi_arready;
 
@@ -150,7 +150,7 @@ module cw_axi_master (
   input wire [CW_AXI_DATA_W-1:0] axi_rdata;
   /* verilator lint_off UNUSEDSIGNAL */
   // every transaction is a single beat, so rlast adds nothing, and rresp bit 0 is ignored as for b
-  input wire [1:0] axi_rresp;
+  input wire [CW_AXI_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire axi_rvalid;
@@ -189,22 +189,24 @@ module cw_axi_master (
   wire r_fire;
   wire b_port;
   wire r_port;
+  wire b_error;
+  wire r_error;
 
   // constant fields
-  assign axi_awlen = 8'd0;
+  assign axi_awlen = {CW_AXI_LEN_W{1'b0}};
   assign axi_awburst = BURST_INCR;
   assign axi_awlock = 1'b0;
-  assign axi_awcache = 4'd0;
-  assign axi_awqos = 4'd0;
+  assign axi_awcache = {CW_AXI_CACHE_W{1'b0}};
+  assign axi_awqos = {CW_AXI_QOS_W{1'b0}};
   assign axi_wlast = 1'b1;
-  assign axi_arlen = 8'd0;
+  assign axi_arlen = {CW_AXI_LEN_W{1'b0}};
   assign axi_arburst = BURST_INCR;
   assign axi_arlock = 1'b0;
-  assign axi_arcache = 4'd0;
-  assign axi_arqos = 4'd0;
+  assign axi_arcache = {CW_AXI_CACHE_W{1'b0}};
+  assign axi_arqos = {CW_AXI_QOS_W{1'b0}};
 
-  // round robin between the gates, per address channel; a channel's grant flips after every
-  // cycle in which both gates want it, and port 0 wins the first such cycle after reset
+  // round robin per address channel, flipped after every cycle in which both gates want the
+  // channel, with port 0 winning the first such cycle after reset
   assign port_valid = (CW_HAS_SPLIT != 0) ? {mst1_req_valid, mst0_req_valid} :
       {1'b0, mst0_req_valid};
   assign port_write = {mst1_req_write, mst0_req_write};
@@ -260,8 +262,8 @@ module cw_axi_master (
       axi_arvalid <= 1'b0;
       axi_arid <= CW_AXI_ID_CORE0;
       axi_araddr <= {CW_ADDR_W{1'b0}};
-      axi_arsize <= 3'd0;
-      axi_arprot <= 3'd0;
+      axi_arsize <= {CW_AXI_SIZE_W{1'b0}};
+      axi_arprot <= {CW_AXI_PROT_W{1'b0}};
     end else begin
       if (axi_arvalid && axi_arready) begin
         axi_arvalid <= 1'b0;
@@ -282,8 +284,8 @@ module cw_axi_master (
       axi_awvalid <= 1'b0;
       axi_awid <= CW_AXI_ID_CORE0;
       axi_awaddr <= {CW_ADDR_W{1'b0}};
-      axi_awsize <= 3'd0;
-      axi_awprot <= 3'd0;
+      axi_awsize <= {CW_AXI_SIZE_W{1'b0}};
+      axi_awprot <= {CW_AXI_PROT_W{1'b0}};
       axi_wvalid <= 1'b0;
       axi_wdata <= {CW_AXI_DATA_W{1'b0}};
       axi_wstrb <= {CW_STRB_W{1'b0}};
@@ -314,6 +316,8 @@ module cw_axi_master (
   assign axi_rready = |r_open;
   assign b_fire = axi_bvalid && axi_bready;
   assign r_fire = axi_rvalid && axi_rready;
+  assign b_error = axi_bresp[CW_AXI_RESP_ERR_BIT];
+  assign r_error = axi_rresp[CW_AXI_RESP_ERR_BIT];
 
   // the id decides only while both cores wait on one channel, which needs split mode, so
   // lockstep responses reach port 0 whatever id the interconnect returns
@@ -359,30 +363,30 @@ module cw_axi_master (
       if (b_fire && !b_port && slot_busy_q[0] && slot_write_q[0]) begin
         slot_busy_q[0] <= 1'b0;
         mst0_rsp_valid <= 1'b1;
-        mst0_rsp_err   <= axi_bresp[1];
+        mst0_rsp_err   <= b_error;
       end
       if (r_fire && !r_port && slot_busy_q[0] && !slot_write_q[0]) begin
         slot_busy_q[0] <= 1'b0;
         mst0_rsp_valid <= 1'b1;
         mst0_rsp_rdata <= axi_rdata;
-        mst0_rsp_err   <= axi_rresp[1];
+        mst0_rsp_err   <= r_error;
       end
       if (b_fire && b_port && slot_busy_q[1] && slot_write_q[1]) begin
         slot_busy_q[1] <= 1'b0;
         mst1_rsp_valid <= 1'b1;
-        mst1_rsp_err   <= axi_bresp[1];
+        mst1_rsp_err   <= b_error;
       end
       if (r_fire && r_port && slot_busy_q[1] && !slot_write_q[1]) begin
         slot_busy_q[1] <= 1'b0;
         mst1_rsp_valid <= 1'b1;
         mst1_rsp_rdata <= axi_rdata;
-        mst1_rsp_err   <= axi_rresp[1];
+        mst1_rsp_err   <= r_error;
       end
 
       // slverr and decerr, port 0 first when both fail together
-      if ((b_fire && axi_bresp[1]) || (r_fire && axi_rresp[1])) begin
+      if ((b_fire && b_error) || (r_fire && r_error)) begin
         mst_fault_err <= 1'b1;
-        if ((b_fire && axi_bresp[1] && !b_port) || (r_fire && axi_rresp[1] && !r_port)) begin
+        if ((b_fire && b_error && !b_port) || (r_fire && r_error && !r_port)) begin
           mst_fault_addr <= slot_addr_q[0];
         end else begin
           mst_fault_addr <= slot_addr_q[1];

@@ -92,9 +92,12 @@ module cw_fault (
   // constants never runs in an event-driven simulator
   generate
     for (source = 0; source < CW_FAULT_SRC_W; source = source + 1) begin : g_class
-      assign class_corrected[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_CORRECTED);
-      assign class_recovered[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_RECOVERED);
-      assign class_fatal[source] = (CW_FAULT_CLASS_MAP[2*source+:2] == CW_CLASS_FATAL);
+      wire [CW_FAULT_CLASS_W-1:0] source_class;
+
+      assign source_class = CW_FAULT_CLASS_MAP[CW_FAULT_CLASS_W*source+:CW_FAULT_CLASS_W];
+      assign class_corrected[source] = (source_class == CW_CLASS_CORRECTED);
+      assign class_recovered[source] = (source_class == CW_CLASS_RECOVERED);
+      assign class_fatal[source] = (source_class == CW_CLASS_FATAL);
     end
   endgenerate
 
@@ -102,7 +105,8 @@ module cw_fault (
   assign src_escalated = src_fault[CW_FAULT_RB_WINDOW] || src_fault[CW_FAULT_RB_LIMIT] ||
       src_fault[CW_FAULT_RB_MISMATCH];
 
-  assign src_all = src_fault | ({{(CW_FAULT_SRC_W - 1) {1'b0}}, react_expire_q} << CW_FAULT_REACTION) |
+  assign src_all = src_fault |
+      ({{(CW_FAULT_SRC_W - 1) {1'b0}}, react_expire_q} << CW_FAULT_REACTION) |
       ({{(CW_FAULT_SRC_W - 1) {1'b0}}, flt_safe_req} << CW_FAULT_SAFE_REQ) |
       ({{(CW_FAULT_SRC_W - 1) {1'b0}}, src_escalated} << CW_FAULT_ESCALATED);
 

@@ -197,7 +197,8 @@ module cw_regs (
   assign reg1_req_ready = core1_grant;
 
   assign acc_valid = apb_reg_valid || core0_grant || core1_grant;
-  assign acc_write = apb_reg_valid ? apb_reg_write : (core1_grant ? reg1_req_write : reg0_req_write);
+  assign acc_write = apb_reg_valid ? apb_reg_write :
+      (core1_grant ? reg1_req_write : reg0_req_write);
   assign acc_addr = apb_reg_valid ? apb_reg_addr : (core1_grant ? reg1_req_addr : reg0_req_addr);
   assign acc_wdata = apb_reg_valid ? apb_reg_wdata :
       (core1_grant ? reg1_req_wdata : reg0_req_wdata);
@@ -442,7 +443,8 @@ module cw_regs (
       // lock keys must be the two writes in a row, any other write disarms
       if (acc_valid && acc_write) begin
         lock_armed_q <= (acc_addr == CW_REG_LOCK) && (acc_wdata == CW_LOCK_KEY1) && !acc_err;
-        if ((acc_addr == CW_REG_LOCK) && (acc_wdata == CW_LOCK_KEY2) && lock_armed_q && !acc_err) begin
+        if ((acc_addr == CW_REG_LOCK) && (acc_wdata == CW_LOCK_KEY2) && lock_armed_q &&
+            !acc_err) begin
           cfg_locked <= 1'b1;
         end
       end
