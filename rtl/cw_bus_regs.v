@@ -142,11 +142,6 @@ module cw_bus_regs (
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REG_DATA_W = 32;
-  localparam STRB_W = 4;
-  localparam INJECT_W = 2;
-  localparam IRQ_EN_W = 2;
-
   input wire clk;
   input wire por_rst_n;
   // the apb slave and the register block also read the functional reset as a level,
@@ -270,8 +265,8 @@ module cw_bus_regs (
   output wire win_req_tcm;
   output wire [CW_TCM_WIN_ADDR_W-1:0] win_req_addr;
   output wire [CW_APB_DATA_W-1:0] win_req_wdata;
-  output wire [STRB_W-1:0] win_req_strb;
-  output wire [INJECT_W-1:0] win_req_inject;
+  output wire [CW_APB_STRB_W-1:0] win_req_strb;
+  output wire [CW_INJECT_W-1:0] win_req_inject;
   input wire win_rsp_valid;
   input wire [CW_APB_DATA_W-1:0] win_rsp_rdata;
   input wire win_rsp_err;
@@ -283,9 +278,9 @@ module cw_bus_regs (
   input wire stat_ckpt_valid;
   input wire stat_ckpt_hold;
   input wire stat_recovery_valid;
-  input wire [REG_DATA_W-1:0] stat_recovery_cycles;
+  input wire [CW_REG_DATA_W-1:0] stat_recovery_cycles;
   input wire stat_selftest_busy;
-  input wire [REG_DATA_W-1:0] stat_selftest_status;
+  input wire [CW_REG_DATA_W-1:0] stat_selftest_status;
 
   // configuration
   output wire cfg_run;
@@ -294,9 +289,9 @@ module cw_bus_regs (
   output wire [CW_ADDR_W-1:0] cfg_boot_addr;
   output wire [CW_ADDR_W-1:0] cfg_boot_addr1;
   output wire [CW_ADDR_W-1:0] cfg_debug_addr;
-  output wire [REG_DATA_W-1:0] cfg_ckpt_interval;
-  output wire [REG_DATA_W-1:0] cfg_scrub_interval;
-  output wire [REG_DATA_W-1:0] cfg_selftest_period;
+  output wire [CW_REG_DATA_W-1:0] cfg_ckpt_interval;
+  output wire [CW_REG_DATA_W-1:0] cfg_scrub_interval;
+  output wire [CW_REG_DATA_W-1:0] cfg_selftest_period;
 
   // fault sources, functional domain except the interrupted rollback
   input wire src_tcm_corr;
@@ -327,9 +322,9 @@ module cw_bus_regs (
   wire gate_reg_req_ready;
   wire [CW_REG_OFFSET_W-1:0] gate_reg_req_addr;
   wire gate_reg_req_write;
-  wire [REG_DATA_W-1:0] gate_reg_req_wdata;
+  wire [CW_REG_DATA_W-1:0] gate_reg_req_wdata;
   wire gate_reg_rsp_valid;
-  wire [REG_DATA_W-1:0] gate_reg_rsp_rdata;
+  wire [CW_REG_DATA_W-1:0] gate_reg_rsp_rdata;
   wire gate_reg_rsp_err;
   wire gate_mst_req_valid;
   wire gate_mst_req_ready;
@@ -349,9 +344,9 @@ module cw_bus_regs (
   wire gate1_reg_req_ready;
   wire [CW_REG_OFFSET_W-1:0] gate1_reg_req_addr;
   wire gate1_reg_req_write;
-  wire [REG_DATA_W-1:0] gate1_reg_req_wdata;
+  wire [CW_REG_DATA_W-1:0] gate1_reg_req_wdata;
   wire gate1_reg_rsp_valid;
-  wire [REG_DATA_W-1:0] gate1_reg_rsp_rdata;
+  wire [CW_REG_DATA_W-1:0] gate1_reg_rsp_rdata;
   wire gate1_reg_rsp_err;
   wire gate1_mst_req_valid;
   wire gate1_mst_req_ready;
@@ -375,21 +370,21 @@ module cw_bus_regs (
   wire apb_reg_write;
   wire [CW_REG_OFFSET_W-1:0] apb_reg_addr;
   wire [CW_APB_DATA_W-1:0] apb_reg_wdata;
-  wire [STRB_W-1:0] apb_reg_strb;
+  wire [CW_APB_STRB_W-1:0] apb_reg_strb;
   wire [CW_APB_DATA_W-1:0] apb_reg_rdata;
   wire apb_reg_err;
   wire win_inject_clear;
 
   // register block
   wire cfg_locked;
-  wire [REG_DATA_W-1:0] cfg_bus_timeout;
+  wire [CW_REG_DATA_W-1:0] cfg_bus_timeout;
   wire cfg_wdg_en;
-  wire [REG_DATA_W-1:0] cfg_wdg_min;
-  wire [REG_DATA_W-1:0] cfg_wdg_max;
-  wire [REG_DATA_W-1:0] cfg_react_timeout;
-  wire [REG_DATA_W-1:0] cfg_errpin_period;
-  wire [IRQ_EN_W-1:0] cfg_irq_en;
-  wire [INJECT_W-1:0] cfg_ecc_inject;
+  wire [CW_REG_DATA_W-1:0] cfg_wdg_min;
+  wire [CW_REG_DATA_W-1:0] cfg_wdg_max;
+  wire [CW_REG_DATA_W-1:0] cfg_react_timeout;
+  wire [CW_REG_DATA_W-1:0] cfg_errpin_period;
+  wire [CW_IRQ_EN_W-1:0] cfg_irq_en;
+  wire [CW_INJECT_W-1:0] cfg_ecc_inject;
 
   // fault collection and watchdog
   wire [CW_FAULT_SRC_W-1:0] flt_src;
@@ -397,9 +392,9 @@ module cw_bus_regs (
   wire [CW_ADDR_W-1:0] flt_src_bus_addr;
   wire [CW_FAULT_SRC_W-1:0] flt_status;
   wire [CW_FAULT_SRC_W-1:0] flt_first;
-  wire [REG_DATA_W-1:0] flt_alarm_count;
-  wire [REG_DATA_W-1:0] flt_rollback_count;
-  wire [REG_DATA_W-1:0] flt_corr_count;
+  wire [CW_REG_DATA_W-1:0] flt_alarm_count;
+  wire [CW_REG_DATA_W-1:0] flt_rollback_count;
+  wire [CW_REG_DATA_W-1:0] flt_corr_count;
   wire [CW_ADDR_W-1:0] flt_ecc_addr;
   wire [CW_ADDR_W-1:0] flt_bus_addr;
   wire [CW_FAULT_SRC_W-1:0] flt_clear;
@@ -594,7 +589,7 @@ module cw_bus_regs (
       assign gate1_reg_req_valid = 1'b0;
       assign gate1_reg_req_addr = {CW_REG_OFFSET_W{1'b0}};
       assign gate1_reg_req_write = 1'b0;
-      assign gate1_reg_req_wdata = {REG_DATA_W{1'b0}};
+      assign gate1_reg_req_wdata = {CW_REG_DATA_W{1'b0}};
       assign gate1_mst_req_valid = 1'b0;
       assign gate1_mst_req_addr = {CW_ADDR_W{1'b0}};
       assign gate1_mst_req_size = CW_SIZE_B;

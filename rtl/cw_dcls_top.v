@@ -144,10 +144,6 @@ module cw_dcls_top (
   output wire err_pin;
   output wire safe_state;
 
-  localparam REG_DATA_W = 32;
-  localparam STRB_W = 4;
-  localparam INJECT_W = 2;
-
   // the gate's checkpoint hook answers when the compare of its request is due
   localparam GATE_CKPT_DELAY = CW_ALARM_LATENCY - 1;
 
@@ -246,7 +242,7 @@ module cw_dcls_top (
   wire cmp_pair_fault;
   wire cmp_selftest_fault;
   wire cmp_selftest_busy;
-  wire [REG_DATA_W-1:0] cmp_selftest_status;
+  wire [CW_REG_DATA_W-1:0] cmp_selftest_status;
   reg cmp_alarm_q;
   wire cmp_alarm_event;
 
@@ -269,8 +265,8 @@ module cw_dcls_top (
   wire win_req_tcm;
   wire [CW_TCM_WIN_ADDR_W-1:0] win_req_addr;
   wire [CW_APB_DATA_W-1:0] win_req_wdata;
-  wire [STRB_W-1:0] win_req_strb;
-  wire [INJECT_W-1:0] win_req_inject;
+  wire [CW_APB_STRB_W-1:0] win_req_strb;
+  wire [CW_INJECT_W-1:0] win_req_inject;
   wire win_rsp_valid;
   wire [CW_APB_DATA_W-1:0] win_rsp_rdata;
   wire win_rsp_err;
@@ -302,9 +298,9 @@ module cw_dcls_top (
   wire [CW_ADDR_W-1:0] cfg_boot_addr1;
   wire [CW_ADDR_W-1:0] cfg_boot_addr;
   wire [CW_ADDR_W-1:0] cfg_debug_addr;
-  wire [REG_DATA_W-1:0] cfg_ckpt_interval;
-  wire [REG_DATA_W-1:0] cfg_scrub_interval;
-  wire [REG_DATA_W-1:0] cfg_selftest_period;
+  wire [CW_REG_DATA_W-1:0] cfg_ckpt_interval;
+  wire [CW_REG_DATA_W-1:0] cfg_scrub_interval;
+  wire [CW_REG_DATA_W-1:0] cfg_selftest_period;
 
   // recovery
   wire rb_halt;
@@ -329,7 +325,7 @@ module cw_dcls_top (
   wire stat_ckpt_valid;
   wire stat_ckpt_hold;
   wire stat_recovery_valid;
-  wire [REG_DATA_W-1:0] stat_recovery_cycles;
+  wire [CW_REG_DATA_W-1:0] stat_recovery_cycles;
   wire flt_log_corr;
   wire flt_log_uncorr;
   wire flt_recovered;
@@ -681,7 +677,7 @@ module cw_dcls_top (
       assign stat_ckpt_valid = 1'b0;
       assign stat_ckpt_hold = 1'b0;
       assign stat_recovery_valid = 1'b0;
-      assign stat_recovery_cycles = {REG_DATA_W{1'b0}};
+      assign stat_recovery_cycles = {CW_REG_DATA_W{1'b0}};
       assign flt_log_corr = 1'b0;
       assign flt_log_uncorr = 1'b0;
       assign flt_recovered = 1'b0;

@@ -116,10 +116,9 @@ module cw_lockstep_pair (
   /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
+  `include "cw_regmap.vh"
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam REG_DATA_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -134,7 +133,7 @@ module cw_lockstep_pair (
   // configuration and control
   input wire [CW_ADDR_W-1:0] cfg_boot_addr;
   input wire [CW_ADDR_W-1:0] cfg_debug_addr;
-  input wire [REG_DATA_W-1:0] cfg_selftest_period;
+  input wire [CW_REG_DATA_W-1:0] cfg_selftest_period;
   input wire ctl_halt;
 
   // rollback controller, checkpoint engine and replay log
@@ -217,7 +216,7 @@ module cw_lockstep_pair (
   output wire cmp_pair_fault;
   output wire cmp_selftest_fault;
   output wire cmp_selftest_busy;
-  output wire [REG_DATA_W-1:0] cmp_selftest_status;
+  output wire [CW_REG_DATA_W-1:0] cmp_selftest_status;
 
   // split mode, the checker core runs as core 1 on its own inputs
   input wire cfg_split;
@@ -284,7 +283,7 @@ module cw_lockstep_pair (
 
   wire [CORE_IN_W-1:0] check_in_used;
   wire cmp_split;
-  wire [REG_DATA_W-1:0] cmp_selftest_period;
+  wire [CW_REG_DATA_W-1:0] cmp_selftest_period;
 
   // registered island inputs
   reg in_irq_ext_q;
@@ -872,7 +871,7 @@ module cw_lockstep_pair (
   };
 
   // no periodic self-test in split mode
-  assign cmp_selftest_period = cfg_split ? {REG_DATA_W{1'b0}} : cfg_selftest_period;
+  assign cmp_selftest_period = cfg_split ? {CW_REG_DATA_W{1'b0}} : cfg_selftest_period;
 
   // comparator, armed after the skew has filled
   cw_cmp #(

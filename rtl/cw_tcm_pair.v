@@ -69,9 +69,6 @@ module cw_tcm_pair (
   `include "cw_tcm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REG_DATA_W = 32;
-  localparam STRB_W = 4;
-  localparam INJECT_W = 2;
   localparam WORD_LSB = 3;
 
   input wire clk;
@@ -136,15 +133,15 @@ module cw_tcm_pair (
   input wire win_req_tcm;
   input wire [CW_TCM_WIN_ADDR_W-1:0] win_req_addr;
   input wire [CW_APB_DATA_W-1:0] win_req_wdata;
-  input wire [STRB_W-1:0] win_req_strb;
-  input wire [INJECT_W-1:0] win_req_inject;
+  input wire [CW_TCM_WIN_STRB_W-1:0] win_req_strb;
+  input wire [CW_TCM_INJECT_W-1:0] win_req_inject;
   output wire win_rsp_valid;
   output wire [CW_APB_DATA_W-1:0] win_rsp_rdata;
   output wire win_rsp_err;
 
   // scrubbers
   input wire scrub_en;
-  input wire [REG_DATA_W-1:0] scrub_interval;
+  input wire [CW_TCM_SCRUB_CNT_W-1:0] scrub_interval;
 
   // ecc reports, with the core-view byte address of the reported word
   output wire err_corr;

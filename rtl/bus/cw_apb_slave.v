@@ -42,8 +42,6 @@ module cw_apb_slave (
   `include "cw_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam STRB_W = CW_APB_STRB_W;
-  localparam INJECT_W = 2;
   localparam WIN_ADDR_LSB = 2;
 
   // transfer states
@@ -63,7 +61,7 @@ module cw_apb_slave (
   input wire apb_pwrite;
   input wire [CW_APB_ADDR_W-1:0] apb_paddr;
   input wire [CW_APB_DATA_W-1:0] apb_pwdata;
-  input wire [STRB_W-1:0] apb_pstrb;
+  input wire [CW_APB_STRB_W-1:0] apb_pstrb;
   /* verilator lint_off UNUSEDSIGNAL */
   // protection attributes are not checked, the island has no secure or privileged split on apb
   input wire [CW_APB_PROT_W-1:0] apb_pprot;
@@ -77,13 +75,13 @@ module cw_apb_slave (
   output wire apb_reg_write;
   output wire [CW_REG_OFFSET_W-1:0] apb_reg_addr;
   output wire [CW_APB_DATA_W-1:0] apb_reg_wdata;
-  output wire [STRB_W-1:0] apb_reg_strb;
+  output wire [CW_APB_STRB_W-1:0] apb_reg_strb;
   input wire [CW_APB_DATA_W-1:0] apb_reg_rdata;
   input wire apb_reg_err;
 
   // window permission and ecc injection
   input wire cfg_run;
-  input wire [INJECT_W-1:0] cfg_ecc_inject;
+  input wire [CW_INJECT_W-1:0] cfg_ecc_inject;
   input wire stat_init_done;
   output wire win_inject_clear;
 
@@ -94,8 +92,8 @@ module cw_apb_slave (
   output reg win_req_tcm;
   output reg [CW_TCM_OFFSET_W-1:WIN_ADDR_LSB] win_req_addr;
   output reg [CW_APB_DATA_W-1:0] win_req_wdata;
-  output reg [STRB_W-1:0] win_req_strb;
-  output reg [INJECT_W-1:0] win_req_inject;
+  output reg [CW_APB_STRB_W-1:0] win_req_strb;
+  output reg [CW_INJECT_W-1:0] win_req_inject;
   input wire win_rsp_valid;
   input wire [CW_APB_DATA_W-1:0] win_rsp_rdata;
   input wire win_rsp_err;
@@ -142,8 +140,8 @@ module cw_apb_slave (
       win_req_tcm <= 1'b0;
       win_req_addr <= {(CW_TCM_OFFSET_W - WIN_ADDR_LSB) {1'b0}};
       win_req_wdata <= {CW_APB_DATA_W{1'b0}};
-      win_req_strb <= {STRB_W{1'b0}};
-      win_req_inject <= {INJECT_W{1'b0}};
+      win_req_strb <= {CW_APB_STRB_W{1'b0}};
+      win_req_inject <= {CW_INJECT_W{1'b0}};
     end else begin
       case (apb_state_q)
         ST_IDLE: begin
@@ -155,8 +153,8 @@ module cw_apb_slave (
               win_req_tcm <= apb_paddr[CW_TCM_OFFSET_W];
               win_req_addr <= apb_paddr[CW_TCM_OFFSET_W-1:WIN_ADDR_LSB];
               win_req_wdata <= apb_pwdata;
-              win_req_strb <= apb_pwrite ? apb_pstrb : {STRB_W{1'b0}};
-              win_req_inject <= apb_pwrite ? cfg_ecc_inject : {INJECT_W{1'b0}};
+              win_req_strb <= apb_pwrite ? apb_pstrb : {CW_APB_STRB_W{1'b0}};
+              win_req_inject <= apb_pwrite ? cfg_ecc_inject : {CW_INJECT_W{1'b0}};
             end else begin
               apb_state_q <= ST_DONE;
               apb_pready <= 1'b1;

@@ -32,9 +32,6 @@ module cw_fault (
   `include "cw_fault.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam DATA_W = 32;
-  localparam IRQ_EN_W = 2;
-
   input wire clk;
   input wire por_n;
 
@@ -45,9 +42,9 @@ module cw_fault (
 
   // configuration and software actions
   input wire cfg_run;
-  input wire [IRQ_EN_W-1:0] cfg_irq_en;
-  input wire [DATA_W-1:0] cfg_react_timeout;
-  input wire [DATA_W-1:0] cfg_errpin_period;
+  input wire [CW_IRQ_EN_W-1:0] cfg_irq_en;
+  input wire [CW_REG_DATA_W-1:0] cfg_react_timeout;
+  input wire [CW_REG_DATA_W-1:0] cfg_errpin_period;
   input wire [CW_FAULT_SRC_W-1:0] flt_clear;
   input wire flt_ack;
   input wire flt_safe_req;
@@ -55,9 +52,9 @@ module cw_fault (
   // status registers
   output reg [CW_FAULT_SRC_W-1:0] flt_status;
   output reg [CW_FAULT_SRC_W-1:0] flt_first;
-  output reg [DATA_W-1:0] flt_alarm_count;
-  output reg [DATA_W-1:0] flt_rollback_count;
-  output reg [DATA_W-1:0] flt_corr_count;
+  output reg [CW_REG_DATA_W-1:0] flt_alarm_count;
+  output reg [CW_REG_DATA_W-1:0] flt_rollback_count;
+  output reg [CW_REG_DATA_W-1:0] flt_corr_count;
   output reg [CW_ADDR_W-1:0] flt_ecc_addr;
   output reg [CW_ADDR_W-1:0] flt_bus_addr;
 
@@ -69,9 +66,9 @@ module cw_fault (
   output reg safe_state;
 
   reg react_active_q;
-  reg [DATA_W-1:0] react_left_q;
+  reg [CW_REG_DATA_W-1:0] react_left_q;
   reg react_expire_q;
-  reg [DATA_W-1:0] errpin_count_q;
+  reg [CW_REG_DATA_W-1:0] errpin_count_q;
 
   wire [CW_FAULT_SRC_W-1:0] class_corrected;
   wire [CW_FAULT_SRC_W-1:0] class_recovered;
@@ -84,7 +81,7 @@ module cw_fault (
   wire src_ecc;
   wire src_bus;
   wire src_corr_count;
-  wire [DATA_W-1:0] errpin_count_next;
+  wire [CW_REG_DATA_W-1:0] errpin_count_next;
 
   genvar source;
 
@@ -127,9 +124,9 @@ module cw_fault (
     if (!por_n) begin
       flt_status <= {CW_FAULT_SRC_W{1'b0}};
       flt_first <= {CW_FAULT_SRC_W{1'b0}};
-      flt_alarm_count <= {DATA_W{1'b0}};
-      flt_rollback_count <= {DATA_W{1'b0}};
-      flt_corr_count <= {DATA_W{1'b0}};
+      flt_alarm_count <= {CW_REG_DATA_W{1'b0}};
+      flt_rollback_count <= {CW_REG_DATA_W{1'b0}};
+      flt_corr_count <= {CW_REG_DATA_W{1'b0}};
       flt_ecc_addr <= {CW_ADDR_W{1'b0}};
       flt_bus_addr <= {CW_ADDR_W{1'b0}};
       fault_irq <= 1'b0;
@@ -169,7 +166,7 @@ module cw_fault (
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       react_active_q <= 1'b0;
-      react_left_q   <= {DATA_W{1'b0}};
+      react_left_q   <= {CW_REG_DATA_W{1'b0}};
       react_expire_q <= 1'b0;
     end else begin
       react_expire_q <= 1'b0;
@@ -179,7 +176,7 @@ module cw_fault (
       end else if (react_active_q) begin
         if (flt_ack) begin
           react_active_q <= 1'b0;
-        end else if (react_left_q <= {{(DATA_W - 1) {1'b0}}, 1'b1}) begin
+        end else if (react_left_q <= {{(CW_REG_DATA_W - 1) {1'b0}}, 1'b1}) begin
           react_active_q <= 1'b0;
           react_expire_q <= 1'b1;
         end else begin
@@ -194,20 +191,20 @@ module cw_fault (
 
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
-      errpin_count_q <= {DATA_W{1'b0}};
+      errpin_count_q <= {CW_REG_DATA_W{1'b0}};
       err_pin <= 1'b0;
     end else if (safe_state) begin
-      errpin_count_q <= {DATA_W{1'b0}};
+      errpin_count_q <= {CW_REG_DATA_W{1'b0}};
       err_pin <= 1'b0;
     end else if (cfg_run) begin
       if (errpin_count_next >= cfg_errpin_period) begin
-        errpin_count_q <= {DATA_W{1'b0}};
+        errpin_count_q <= {CW_REG_DATA_W{1'b0}};
         err_pin <= !err_pin;
       end else begin
         errpin_count_q <= errpin_count_next;
       end
     end else begin
-      errpin_count_q <= {DATA_W{1'b0}};
+      errpin_count_q <= {CW_REG_DATA_W{1'b0}};
     end
   end
 

@@ -76,11 +76,7 @@ module cw_regs (
   `include "cw_fault.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam DATA_W = 32;
-  localparam STRB_W = 4;
-  localparam IRQ_EN_W = 2;
-  localparam INJECT_W = 2;
-  localparam [STRB_W-1:0] STRB_FULL = 4'hF;
+  localparam [CW_APB_STRB_W-1:0] STRB_FULL = 4'hF;
 
   input wire clk;
   input wire por_n;
@@ -90,9 +86,9 @@ module cw_regs (
   input wire apb_reg_valid;
   input wire apb_reg_write;
   input wire [CW_REG_OFFSET_W-1:0] apb_reg_addr;
-  input wire [DATA_W-1:0] apb_reg_wdata;
-  input wire [STRB_W-1:0] apb_reg_strb;
-  output wire [DATA_W-1:0] apb_reg_rdata;
+  input wire [CW_REG_DATA_W-1:0] apb_reg_wdata;
+  input wire [CW_APB_STRB_W-1:0] apb_reg_strb;
+  output wire [CW_REG_DATA_W-1:0] apb_reg_rdata;
   output wire apb_reg_err;
 
   // core 0 gate
@@ -100,9 +96,9 @@ module cw_regs (
   output wire reg0_req_ready;
   input wire [CW_REG_OFFSET_W-1:0] reg0_req_addr;
   input wire reg0_req_write;
-  input wire [DATA_W-1:0] reg0_req_wdata;
+  input wire [CW_REG_DATA_W-1:0] reg0_req_wdata;
   output reg reg0_rsp_valid;
-  output reg [DATA_W-1:0] reg0_rsp_rdata;
+  output reg [CW_REG_DATA_W-1:0] reg0_rsp_rdata;
   output reg reg0_rsp_err;
 
   // core 1 gate, split mode
@@ -110,9 +106,9 @@ module cw_regs (
   output wire reg1_req_ready;
   input wire [CW_REG_OFFSET_W-1:0] reg1_req_addr;
   input wire reg1_req_write;
-  input wire [DATA_W-1:0] reg1_req_wdata;
+  input wire [CW_REG_DATA_W-1:0] reg1_req_wdata;
   output reg reg1_rsp_valid;
-  output reg [DATA_W-1:0] reg1_rsp_rdata;
+  output reg [CW_REG_DATA_W-1:0] reg1_rsp_rdata;
   output reg reg1_rsp_err;
 
   // status from the island
@@ -124,16 +120,16 @@ module cw_regs (
   input wire stat_ckpt_valid;
   input wire stat_ckpt_hold;
   input wire stat_recovery_valid;
-  input wire [DATA_W-1:0] stat_recovery_cycles;
+  input wire [CW_REG_DATA_W-1:0] stat_recovery_cycles;
   input wire stat_selftest_valid;
-  input wire [DATA_W-1:0] stat_selftest_value;
+  input wire [CW_REG_DATA_W-1:0] stat_selftest_value;
 
   // fault collection
   input wire [CW_FAULT_SRC_W-1:0] flt_status;
   input wire [CW_FAULT_SRC_W-1:0] flt_first;
-  input wire [DATA_W-1:0] flt_alarm_count;
-  input wire [DATA_W-1:0] flt_rollback_count;
-  input wire [DATA_W-1:0] flt_corr_count;
+  input wire [CW_REG_DATA_W-1:0] flt_alarm_count;
+  input wire [CW_REG_DATA_W-1:0] flt_rollback_count;
+  input wire [CW_REG_DATA_W-1:0] flt_corr_count;
   input wire [CW_ADDR_W-1:0] flt_ecc_addr;
   input wire [CW_ADDR_W-1:0] flt_bus_addr;
   output wire [CW_FAULT_SRC_W-1:0] flt_clear;
@@ -151,24 +147,24 @@ module cw_regs (
   output reg [CW_ADDR_W-1:0] cfg_boot_addr;
   output reg [CW_ADDR_W-1:0] cfg_boot_addr1;
   output reg [CW_ADDR_W-1:0] cfg_debug_addr;
-  output reg [DATA_W-1:0] cfg_ckpt_interval;
-  output reg [DATA_W-1:0] cfg_bus_timeout;
-  output reg [DATA_W-1:0] cfg_scrub_interval;
+  output reg [CW_REG_DATA_W-1:0] cfg_ckpt_interval;
+  output reg [CW_REG_DATA_W-1:0] cfg_bus_timeout;
+  output reg [CW_REG_DATA_W-1:0] cfg_scrub_interval;
   output reg cfg_wdg_en;
-  output reg [DATA_W-1:0] cfg_wdg_min;
-  output reg [DATA_W-1:0] cfg_wdg_max;
-  output reg [DATA_W-1:0] cfg_react_timeout;
-  output reg [DATA_W-1:0] cfg_errpin_period;
-  output reg [IRQ_EN_W-1:0] cfg_irq_en;
-  output reg [DATA_W-1:0] cfg_selftest_period;
-  output reg [INJECT_W-1:0] cfg_ecc_inject;
+  output reg [CW_REG_DATA_W-1:0] cfg_wdg_min;
+  output reg [CW_REG_DATA_W-1:0] cfg_wdg_max;
+  output reg [CW_REG_DATA_W-1:0] cfg_react_timeout;
+  output reg [CW_REG_DATA_W-1:0] cfg_errpin_period;
+  output reg [CW_IRQ_EN_W-1:0] cfg_irq_en;
+  output reg [CW_REG_DATA_W-1:0] cfg_selftest_period;
+  output reg [CW_INJECT_W-1:0] cfg_ecc_inject;
 
   reg lock_armed_q;
-  reg [DATA_W-1:0] ckpt_count_q;
-  reg [DATA_W-1:0] ckpt_hold_q;
-  reg [DATA_W-1:0] run_cycles_q;
-  reg [DATA_W-1:0] last_recovery_q;
-  reg [DATA_W-1:0] selftest_status_q;
+  reg [CW_REG_DATA_W-1:0] ckpt_count_q;
+  reg [CW_REG_DATA_W-1:0] ckpt_hold_q;
+  reg [CW_REG_DATA_W-1:0] run_cycles_q;
+  reg [CW_REG_DATA_W-1:0] last_recovery_q;
+  reg [CW_REG_DATA_W-1:0] selftest_status_q;
   reg core_prio_q;
 
   wire core_conflict;
@@ -178,16 +174,16 @@ module cw_regs (
   wire acc_valid;
   wire acc_write;
   wire [CW_REG_OFFSET_W-1:0] acc_addr;
-  wire [DATA_W-1:0] acc_wdata;
-  wire [STRB_W-1:0] acc_strb;
+  wire [CW_REG_DATA_W-1:0] acc_wdata;
+  wire [CW_APB_STRB_W-1:0] acc_strb;
   wire acc_func;
   wire acc_do_write;
 
-  reg [DATA_W-1:0] acc_rdata;
+  reg [CW_REG_DATA_W-1:0] acc_rdata;
   reg acc_err;
 
-  wire [DATA_W-1:0] build_value;
-  wire [DATA_W-1:0] status_value;
+  wire [CW_REG_DATA_W-1:0] build_value;
+  wire [CW_REG_DATA_W-1:0] status_value;
 
   // one access a cycle: apb first, then the gates in turn
   assign core_conflict = reg0_req_valid && reg1_req_valid && !apb_reg_valid;
@@ -208,14 +204,14 @@ module cw_regs (
   assign acc_func = rst_n;
 
   assign build_value = {
-    {(DATA_W - 3) {1'b0}},
+    {(CW_REG_DATA_W - 3) {1'b0}},
     (CW_HAS_PERIODIC_SELFTEST != 0),
     (CW_HAS_ROLLBACK != 0),
     (CW_HAS_SPLIT != 0)
   };
 
   assign status_value = {
-    {(DATA_W - 8) {1'b0}},
+    {(CW_REG_DATA_W - 8) {1'b0}},
     cfg_locked,
     stat_selftest_busy,
     stat_safe_state,
@@ -228,7 +224,7 @@ module cw_regs (
 
   // read data and refusal
   always @(*) begin
-    acc_rdata = {DATA_W{1'b0}};
+    acc_rdata = {CW_REG_DATA_W{1'b0}};
     acc_err   = acc_write && (acc_strb != STRB_FULL);
     case (acc_addr)
       CW_REG_ID: begin
@@ -240,10 +236,10 @@ module cw_regs (
         acc_err   = acc_err || acc_write;
       end
       CW_REG_LOCK: begin
-        acc_rdata = {{(DATA_W - 1) {1'b0}}, cfg_locked};
+        acc_rdata = {{(CW_REG_DATA_W - 1) {1'b0}}, cfg_locked};
       end
       CW_REG_CTRL: begin
-        acc_rdata = {{(DATA_W - 2) {1'b0}}, cfg_scrub_en, cfg_run};
+        acc_rdata = {{(CW_REG_DATA_W - 2) {1'b0}}, cfg_scrub_en, cfg_run};
         acc_err = acc_err || !acc_func || (acc_write && acc_wdata[CW_CTRL_RUN] && !stat_init_done);
       end
       CW_REG_STATUS: begin
@@ -251,7 +247,7 @@ module cw_regs (
         acc_err   = acc_err || !acc_func || acc_write;
       end
       CW_REG_MODE: begin
-        acc_rdata = {{(DATA_W - 1) {1'b0}}, cfg_split};
+        acc_rdata = {{(CW_REG_DATA_W - 1) {1'b0}}, cfg_split};
         acc_err   = acc_err || (acc_write && (cfg_locked || cfg_run));
       end
       CW_REG_BOOT_ADDR: begin
@@ -280,7 +276,7 @@ module cw_regs (
         acc_err   = acc_err || !acc_func;
       end
       CW_REG_WDG_CTRL: begin
-        acc_rdata = {{(DATA_W - 1) {1'b0}}, cfg_wdg_en};
+        acc_rdata = {{(CW_REG_DATA_W - 1) {1'b0}}, cfg_wdg_en};
         acc_err   = acc_err || (acc_write && cfg_locked);
       end
       CW_REG_WDG_MIN: begin
@@ -292,7 +288,7 @@ module cw_regs (
         acc_err   = acc_err || (acc_write && cfg_locked);
       end
       CW_REG_WDG_KICK: begin
-        acc_rdata = {DATA_W{1'b0}};
+        acc_rdata = {CW_REG_DATA_W{1'b0}};
       end
       CW_REG_REACT_TIMEOUT: begin
         acc_rdata = cfg_react_timeout;
@@ -303,17 +299,17 @@ module cw_regs (
         acc_err   = acc_err || (acc_write && cfg_locked);
       end
       CW_REG_FAULT_IRQ_EN: begin
-        acc_rdata = {{(DATA_W - IRQ_EN_W) {1'b0}}, cfg_irq_en};
+        acc_rdata = {{(CW_REG_DATA_W - CW_IRQ_EN_W) {1'b0}}, cfg_irq_en};
         acc_err   = acc_err || (acc_write && cfg_locked);
       end
       CW_REG_FAULT_STATUS: begin
-        acc_rdata = {{(DATA_W - CW_FAULT_SRC_W) {1'b0}}, flt_status};
+        acc_rdata = {{(CW_REG_DATA_W - CW_FAULT_SRC_W) {1'b0}}, flt_status};
       end
       CW_REG_FAULT_ACK: begin
-        acc_rdata = {DATA_W{1'b0}};
+        acc_rdata = {CW_REG_DATA_W{1'b0}};
       end
       CW_REG_FAULT_FIRST: begin
-        acc_rdata = {{(DATA_W - CW_FAULT_SRC_W) {1'b0}}, flt_first};
+        acc_rdata = {{(CW_REG_DATA_W - CW_FAULT_SRC_W) {1'b0}}, flt_first};
         acc_err   = acc_err || acc_write;
       end
       CW_REG_ALARM_COUNT: begin
@@ -361,11 +357,11 @@ module cw_regs (
         acc_err   = acc_err || (acc_write && cfg_locked);
       end
       CW_REG_ECC_INJECT: begin
-        acc_rdata = {{(DATA_W - INJECT_W) {1'b0}}, cfg_ecc_inject};
+        acc_rdata = {{(CW_REG_DATA_W - CW_INJECT_W) {1'b0}}, cfg_ecc_inject};
         acc_err   = acc_err || !acc_func || (acc_write && cfg_locked);
       end
       CW_REG_SAFE_REQ: begin
-        acc_rdata = {DATA_W{1'b0}};
+        acc_rdata = {CW_REG_DATA_W{1'b0}};
       end
       default: begin
         acc_err = 1'b1;
@@ -373,7 +369,7 @@ module cw_regs (
     endcase
   end
 
-  assign apb_reg_rdata = acc_err ? {DATA_W{1'b0}} : acc_rdata;
+  assign apb_reg_rdata = acc_err ? {CW_REG_DATA_W{1'b0}} : acc_rdata;
   assign apb_reg_err = acc_err;
   assign acc_do_write = acc_valid && acc_write && !acc_err;
 
@@ -387,20 +383,20 @@ module cw_regs (
     if (!rst_n) begin
       core_prio_q <= 1'b0;
       reg0_rsp_valid <= 1'b0;
-      reg0_rsp_rdata <= {DATA_W{1'b0}};
+      reg0_rsp_rdata <= {CW_REG_DATA_W{1'b0}};
       reg0_rsp_err <= 1'b0;
       reg1_rsp_valid <= 1'b0;
-      reg1_rsp_rdata <= {DATA_W{1'b0}};
+      reg1_rsp_rdata <= {CW_REG_DATA_W{1'b0}};
       reg1_rsp_err <= 1'b0;
     end else begin
       if (core_conflict) begin
         core_prio_q <= !core_prio_q;
       end
       reg0_rsp_valid <= core0_grant;
-      reg0_rsp_rdata <= (core0_grant && !acc_err) ? acc_rdata : {DATA_W{1'b0}};
+      reg0_rsp_rdata <= (core0_grant && !acc_err) ? acc_rdata : {CW_REG_DATA_W{1'b0}};
       reg0_rsp_err   <= core0_grant && acc_err;
       reg1_rsp_valid <= core1_grant;
-      reg1_rsp_rdata <= (core1_grant && !acc_err) ? acc_rdata : {DATA_W{1'b0}};
+      reg1_rsp_rdata <= (core1_grant && !acc_err) ? acc_rdata : {CW_REG_DATA_W{1'b0}};
       reg1_rsp_err   <= core1_grant && acc_err;
     end
   end
@@ -421,10 +417,10 @@ module cw_regs (
       cfg_wdg_max <= CW_WDG_MAX_RESET;
       cfg_react_timeout <= CW_REACT_TIMEOUT_RESET;
       cfg_errpin_period <= CW_ERRPIN_PERIOD_RESET;
-      cfg_irq_en <= {IRQ_EN_W{1'b0}};
+      cfg_irq_en <= {CW_IRQ_EN_W{1'b0}};
       cfg_selftest_period <= CW_SELFTEST_PERIOD_RESET;
-      last_recovery_q <= {DATA_W{1'b0}};
-      selftest_status_q <= {DATA_W{1'b0}};
+      last_recovery_q <= {CW_REG_DATA_W{1'b0}};
+      selftest_status_q <= {CW_REG_DATA_W{1'b0}};
       flt_ack <= 1'b0;
       flt_safe_req <= 1'b0;
       wdg_kick <= 1'b0;
@@ -463,7 +459,7 @@ module cw_regs (
           CW_REG_WDG_KICK: wdg_kick <= (acc_wdata == CW_WDG_KICK_KEY);
           CW_REG_REACT_TIMEOUT: cfg_react_timeout <= acc_wdata;
           CW_REG_ERRPIN_PERIOD: cfg_errpin_period <= acc_wdata;
-          CW_REG_FAULT_IRQ_EN: cfg_irq_en <= acc_wdata[IRQ_EN_W-1:0];
+          CW_REG_FAULT_IRQ_EN: cfg_irq_en <= acc_wdata[CW_IRQ_EN_W-1:0];
           CW_REG_FAULT_ACK: flt_ack <= 1'b1;
           CW_REG_SELFTEST_PERIOD: cfg_selftest_period <= acc_wdata;
           CW_REG_SAFE_REQ: flt_safe_req <= (acc_wdata == CW_SAFE_REQ_KEY);
@@ -480,10 +476,10 @@ module cw_regs (
       cfg_run <= 1'b0;
       cfg_scrub_en <= 1'b0;
       cfg_scrub_interval <= CW_SCRUB_INTERVAL_RESET;
-      cfg_ecc_inject <= {INJECT_W{1'b0}};
-      ckpt_count_q <= {DATA_W{1'b0}};
-      ckpt_hold_q <= {DATA_W{1'b0}};
-      run_cycles_q <= {DATA_W{1'b0}};
+      cfg_ecc_inject <= {CW_INJECT_W{1'b0}};
+      ckpt_count_q <= {CW_REG_DATA_W{1'b0}};
+      ckpt_hold_q <= {CW_REG_DATA_W{1'b0}};
+      run_cycles_q <= {CW_REG_DATA_W{1'b0}};
     end else begin
       if (stat_ckpt_valid) begin
         ckpt_count_q <= ckpt_count_q + 1'b1;
@@ -497,7 +493,7 @@ module cw_regs (
 
       // a register write wins over the window taking the injection in the same cycle
       if (win_inject_clear) begin
-        cfg_ecc_inject <= {INJECT_W{1'b0}};
+        cfg_ecc_inject <= {CW_INJECT_W{1'b0}};
       end
 
       if (acc_do_write) begin
@@ -507,7 +503,7 @@ module cw_regs (
             cfg_scrub_en <= acc_wdata[CW_CTRL_SCRUB_EN];
           end
           CW_REG_SCRUB_INTERVAL: cfg_scrub_interval <= acc_wdata;
-          CW_REG_ECC_INJECT: cfg_ecc_inject <= acc_wdata[INJECT_W-1:0];
+          CW_REG_ECC_INJECT: cfg_ecc_inject <= acc_wdata[CW_INJECT_W-1:0];
           default: begin
           end
         endcase

@@ -2,6 +2,7 @@
 // verilator lint_off UNUSEDPARAM
 // register offsets within the 4 KiB register space
 localparam CW_REG_OFFSET_W = 12;
+localparam CW_REG_DATA_W = 32;
 localparam [CW_REG_OFFSET_W-1:0] CW_REG_ID = 12'h000;
 localparam [CW_REG_OFFSET_W-1:0] CW_REG_BUILD = 12'h004;
 localparam [CW_REG_OFFSET_W-1:0] CW_REG_LOCK = 12'h008;
@@ -79,10 +80,12 @@ localparam CW_BUILD_ROLLBACK = 1;
 localparam CW_BUILD_PERIODIC_SELFTEST = 2;
 
 // FAULT_IRQ_EN fields
+localparam CW_IRQ_EN_W = 2;
 localparam CW_IRQ_EN_CORRECTED = 0;
 localparam CW_IRQ_EN_RECOVERED = 1;
 
 // ECC_INJECT fields, applied to the next TCM window write
+localparam CW_INJECT_W = 2;
 localparam CW_INJECT_SINGLE = 0;
 localparam CW_INJECT_DOUBLE = 1;
 // verilator lint_on UNUSEDPARAM
