@@ -56,43 +56,19 @@ module cw_core_decode (
   `include "cw_core_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam OPCODE_W = 7;
-  localparam [OPCODE_W-1:0] OPC_LOAD = 7'b0000011;
-  localparam [OPCODE_W-1:0] OPC_MISC_MEM = 7'b0001111;
-  localparam [OPCODE_W-1:0] OPC_OP_IMM = 7'b0010011;
-  localparam [OPCODE_W-1:0] OPC_AUIPC = 7'b0010111;
-  localparam [OPCODE_W-1:0] OPC_OP_IMM_32 = 7'b0011011;
-  localparam [OPCODE_W-1:0] OPC_STORE = 7'b0100011;
-  localparam [OPCODE_W-1:0] OPC_AMO = 7'b0101111;
-  localparam [OPCODE_W-1:0] OPC_OP = 7'b0110011;
-  localparam [OPCODE_W-1:0] OPC_LUI = 7'b0110111;
-  localparam [OPCODE_W-1:0] OPC_OP_32 = 7'b0111011;
-  localparam [OPCODE_W-1:0] OPC_BRANCH = 7'b1100011;
-  localparam [OPCODE_W-1:0] OPC_JALR = 7'b1100111;
-  localparam [OPCODE_W-1:0] OPC_JAL = 7'b1101111;
-  localparam [OPCODE_W-1:0] OPC_SYSTEM = 7'b1110011;
-
-  localparam [6:0] F7_BASE = 7'b0000000;
-  localparam [6:0] F7_ALT = 7'b0100000;
-  localparam [6:0] F7_MULDIV = 7'b0000001;
-
-  localparam [CW_INSN_W-1:0] INSN_ECALL = 32'h0000_0073;
-  localparam [CW_INSN_W-1:0] INSN_EBREAK = 32'h0010_0073;
-  localparam [CW_INSN_W-1:0] INSN_MRET = 32'h3020_0073;
-  localparam [CW_INSN_W-1:0] INSN_DRET = 32'h7B20_0073;
-  localparam [CW_INSN_W-1:0] INSN_WFI = 32'h1050_0073;
-
-  localparam [4:0] AMO_F5_ADD = 5'b00000;
-  localparam [4:0] AMO_F5_SWAP = 5'b00001;
-  localparam [4:0] AMO_F5_LR = 5'b00010;
-  localparam [4:0] AMO_F5_SC = 5'b00011;
-  localparam [4:0] AMO_F5_XOR = 5'b00100;
-  localparam [4:0] AMO_F5_OR = 5'b01000;
-  localparam [4:0] AMO_F5_AND = 5'b01100;
-  localparam [4:0] AMO_F5_MIN = 5'b10000;
-  localparam [4:0] AMO_F5_MAX = 5'b10100;
-  localparam [4:0] AMO_F5_MINU = 5'b11000;
-  localparam [4:0] AMO_F5_MAXU = 5'b11100;
+  localparam FUNCT5_W = 5;
+  localparam FUNCT6_W = 6;
+  localparam [FUNCT5_W-1:0] AMO_F5_ADD = 5'b00000;
+  localparam [FUNCT5_W-1:0] AMO_F5_SWAP = 5'b00001;
+  localparam [FUNCT5_W-1:0] AMO_F5_LR = 5'b00010;
+  localparam [FUNCT5_W-1:0] AMO_F5_SC = 5'b00011;
+  localparam [FUNCT5_W-1:0] AMO_F5_XOR = 5'b00100;
+  localparam [FUNCT5_W-1:0] AMO_F5_OR = 5'b01000;
+  localparam [FUNCT5_W-1:0] AMO_F5_AND = 5'b01100;
+  localparam [FUNCT5_W-1:0] AMO_F5_MIN = 5'b10000;
+  localparam [FUNCT5_W-1:0] AMO_F5_MAX = 5'b10100;
+  localparam [FUNCT5_W-1:0] AMO_F5_MINU = 5'b11000;
+  localparam [FUNCT5_W-1:0] AMO_F5_MAXU = 5'b11100;
 
   input wire [CW_INSN_W-1:0] dec_insn_raw;
   input wire dec_compressed;
@@ -157,11 +133,11 @@ module cw_core_decode (
   wire [CW_INSN_W-1:0] insn = dec_compressed ? rvc_expanded : dec_insn_raw;
 
   // fields
-  wire [OPCODE_W-1:0] opcode = insn[6:0];
+  wire [CW_OPCODE_W-1:0] opcode = insn[6:0];
   wire [CW_FUNCT3_W-1:0] funct3 = insn[14:12];
-  wire [6:0] funct7 = insn[31:25];
-  wire [4:0] funct5 = insn[31:27];
-  wire [5:0] funct6 = insn[31:26];
+  wire [CW_FUNCT7_W-1:0] funct7 = insn[31:25];
+  wire [FUNCT5_W-1:0] funct5 = insn[31:27];
+  wire [FUNCT6_W-1:0] funct6 = insn[31:26];
   wire [CW_REG_IDX_W-1:0] rd_field = insn[11:7];
 
   assign dec_rs1 = insn[19:15];
@@ -266,32 +242,32 @@ module cw_core_decode (
     dec_exc_tval_insn = 1'b0;
 
     case (opcode)
-      OPC_LUI: begin
+      CW_OPC_LUI: begin
         dec_rd_we = 1'b1;
         dec_imm = imm_u;
         dec_opa_zero = 1'b1;
       end
 
-      OPC_AUIPC: begin
+      CW_OPC_AUIPC: begin
         dec_rd_we = 1'b1;
         dec_imm = imm_u;
         dec_opa_pc = 1'b1;
       end
 
-      OPC_JAL: begin
+      CW_OPC_JAL: begin
         dec_rd_we = 1'b1;
         dec_imm   = imm_j;
         dec_jal   = 1'b1;
       end
 
-      OPC_JALR: begin
+      CW_OPC_JALR: begin
         dec_rd_we = 1'b1;
         dec_rs1_use = 1'b1;
         dec_jalr = 1'b1;
         illegal = (funct3 != 3'b000);
       end
 
-      OPC_BRANCH: begin
+      CW_OPC_BRANCH: begin
         dec_rs1_use = 1'b1;
         dec_rs2_use = 1'b1;
         dec_imm = imm_b;
@@ -299,14 +275,14 @@ module cw_core_decode (
         illegal = (funct3 == 3'b010) || (funct3 == 3'b011);
       end
 
-      OPC_LOAD: begin
+      CW_OPC_LOAD: begin
         dec_rd_we = 1'b1;
         dec_rs1_use = 1'b1;
         dec_load = 1'b1;
         illegal = (funct3 == 3'b111);
       end
 
-      OPC_STORE: begin
+      CW_OPC_STORE: begin
         dec_rs1_use = 1'b1;
         dec_rs2_use = 1'b1;
         dec_imm = imm_s;
@@ -314,7 +290,7 @@ module cw_core_decode (
         illegal = funct3[2];
       end
 
-      OPC_OP_IMM: begin
+      CW_OPC_OP_IMM: begin
         dec_rd_we   = 1'b1;
         dec_rs1_use = 1'b1;
         case (funct3)
@@ -335,7 +311,7 @@ module cw_core_decode (
         endcase
       end
 
-      OPC_OP_IMM_32: begin
+      CW_OPC_OP_IMM_32: begin
         dec_rd_we = 1'b1;
         dec_rs1_use = 1'b1;
         dec_alu_word = 1'b1;
@@ -343,29 +319,29 @@ module cw_core_decode (
           3'b000:  dec_alu_op = CW_ALU_ADD;
           3'b001: begin
             dec_alu_op = CW_ALU_SLL;
-            illegal = (funct7 != F7_BASE);
+            illegal = (funct7 != CW_F7_BASE);
           end
           3'b101: begin
             dec_alu_op = insn[30] ? CW_ALU_SRA : CW_ALU_SRL;
-            illegal = (funct7 != F7_BASE) && (funct7 != F7_ALT);
+            illegal = (funct7 != CW_F7_BASE) && (funct7 != CW_F7_ALT);
           end
           default: illegal = 1'b1;
         endcase
       end
 
-      OPC_OP, OPC_OP_32: begin
+      CW_OPC_OP, CW_OPC_OP_32: begin
         dec_rd_we = 1'b1;
         dec_rs1_use = 1'b1;
         dec_rs2_use = 1'b1;
         dec_opb_imm = 1'b0;
-        dec_alu_word = (opcode == OPC_OP_32);
-        dec_md_word = (opcode == OPC_OP_32);
-        if (funct7 == F7_MULDIV) begin
+        dec_alu_word = (opcode == CW_OPC_OP_32);
+        dec_md_word = (opcode == CW_OPC_OP_32);
+        if (funct7 == CW_F7_MULDIV) begin
           dec_mul = !funct3[2];
           dec_div = funct3[2];
           // word forms exist for mul, div, divu, rem and remu only
-          illegal = (opcode == OPC_OP_32) && (funct3[2:0] != 3'b000) && !funct3[2];
-        end else if (funct7 == F7_BASE) begin
+          illegal = (opcode == CW_OPC_OP_32) && (funct3[2:0] != 3'b000) && !funct3[2];
+        end else if (funct7 == CW_F7_BASE) begin
           case (funct3)
             3'b000:  dec_alu_op = CW_ALU_ADD;
             3'b001:  dec_alu_op = CW_ALU_SLL;
@@ -376,9 +352,9 @@ module cw_core_decode (
             3'b110:  dec_alu_op = CW_ALU_OR;
             default: dec_alu_op = CW_ALU_AND;
           endcase
-          illegal = (opcode == OPC_OP_32) && (funct3 != 3'b000) && (funct3 != 3'b001) &&
+          illegal = (opcode == CW_OPC_OP_32) && (funct3 != 3'b000) && (funct3 != 3'b001) &&
               (funct3 != 3'b101);
-        end else if (funct7 == F7_ALT) begin
+        end else if (funct7 == CW_F7_ALT) begin
           dec_alu_op = (funct3 == 3'b000) ? CW_ALU_SUB : CW_ALU_SRA;
           illegal = (funct3 != 3'b000) && (funct3 != 3'b101);
         end else begin
@@ -386,12 +362,12 @@ module cw_core_decode (
         end
       end
 
-      OPC_MISC_MEM: begin
+      CW_OPC_MISC_MEM: begin
         dec_fencei = (funct3 == 3'b001);
         illegal = (funct3 != 3'b000) && (funct3 != 3'b001);
       end
 
-      OPC_AMO: begin
+      CW_OPC_AMO: begin
         dec_rd_we = 1'b1;
         dec_rs1_use = 1'b1;
         dec_rs2_use = 1'b1;
@@ -418,12 +394,12 @@ module cw_core_decode (
         endcase
       end
 
-      OPC_SYSTEM: begin
+      CW_OPC_SYSTEM: begin
         if (funct3 == 3'b000) begin
-          if (insn == INSN_ECALL) begin
+          if (insn == CW_INSN_ECALL) begin
             dec_exc = 1'b1;
             dec_exc_cause = (dec_priv == CW_PRIV_M) ? CW_EXC_ECALL_M : CW_EXC_ECALL_U;
-          end else if (insn == INSN_EBREAK) begin
+          end else if (insn == CW_INSN_EBREAK) begin
             dec_exc = 1'b1;
             dec_exc_cause = CW_EXC_BREAKPOINT;
             if (dec_debug_mode || (dec_priv == CW_PRIV_M && dec_ebreakm) ||
@@ -431,13 +407,13 @@ module cw_core_decode (
               dec_exc_kind  = CW_TRAP_DEBUG;
               dec_exc_cause = CW_DEBUG_CAUSE_EBREAK;
             end
-          end else if (insn == INSN_MRET) begin
+          end else if (insn == CW_INSN_MRET) begin
             dec_mret = 1'b1;
             illegal  = (dec_priv != CW_PRIV_M);
-          end else if (insn == INSN_DRET) begin
+          end else if (insn == CW_INSN_DRET) begin
             dec_dret = 1'b1;
             illegal  = !dec_debug_mode;
-          end else if (insn == INSN_WFI) begin
+          end else if (insn == CW_INSN_WFI) begin
             dec_wfi = 1'b1;
             illegal = (dec_priv != CW_PRIV_M) && dec_mstatus_tw;
           end else begin

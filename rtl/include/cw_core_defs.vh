@@ -13,8 +13,34 @@ localparam [CW_ALU_OP_W-1:0] CW_ALU_SRA = 4'd7;
 localparam [CW_ALU_OP_W-1:0] CW_ALU_OR = 4'd8;
 localparam [CW_ALU_OP_W-1:0] CW_ALU_AND = 4'd9;
 
-// branch conditions (funct3)
+// instruction encoding
+localparam CW_OPCODE_W = 7;
 localparam CW_FUNCT3_W = 3;
+localparam CW_FUNCT7_W = 7;
+localparam [CW_OPCODE_W-1:0] CW_OPC_LOAD = 7'b0000011;
+localparam [CW_OPCODE_W-1:0] CW_OPC_MISC_MEM = 7'b0001111;
+localparam [CW_OPCODE_W-1:0] CW_OPC_OP_IMM = 7'b0010011;
+localparam [CW_OPCODE_W-1:0] CW_OPC_AUIPC = 7'b0010111;
+localparam [CW_OPCODE_W-1:0] CW_OPC_OP_IMM_32 = 7'b0011011;
+localparam [CW_OPCODE_W-1:0] CW_OPC_STORE = 7'b0100011;
+localparam [CW_OPCODE_W-1:0] CW_OPC_AMO = 7'b0101111;
+localparam [CW_OPCODE_W-1:0] CW_OPC_OP = 7'b0110011;
+localparam [CW_OPCODE_W-1:0] CW_OPC_LUI = 7'b0110111;
+localparam [CW_OPCODE_W-1:0] CW_OPC_OP_32 = 7'b0111011;
+localparam [CW_OPCODE_W-1:0] CW_OPC_BRANCH = 7'b1100011;
+localparam [CW_OPCODE_W-1:0] CW_OPC_JALR = 7'b1100111;
+localparam [CW_OPCODE_W-1:0] CW_OPC_JAL = 7'b1101111;
+localparam [CW_OPCODE_W-1:0] CW_OPC_SYSTEM = 7'b1110011;
+localparam [CW_FUNCT7_W-1:0] CW_F7_BASE = 7'b0000000;
+localparam [CW_FUNCT7_W-1:0] CW_F7_ALT = 7'b0100000;
+localparam [CW_FUNCT7_W-1:0] CW_F7_MULDIV = 7'b0000001;
+localparam [CW_INSN_W-1:0] CW_INSN_ECALL = 32'h0000_0073;
+localparam [CW_INSN_W-1:0] CW_INSN_EBREAK = 32'h0010_0073;
+localparam [CW_INSN_W-1:0] CW_INSN_MRET = 32'h3020_0073;
+localparam [CW_INSN_W-1:0] CW_INSN_DRET = 32'h7B20_0073;
+localparam [CW_INSN_W-1:0] CW_INSN_WFI = 32'h1050_0073;
+
+// branch conditions (funct3)
 localparam CW_BR_W = 3;
 localparam [CW_BR_W-1:0] CW_BR_EQ = 3'b000;
 localparam [CW_BR_W-1:0] CW_BR_NE = 3'b001;
