@@ -171,7 +171,6 @@ module cw_core (
   output wire stat_idle;
 
   localparam CSR_WORDS = CW_ARCH_WORDS - CW_ARCH_MODE;
-  localparam REGS = 32;
 
   // csr unit outputs
   wire [CW_XLEN-1:0] csr_pc;
@@ -486,7 +485,7 @@ module cw_core (
   // register read with write-through from writeback
   wire [CW_XLEN-1:0] rf_rs1_data;
   wire [CW_XLEN-1:0] rf_rs2_data;
-  wire [(REGS-1)*CW_XLEN-1:0] rf_flat;
+  wire [(CW_REGS-1)*CW_XLEN-1:0] rf_flat;
   wire w_rf_write;
   wire [CW_XLEN-1:0] w_value;
 
@@ -635,7 +634,6 @@ module cw_core (
   wire [CW_XLEN-1:0] e_correct_pc = ex_taken ? ex_target : de_pc_next;
   wire [CW_XLEN-1:0] e_value = de_csr ?
       (de_csr_imm ? {{(CW_XLEN - CW_REG_IDX_W) {1'b0}}, de_rs1} : ex_rs1) : e_result;
-
 
   // pipeline control and hazards
 

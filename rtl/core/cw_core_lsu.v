@@ -219,7 +219,6 @@ module cw_core_lsu (
     end
   end
 
-
   assign lsu_free = !dreq_valid_q || dmem_req_ready;
   assign lsu_m_accept = dreq_valid_q && !dreq_owner_w_q && dreq_live_q && dmem_req_ready;
   assign lsu_w_accept = dreq_valid_q && dreq_owner_w_q && dmem_req_ready;

@@ -18,8 +18,6 @@ module cw_core_regfile (
   `include "cw_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REGS = 32;
-
   input wire clk;
   input wire rst_n;
   input wire [CW_REG_IDX_W-1:0] rf_rs1_addr;
@@ -32,14 +30,14 @@ module cw_core_regfile (
   input wire rf_restore;
   input wire [CW_REG_IDX_W-1:0] rf_restore_addr;
   input wire [CW_XLEN-1:0] rf_restore_data;
-  output wire [(REGS-1)*CW_XLEN-1:0] rf_flat;
+  output wire [(CW_REGS-1)*CW_XLEN-1:0] rf_flat;
 
-  reg [CW_XLEN-1:0] rf_gpr[1:REGS-1];
-  wire [REGS*CW_XLEN-1:0] read_view;
+  reg [CW_XLEN-1:0] rf_gpr[1:CW_REGS-1];
+  wire [CW_REGS*CW_XLEN-1:0] read_view;
 
   genvar i;
   generate
-    for (i = 1; i < REGS; i = i + 1) begin : g_gpr
+    for (i = 1; i < CW_REGS; i = i + 1) begin : g_gpr
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rf_gpr[i] <= {CW_XLEN{1'b0}};
@@ -54,7 +52,7 @@ module cw_core_regfile (
   endgenerate
 
   assign read_view[CW_XLEN-1:0] = {CW_XLEN{1'b0}};
-  assign rf_flat = read_view[REGS*CW_XLEN-1:CW_XLEN];
+  assign rf_flat = read_view[CW_REGS*CW_XLEN-1:CW_XLEN];
   assign rf_rs1_data = read_view[rf_rs1_addr*CW_XLEN+:CW_XLEN];
   assign rf_rs2_data = read_view[rf_rs2_addr*CW_XLEN+:CW_XLEN];
 

@@ -23,6 +23,7 @@ localparam CW_ADDR_W = 32;
 localparam CW_STEP_W = 64;
 localparam CW_INSN_W = 32;
 localparam CW_REG_IDX_W = 5;
+localparam CW_REGS = 32;
 localparam CW_SIZE_W = 2;
 localparam CW_STRB_W = 8;
 

@@ -84,6 +84,17 @@ localparam CW_IRQ_EN_W = 2;
 localparam CW_IRQ_EN_CORRECTED = 0;
 localparam CW_IRQ_EN_RECOVERED = 1;
 
+// SELFTEST_STATUS fields
+localparam CW_SELFTEST_BOOT_DONE = 0;
+localparam CW_SELFTEST_FAIL = 1;
+localparam CW_SELFTEST_BUSY = 2;
+localparam CW_SELFTEST_PERIODIC = 3;
+localparam CW_SELFTEST_FAIL_LANE_LSB = 4;
+localparam CW_SELFTEST_FAIL_SIDE = 7;
+localparam CW_SELFTEST_NEXT_LANE_LSB = 8;
+localparam CW_SELFTEST_NEXT_SIDE = 11;
+localparam CW_SELFTEST_PASS_LSB = 16;
+
 // ECC_INJECT fields, applied to the next TCM window write
 localparam CW_INJECT_W = 2;
 localparam CW_INJECT_SINGLE = 0;

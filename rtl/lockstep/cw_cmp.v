@@ -32,6 +32,7 @@ module cw_cmp (
   // shared constant tables, most entries unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
+  `include "cw_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   parameter FETCH_W = 33;
@@ -53,8 +54,6 @@ module cw_cmp (
   localparam LANE_STATUS = 6;
   localparam SIDES = 2;
   localparam [SIDES-1:0] RAIL_INVERT = 2'b10;
-  localparam PERIOD_W = 32;
-  localparam SELFTEST_STATUS_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -76,7 +75,7 @@ module cw_cmp (
   input wire [STATUS_W-1:0] cmp_main_status;
   input wire [STATUS_W-1:0] cmp_check_status;
 
-  input wire [PERIOD_W-1:0] cmp_selftest_period;
+  input wire [CW_REG_DATA_W-1:0] cmp_selftest_period;
 
   // alarm
   output wire cmp_armed;
@@ -90,7 +89,7 @@ module cw_cmp (
   // self-test
   output wire cmp_selftest_fault;
   output wire cmp_selftest_busy;
-  output wire [SELFTEST_STATUS_W-1:0] cmp_selftest_status;
+  output wire [CW_REG_DATA_W-1:0] cmp_selftest_status;
 
   wire [LANES-1:0] cmp_inject_a;
   wire [LANES-1:0] cmp_inject_b;

@@ -20,30 +20,18 @@ module cw_cmp_selftest (
   // shared constant tables, most entries unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
+  `include "cw_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   parameter LANES = 7;
 
   localparam LANE_W = 3;
   localparam [LANE_W-1:0] LAST_LANE = LANES - 1;
-  localparam PERIOD_W = 32;
-  localparam STATUS_W = 32;
   localparam PASS_W = 16;
 
   // side under test
   localparam SIDE_A = 1'b0;
   localparam SIDE_B = 1'b1;
-
-  // SELFTEST_STATUS fields
-  localparam STATUS_BOOT_DONE = 0;
-  localparam STATUS_FAIL = 1;
-  localparam STATUS_BUSY = 2;
-  localparam STATUS_PERIODIC = 3;
-  localparam STATUS_FAIL_LANE_LSB = 4;
-  localparam STATUS_FAIL_SIDE = 7;
-  localparam STATUS_NEXT_LANE_LSB = 8;
-  localparam STATUS_NEXT_SIDE = 11;
-  localparam STATUS_PASS_LSB = 16;
 
   input wire clk;
   input wire rst_n;
@@ -54,7 +42,7 @@ module cw_cmp_selftest (
   input wire [LANES-1:0] st_lane_b;
   input wire st_rail_a;
   input wire st_rail_b_n;
-  input wire [PERIOD_W-1:0] st_period;
+  input wire [CW_REG_DATA_W-1:0] st_period;
 
   // injection and alarm steering
   output reg [LANES-1:0] st_inject_a;
@@ -66,7 +54,7 @@ module cw_cmp_selftest (
   // result
   output reg st_fault;
   output wire st_busy;
-  output wire [STATUS_W-1:0] st_status;
+  output wire [CW_REG_DATA_W-1:0] st_status;
 
   reg st_boot_done_q;
   reg st_pending_q;
@@ -215,16 +203,16 @@ module cw_cmp_selftest (
   // periodic steps
   generate
     if (CW_HAS_PERIODIC_SELFTEST != 0) begin : g_periodic
-      reg [PERIOD_W-1:0] st_period_count_q;
+      reg [CW_REG_DATA_W-1:0] st_period_count_q;
 
-      assign st_periodic_on  = st_boot_done_q & (st_period != {PERIOD_W{1'b0}});
+      assign st_periodic_on  = st_boot_done_q & (st_period != {CW_REG_DATA_W{1'b0}});
       assign st_periodic_due = st_periodic_on & (st_period_count_q >= st_period);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          st_period_count_q <= {PERIOD_W{1'b0}};
+          st_period_count_q <= {CW_REG_DATA_W{1'b0}};
         end else if (st_issue || !st_periodic_on) begin
-          st_period_count_q <= {{(PERIOD_W - 1) {1'b0}}, 1'b1};
+          st_period_count_q <= {{(CW_REG_DATA_W - 1) {1'b0}}, 1'b1};
         end else if (!st_periodic_due) begin
           st_period_count_q <= st_period_count_q + 1'b1;
         end
@@ -251,16 +239,16 @@ module cw_cmp_selftest (
 
   assign st_busy = ~st_boot_done_q | st_in_flight;
 
-  assign st_status[STATUS_BOOT_DONE] = st_boot_done_q;
-  assign st_status[STATUS_FAIL] = st_fail_q;
-  assign st_status[STATUS_BUSY] = st_busy;
-  assign st_status[STATUS_PERIODIC] = st_periodic_on;
-  assign st_status[STATUS_FAIL_SIDE-1:STATUS_FAIL_LANE_LSB] = st_fail_lane_q;
-  assign st_status[STATUS_FAIL_SIDE] = st_fail_side_q;
-  assign st_status[STATUS_NEXT_SIDE-1:STATUS_NEXT_LANE_LSB] = st_lane_q;
-  assign st_status[STATUS_NEXT_SIDE] = st_side_q;
-  assign st_status[STATUS_PASS_LSB-1:STATUS_NEXT_SIDE+1] =
-      {(STATUS_PASS_LSB - STATUS_NEXT_SIDE - 1) {1'b0}};
-  assign st_status[STATUS_W-1:STATUS_PASS_LSB] = st_pass_count_q;
+  assign st_status[CW_SELFTEST_BOOT_DONE] = st_boot_done_q;
+  assign st_status[CW_SELFTEST_FAIL] = st_fail_q;
+  assign st_status[CW_SELFTEST_BUSY] = st_busy;
+  assign st_status[CW_SELFTEST_PERIODIC] = st_periodic_on;
+  assign st_status[CW_SELFTEST_FAIL_SIDE-1:CW_SELFTEST_FAIL_LANE_LSB] = st_fail_lane_q;
+  assign st_status[CW_SELFTEST_FAIL_SIDE] = st_fail_side_q;
+  assign st_status[CW_SELFTEST_NEXT_SIDE-1:CW_SELFTEST_NEXT_LANE_LSB] = st_lane_q;
+  assign st_status[CW_SELFTEST_NEXT_SIDE] = st_side_q;
+  assign st_status[CW_SELFTEST_PASS_LSB-1:CW_SELFTEST_NEXT_SIDE+1] =
+      {(CW_SELFTEST_PASS_LSB - CW_SELFTEST_NEXT_SIDE - 1) {1'b0}};
+  assign st_status[CW_REG_DATA_W-1:CW_SELFTEST_PASS_LSB] = st_pass_count_q;
 
 endmodule
