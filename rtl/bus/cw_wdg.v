@@ -10,15 +10,19 @@ module cw_wdg (
     wdg_safe
 );
 
-  localparam DATA_W = 32;
+  // shared constant tables, most entries unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire por_n;
 
   input wire cfg_run;
   input wire cfg_wdg_en;
-  input wire [DATA_W-1:0] cfg_wdg_min;
-  input wire [DATA_W-1:0] cfg_wdg_max;
+  input wire [CW_REG_DATA_W-1:0] cfg_wdg_min;
+  input wire [CW_REG_DATA_W-1:0] cfg_wdg_max;
   input wire wdg_kick;
 
   // expiry report and own safe-state path
@@ -26,7 +30,7 @@ module cw_wdg (
   output reg wdg_safe;
 
   reg wdg_active_q;
-  reg [DATA_W-1:0] wdg_count_q;
+  reg [CW_REG_DATA_W-1:0] wdg_count_q;
 
   wire wdg_on;
   wire wdg_kick_early;
@@ -38,26 +42,26 @@ module cw_wdg (
 
   // the count is zero in the cycle the window opens, where only a maximum of zero expires
   assign wdg_late = !wdg_kick && (wdg_active_q ? (wdg_count_q >= cfg_wdg_max) :
-      (cfg_wdg_max == {DATA_W{1'b0}}));
+      (cfg_wdg_max == {CW_REG_DATA_W{1'b0}}));
 
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       wdg_active_q <= 1'b0;
-      wdg_count_q <= {DATA_W{1'b0}};
+      wdg_count_q <= {CW_REG_DATA_W{1'b0}};
       wdg_fault <= 1'b0;
       wdg_safe <= 1'b0;
     end else begin
       wdg_fault <= 1'b0;
       if (!wdg_on) begin
         wdg_active_q <= 1'b0;
-        wdg_count_q  <= {DATA_W{1'b0}};
+        wdg_count_q  <= {CW_REG_DATA_W{1'b0}};
       end else if (wdg_kick_early || wdg_late) begin
         wdg_active_q <= 1'b0;
         wdg_fault <= 1'b1;
         wdg_safe <= 1'b1;
       end else if (!wdg_active_q || wdg_kick) begin
         wdg_active_q <= 1'b1;
-        wdg_count_q  <= {{(DATA_W - 1) {1'b0}}, 1'b1};
+        wdg_count_q  <= {{(CW_REG_DATA_W - 1) {1'b0}}, 1'b1};
       end else begin
         wdg_count_q <= wdg_count_q + 1'b1;
       end

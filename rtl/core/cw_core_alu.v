@@ -11,7 +11,6 @@ module cw_core_alu (
   `include "cw_core_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam WORD_W = 32;
   localparam SHAMT_W = 6;
 
   input wire [CW_ALU_OP_W-1:0] alu_op;
@@ -28,8 +27,8 @@ module cw_core_alu (
   // word shifts use the low operand half and a five-bit amount
   wire [SHAMT_W-1:0] shamt = alu_word ? {1'b0, alu_b[4:0]} : alu_b[SHAMT_W-1:0];
   wire [CW_XLEN-1:0] shift_in = alu_word ?
-      (alu_op == CW_ALU_SRA ? {{WORD_W{alu_a[WORD_W-1]}}, alu_a[WORD_W-1:0]}
-                            : {{WORD_W{1'b0}}, alu_a[WORD_W-1:0]}) : alu_a;
+      (alu_op == CW_ALU_SRA ? {{CW_WORD_W{alu_a[CW_WORD_W-1]}}, alu_a[CW_WORD_W-1:0]}
+                            : {{CW_WORD_W{1'b0}}, alu_a[CW_WORD_W-1:0]}) : alu_a;
   wire [CW_XLEN-1:0] shift_left = alu_a << shamt;
   wire [CW_XLEN-1:0] shift_right = shift_in >> shamt;
   wire [CW_XLEN-1:0] shift_arith = $signed(shift_in) >>> shamt;
@@ -49,7 +48,7 @@ module cw_core_alu (
       CW_ALU_AND: result_full = alu_a & alu_b;
       default: result_full = sum;
     endcase
-    alu_result = alu_word ? {{WORD_W{result_full[WORD_W-1]}}, result_full[WORD_W-1:0]} :
+    alu_result = alu_word ? {{CW_WORD_W{result_full[CW_WORD_W-1]}}, result_full[CW_WORD_W-1:0]} :
         result_full;
   end
 

@@ -22,7 +22,6 @@ module cw_core_div (
   localparam [DIV_OP_W-1:0] DIV_OP_REM = 2'd2;
   localparam [DIV_OP_W-1:0] DIV_OP_REMU = 2'd3;
 
-  localparam WORD_W = 32;
   localparam COUNT_W = 7;
   localparam [COUNT_W-1:0] ITERATIONS_DOUBLE = 7'd64;
   localparam [COUNT_W-1:0] ITERATIONS_WORD = 7'd32;
@@ -59,8 +58,8 @@ module cw_core_div (
 
   // operand magnitudes
   wire div_signed = (div_op == DIV_OP_DIV) || (div_op == DIV_OP_REM);
-  wire div_a_fill = div_signed && div_a[WORD_W-1];
-  wire div_b_fill = div_signed && div_b[WORD_W-1];
+  wire div_a_fill = div_signed && div_a[CW_WORD_W-1];
+  wire div_b_fill = div_signed && div_b[CW_WORD_W-1];
   wire [CW_XLEN-1:0] div_a_ext;
   wire [CW_XLEN-1:0] div_b_ext;
   wire div_a_neg;
@@ -69,13 +68,13 @@ module cw_core_div (
   wire [CW_XLEN-1:0] div_a_mag;
   wire [CW_XLEN-1:0] div_b_mag;
 
-  assign div_a_ext  = div_word ? {{(CW_XLEN - WORD_W) {div_a_fill}}, div_a[0+:WORD_W]} : div_a;
-  assign div_b_ext  = div_word ? {{(CW_XLEN - WORD_W) {div_b_fill}}, div_b[0+:WORD_W]} : div_b;
-  assign div_a_neg  = div_signed && div_a_ext[CW_XLEN-1];
-  assign div_b_neg  = div_signed && div_b_ext[CW_XLEN-1];
+  assign div_a_ext = div_word ? {{(CW_XLEN - CW_WORD_W) {div_a_fill}}, div_a[0+:CW_WORD_W]} : div_a;
+  assign div_b_ext = div_word ? {{(CW_XLEN - CW_WORD_W) {div_b_fill}}, div_b[0+:CW_WORD_W]} : div_b;
+  assign div_a_neg = div_signed && div_a_ext[CW_XLEN-1];
+  assign div_b_neg = div_signed && div_b_ext[CW_XLEN-1];
   assign div_b_zero = (div_b_ext == {CW_XLEN{1'b0}});
-  assign div_a_mag  = div_a_neg ? (~div_a_ext + 1'b1) : div_a_ext;
-  assign div_b_mag  = div_b_neg ? (~div_b_ext + 1'b1) : div_b_ext;
+  assign div_a_mag = div_a_neg ? (~div_a_ext + 1'b1) : div_a_ext;
+  assign div_b_mag = div_b_neg ? (~div_b_ext + 1'b1) : div_b_ext;
 
   // one restoring step per cycle
   wire [CW_XLEN:0] div_shifted = {div_rem, div_quo[CW_XLEN-1]};
@@ -89,7 +88,7 @@ module cw_core_div (
   wire [CW_XLEN-1:0] div_final;
 
   assign div_final = div_word_q ?
-      {{(CW_XLEN - WORD_W) {div_signed_result[WORD_W-1]}}, div_signed_result[0+:WORD_W]} :
+      {{(CW_XLEN - CW_WORD_W) {div_signed_result[CW_WORD_W-1]}}, div_signed_result[0+:CW_WORD_W]} :
       div_signed_result;
 
   wire div_accept = div_start && !div_flush && (div_state == DIV_IDLE);
@@ -128,7 +127,7 @@ module cw_core_div (
   always @(posedge clk) begin
     if (div_accept) begin
       div_rem <= {CW_XLEN{1'b0}};
-      div_quo <= div_word ? {div_a_mag[0+:WORD_W], {(CW_XLEN - WORD_W) {1'b0}}} : div_a_mag;
+      div_quo <= div_word ? {div_a_mag[0+:CW_WORD_W], {(CW_XLEN - CW_WORD_W) {1'b0}}} : div_a_mag;
       div_divisor <= div_b_mag;
       div_rem_sel <= (div_op == DIV_OP_REM) || (div_op == DIV_OP_REMU);
       div_quo_neg <= (div_a_neg ^ div_b_neg) && !div_b_zero;

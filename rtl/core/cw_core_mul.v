@@ -26,7 +26,6 @@ module cw_core_mul (
   localparam PP_W = 2 * SLICE_W;
   localparam PP_COUNT = SLICES * SLICES;
   localparam PRODUCT_W = 2 * CW_XLEN;
-  localparam WORD_W = 32;
 
   // the two sign corrections each need +1 at bit 64, and their sum rides in the bit-64
   // partial product, which has room because a 16x16 product stays below 2^32 - 2^17
@@ -203,7 +202,9 @@ module cw_core_mul (
     if (mul_high_s2) begin
       mul_select_s2 = mul_product_s2[CW_XLEN+:CW_XLEN];
     end else if (mul_word_s2) begin
-      mul_select_s2 = {{(CW_XLEN - WORD_W) {mul_product_s2[WORD_W-1]}}, mul_product_s2[0+:WORD_W]};
+      mul_select_s2 = {
+        {(CW_XLEN - CW_WORD_W) {mul_product_s2[CW_WORD_W-1]}}, mul_product_s2[0+:CW_WORD_W]
+      };
     end else begin
       mul_select_s2 = mul_product_s2[0+:CW_XLEN];
     end

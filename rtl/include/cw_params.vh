@@ -19,6 +19,7 @@ localparam CW_HAS_PERIODIC_SELFTEST = 1;
 
 // datapath widths
 localparam CW_XLEN = 64;
+localparam CW_WORD_W = 32;
 localparam CW_ADDR_W = 32;
 localparam CW_STEP_W = 64;
 localparam CW_INSN_W = 32;
