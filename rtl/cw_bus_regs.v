@@ -142,11 +142,6 @@ module cw_bus_regs (
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REG_DATA_W = 32;
-  localparam STRB_W = 4;
-  localparam INJECT_W = 2;
-  localparam IRQ_EN_W = 2;
-
   input wire clk;
   input wire por_rst_n;
   // the apb slave and the register block also read the functional reset as a level,
@@ -159,13 +154,13 @@ module cw_bus_regs (
   // axi4 master, write address
   output wire [CW_AXI_ID_W-1:0] axi_awid;
   output wire [CW_ADDR_W-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
+  output wire [CW_AXI_LEN_W-1:0] axi_awlen;
+  output wire [CW_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [CW_AXI_BURST_W-1:0] axi_awburst;
   output wire axi_awlock;
-  output wire [3:0] axi_awcache;
-  output wire [2:0] axi_awprot;
-  output wire [3:0] axi_awqos;
+  output wire [CW_AXI_CACHE_W-1:0] axi_awcache;
+  output wire [CW_AXI_PROT_W-1:0] axi_awprot;
+  output wire [CW_AXI_QOS_W-1:0] axi_awqos;
   output wire axi_awvalid;
   input wire axi_awready;
 
@@ -178,27 +173,27 @@ module cw_bus_regs (
 
   // axi4 master, write response
   input wire [CW_AXI_ID_W-1:0] axi_bid;
-  input wire [1:0] axi_bresp;
+  input wire [CW_AXI_RESP_W-1:0] axi_bresp;
   input wire axi_bvalid;
   output wire axi_bready;
 
   // axi4 master, read address
   output wire [CW_AXI_ID_W-1:0] axi_arid;
   output wire [CW_ADDR_W-1:0] axi_araddr;
-  output wire [7:0] axi_arlen;
-  output wire [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
+  output wire [CW_AXI_LEN_W-1:0] axi_arlen;
+  output wire [CW_AXI_SIZE_W-1:0] axi_arsize;
+  output wire [CW_AXI_BURST_W-1:0] axi_arburst;
   output wire axi_arlock;
-  output wire [3:0] axi_arcache;
-  output wire [2:0] axi_arprot;
-  output wire [3:0] axi_arqos;
+  output wire [CW_AXI_CACHE_W-1:0] axi_arcache;
+  output wire [CW_AXI_PROT_W-1:0] axi_arprot;
+  output wire [CW_AXI_QOS_W-1:0] axi_arqos;
   output wire axi_arvalid;
   input wire axi_arready;
 
   // axi4 master, read data
   input wire [CW_AXI_ID_W-1:0] axi_rid;
   input wire [CW_AXI_DATA_W-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
+  input wire [CW_AXI_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
   input wire axi_rvalid;
   output wire axi_rready;
@@ -209,8 +204,8 @@ module cw_bus_regs (
   input wire apb_pwrite;
   input wire [CW_APB_ADDR_W-1:0] apb_paddr;
   input wire [CW_APB_DATA_W-1:0] apb_pwdata;
-  input wire [3:0] apb_pstrb;
-  input wire [2:0] apb_pprot;
+  input wire [CW_APB_STRB_W-1:0] apb_pstrb;
+  input wire [CW_APB_PROT_W-1:0] apb_pprot;
   output wire apb_pready;
   output wire [CW_APB_DATA_W-1:0] apb_prdata;
   output wire apb_pslverr;
@@ -270,8 +265,8 @@ module cw_bus_regs (
   output wire win_req_tcm;
   output wire [CW_TCM_WIN_ADDR_W-1:0] win_req_addr;
   output wire [CW_APB_DATA_W-1:0] win_req_wdata;
-  output wire [STRB_W-1:0] win_req_strb;
-  output wire [INJECT_W-1:0] win_req_inject;
+  output wire [CW_APB_STRB_W-1:0] win_req_strb;
+  output wire [CW_INJECT_W-1:0] win_req_inject;
   input wire win_rsp_valid;
   input wire [CW_APB_DATA_W-1:0] win_rsp_rdata;
   input wire win_rsp_err;
@@ -283,9 +278,9 @@ module cw_bus_regs (
   input wire stat_ckpt_valid;
   input wire stat_ckpt_hold;
   input wire stat_recovery_valid;
-  input wire [REG_DATA_W-1:0] stat_recovery_cycles;
+  input wire [CW_REG_DATA_W-1:0] stat_recovery_cycles;
   input wire stat_selftest_busy;
-  input wire [REG_DATA_W-1:0] stat_selftest_status;
+  input wire [CW_REG_DATA_W-1:0] stat_selftest_status;
 
   // configuration
   output wire cfg_run;
@@ -294,9 +289,9 @@ module cw_bus_regs (
   output wire [CW_ADDR_W-1:0] cfg_boot_addr;
   output wire [CW_ADDR_W-1:0] cfg_boot_addr1;
   output wire [CW_ADDR_W-1:0] cfg_debug_addr;
-  output wire [REG_DATA_W-1:0] cfg_ckpt_interval;
-  output wire [REG_DATA_W-1:0] cfg_scrub_interval;
-  output wire [REG_DATA_W-1:0] cfg_selftest_period;
+  output wire [CW_REG_DATA_W-1:0] cfg_ckpt_interval;
+  output wire [CW_REG_DATA_W-1:0] cfg_scrub_interval;
+  output wire [CW_REG_DATA_W-1:0] cfg_selftest_period;
 
   // fault sources, functional domain except the interrupted rollback
   input wire src_tcm_corr;
@@ -327,9 +322,9 @@ module cw_bus_regs (
   wire gate_reg_req_ready;
   wire [CW_REG_OFFSET_W-1:0] gate_reg_req_addr;
   wire gate_reg_req_write;
-  wire [REG_DATA_W-1:0] gate_reg_req_wdata;
+  wire [CW_REG_DATA_W-1:0] gate_reg_req_wdata;
   wire gate_reg_rsp_valid;
-  wire [REG_DATA_W-1:0] gate_reg_rsp_rdata;
+  wire [CW_REG_DATA_W-1:0] gate_reg_rsp_rdata;
   wire gate_reg_rsp_err;
   wire gate_mst_req_valid;
   wire gate_mst_req_ready;
@@ -349,9 +344,9 @@ module cw_bus_regs (
   wire gate1_reg_req_ready;
   wire [CW_REG_OFFSET_W-1:0] gate1_reg_req_addr;
   wire gate1_reg_req_write;
-  wire [REG_DATA_W-1:0] gate1_reg_req_wdata;
+  wire [CW_REG_DATA_W-1:0] gate1_reg_req_wdata;
   wire gate1_reg_rsp_valid;
-  wire [REG_DATA_W-1:0] gate1_reg_rsp_rdata;
+  wire [CW_REG_DATA_W-1:0] gate1_reg_rsp_rdata;
   wire gate1_reg_rsp_err;
   wire gate1_mst_req_valid;
   wire gate1_mst_req_ready;
@@ -375,21 +370,21 @@ module cw_bus_regs (
   wire apb_reg_write;
   wire [CW_REG_OFFSET_W-1:0] apb_reg_addr;
   wire [CW_APB_DATA_W-1:0] apb_reg_wdata;
-  wire [STRB_W-1:0] apb_reg_strb;
+  wire [CW_APB_STRB_W-1:0] apb_reg_strb;
   wire [CW_APB_DATA_W-1:0] apb_reg_rdata;
   wire apb_reg_err;
   wire win_inject_clear;
 
   // register block
   wire cfg_locked;
-  wire [REG_DATA_W-1:0] cfg_bus_timeout;
+  wire [CW_REG_DATA_W-1:0] cfg_bus_timeout;
   wire cfg_wdg_en;
-  wire [REG_DATA_W-1:0] cfg_wdg_min;
-  wire [REG_DATA_W-1:0] cfg_wdg_max;
-  wire [REG_DATA_W-1:0] cfg_react_timeout;
-  wire [REG_DATA_W-1:0] cfg_errpin_period;
-  wire [IRQ_EN_W-1:0] cfg_irq_en;
-  wire [INJECT_W-1:0] cfg_ecc_inject;
+  wire [CW_REG_DATA_W-1:0] cfg_wdg_min;
+  wire [CW_REG_DATA_W-1:0] cfg_wdg_max;
+  wire [CW_REG_DATA_W-1:0] cfg_react_timeout;
+  wire [CW_REG_DATA_W-1:0] cfg_errpin_period;
+  wire [CW_IRQ_EN_W-1:0] cfg_irq_en;
+  wire [CW_INJECT_W-1:0] cfg_ecc_inject;
 
   // fault collection and watchdog
   wire [CW_FAULT_SRC_W-1:0] flt_src;
@@ -397,9 +392,9 @@ module cw_bus_regs (
   wire [CW_ADDR_W-1:0] flt_src_bus_addr;
   wire [CW_FAULT_SRC_W-1:0] flt_status;
   wire [CW_FAULT_SRC_W-1:0] flt_first;
-  wire [REG_DATA_W-1:0] flt_alarm_count;
-  wire [REG_DATA_W-1:0] flt_rollback_count;
-  wire [REG_DATA_W-1:0] flt_corr_count;
+  wire [CW_REG_DATA_W-1:0] flt_alarm_count;
+  wire [CW_REG_DATA_W-1:0] flt_rollback_count;
+  wire [CW_REG_DATA_W-1:0] flt_corr_count;
   wire [CW_ADDR_W-1:0] flt_ecc_addr;
   wire [CW_ADDR_W-1:0] flt_bus_addr;
   wire [CW_FAULT_SRC_W-1:0] flt_clear;
@@ -476,8 +471,8 @@ module cw_bus_regs (
       .gate_timeout_addr   (gate_timeout_addr)
   );
 
-  // Core 1 has its own gate in split mode. It never waits for a compare and
-  // is never recorded, so its checkpoint hook answers at once.
+  // core 1 has its own gate in split mode, which never waits for a compare and is never
+  // recorded, so its checkpoint hook answers at once
   generate
     if (CW_HAS_SPLIT != 0) begin : g_gate1
       wire gate1_ckpt_req;
@@ -594,7 +589,7 @@ module cw_bus_regs (
       assign gate1_reg_req_valid = 1'b0;
       assign gate1_reg_req_addr = {CW_REG_OFFSET_W{1'b0}};
       assign gate1_reg_req_write = 1'b0;
-      assign gate1_reg_req_wdata = {REG_DATA_W{1'b0}};
+      assign gate1_reg_req_wdata = {CW_REG_DATA_W{1'b0}};
       assign gate1_mst_req_valid = 1'b0;
       assign gate1_mst_req_addr = {CW_ADDR_W{1'b0}};
       assign gate1_mst_req_size = CW_SIZE_B;
@@ -779,8 +774,8 @@ module cw_bus_regs (
       .cfg_ecc_inject      (cfg_ecc_inject)
   );
 
-  // fault sources; the watchdog, the interrupted rollback, the reaction timer and the software
-  // request come from the power-on domain
+  // fault sources, where the watchdog, the interrupted rollback, the reaction timer and the
+  // software request come from the power-on domain
   assign flt_src_func[CW_FAULT_TCM_CORR] = src_tcm_corr;
   assign flt_src_func[CW_FAULT_LOG_CORR] = src_log_corr;
   assign flt_src_func[CW_FAULT_ALARM] = src_alarm;
@@ -808,7 +803,8 @@ module cw_bus_regs (
       ({{(CW_FAULT_SRC_W - 1) {1'b0}}, src_rb_interrupted} << CW_FAULT_RB_INTERRUPTED);
 
   // a time-out of core 0 is recorded before one of core 1 in the same cycle
-  assign flt_src_bus_addr = gate_timeout ? gate_timeout_addr : (gate1_timeout ? gate1_timeout_addr : mst_fault_addr);
+  assign flt_src_bus_addr = gate_timeout ? gate_timeout_addr :
+      (gate1_timeout ? gate1_timeout_addr : mst_fault_addr);
 
   cw_fault u_fault (
       .clk               (clk),

@@ -116,10 +116,9 @@ module cw_lockstep_pair (
   /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
+  `include "cw_regmap.vh"
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam REG_DATA_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -134,7 +133,7 @@ module cw_lockstep_pair (
   // configuration and control
   input wire [CW_ADDR_W-1:0] cfg_boot_addr;
   input wire [CW_ADDR_W-1:0] cfg_debug_addr;
-  input wire [REG_DATA_W-1:0] cfg_selftest_period;
+  input wire [CW_REG_DATA_W-1:0] cfg_selftest_period;
   input wire ctl_halt;
 
   // rollback controller, checkpoint engine and replay log
@@ -217,7 +216,7 @@ module cw_lockstep_pair (
   output wire cmp_pair_fault;
   output wire cmp_selftest_fault;
   output wire cmp_selftest_busy;
-  output wire [REG_DATA_W-1:0] cmp_selftest_status;
+  output wire [CW_REG_DATA_W-1:0] cmp_selftest_status;
 
   // split mode, the checker core runs as core 1 on its own inputs
   input wire cfg_split;
@@ -273,9 +272,9 @@ module cw_lockstep_pair (
 
   wire check_rst_n;
 
-  // After a change of MODE.SPLIT in boot hold the checker keeps core 1's
-  // state for a few cycles, so the comparators see the main outputs on both
-  // sides until it has followed the skewed inputs again.
+  // after a change of MODE.SPLIT in boot hold the checker keeps the state of core 1 for a few
+  // cycles, so the comparators see the main outputs on both sides until it has followed the
+  // skewed inputs again
   localparam CMP_SPLIT_HOLD = 4;
 
   // core 1 in split mode: hart id 1 and the debug entry in its own half of the itcm
@@ -284,7 +283,7 @@ module cw_lockstep_pair (
 
   wire [CORE_IN_W-1:0] check_in_used;
   wire cmp_split;
-  wire [REG_DATA_W-1:0] cmp_selftest_period;
+  wire [CW_REG_DATA_W-1:0] cmp_selftest_period;
 
   // registered island inputs
   reg in_irq_ext_q;
@@ -329,7 +328,7 @@ module cw_lockstep_pair (
   wire [CW_XLEN-1:0] main_ret_rd_data;
   wire [CW_XLEN-1:0] main_ret_trap_tval;
   wire [CW_XLEN-1:0] main_sig_value;
-  wire [1:0] main_stat_priv;
+  wire [CW_PRIV_W-1:0] main_stat_priv;
   wire main_stat_debug_mode;
   wire [CW_XLEN-1:0] main_tap_fold;
 
@@ -405,7 +404,7 @@ module cw_lockstep_pair (
   wire [CW_CAUSE_W-1:0] check_ret_trap_cause;
   wire [CW_XLEN-1:0] check_ret_trap_tval;
   wire [CW_XLEN-1:0] check_sig_value;
-  wire [1:0] check_stat_priv;
+  wire [CW_PRIV_W-1:0] check_stat_priv;
   wire check_stat_debug_mode;
   wire check_stat_wfi;
   wire check_stat_idle;
@@ -678,7 +677,7 @@ module cw_lockstep_pair (
 
   assign restore_uncorr_check = check_restore_valid & check_restore_double;
 
-  // the checker's requests are never served; its outputs reach the comparator only
+  // the checker's requests are never served, and its outputs reach only the comparator
   cw_core u_check (
       .clk               (clk),
       .rst_n             (check_rst_n),
@@ -865,13 +864,14 @@ module cw_lockstep_pair (
     check_ret_trap_tval
   };
   assign cmp_check_sig = cmp_split ? cmp_main_sig : check_sig_value;
-  assign cmp_check_ckpt = cmp_split ? cmp_main_ckpt : {check_ckpt_hold, check_ckpt_tap_valid, check_tap_fold};
+  assign cmp_check_ckpt = cmp_split ? cmp_main_ckpt :
+      {check_ckpt_hold, check_ckpt_tap_valid, check_tap_fold};
   assign cmp_check_status = cmp_split ? cmp_main_status : {
     check_stat_priv, check_stat_debug_mode, check_stat_wfi, check_stat_idle
   };
 
   // no periodic self-test in split mode
-  assign cmp_selftest_period = cfg_split ? {REG_DATA_W{1'b0}} : cfg_selftest_period;
+  assign cmp_selftest_period = cfg_split ? {CW_REG_DATA_W{1'b0}} : cfg_selftest_period;
 
   // comparator, armed after the skew has filled
   cw_cmp #(
@@ -964,7 +964,7 @@ module cw_lockstep_pair (
         end
       end
 
-      // own inputs, in the order of the checker copy; core 1 has no recovery
+      // own inputs in the order of the checker copy, without recovery
       assign core1_in_bus = {
         cfg_boot_addr1,
         cfg_debug_addr | CORE1_HALF,
