@@ -172,6 +172,7 @@ module cw_replay_formal (
       .free_valid    (validate),
       .free_pos      (vpos),
       .replay_start  (1'b0),
+      .replay_stop   (1'b0),
       .replay_from   ({POS_W{1'b0}}),
       .replay_step   ({CW_STEP_W{1'b0}}),
       .replay_horizon({CW_STEP_W{1'b0}}),

@@ -54,6 +54,7 @@ module tb_rb_ctl;
   wire rb_start;
   wire rb_halt;
   wire rb_flush;
+  wire rb_stop;
   wire unwind_start;
   wire [CW_UNDO_POS_W-1:0] unwind_to;
   wire [CW_ARCH_IDX_W-1:0] rst_index;
@@ -97,6 +98,7 @@ module tb_rb_ctl;
       .rb_start(rb_start),
       .rb_halt(rb_halt),
       .rb_flush(rb_flush),
+      .rb_stop(rb_stop),
       .target_step(target_step),
       .target_serial(target_serial),
       .target_undo(target_undo),
@@ -147,12 +149,13 @@ module tb_rb_ctl;
   );
 
   // control outputs, one bit each
-  wire [20:0] control = {
+  wire [21:0] control = {
     cmp_mask,
     stream_stop,
     rb_start,
     rb_halt,
     rb_flush,
+    rb_stop,
     unwind_start,
     restore_valid,
     restore_done,

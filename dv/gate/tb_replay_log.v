@@ -33,6 +33,7 @@ module tb_replay_log;
   reg free_valid;
   reg [POS_W-1:0] free_pos;
   reg replay_start;
+  reg replay_stop;
   reg [POS_W-1:0] replay_from;
   reg [CW_STEP_W-1:0] replay_step;
   reg [CW_STEP_W-1:0] replay_horizon;
@@ -73,6 +74,7 @@ module tb_replay_log;
       .free_valid(free_valid),
       .free_pos(free_pos),
       .replay_start(replay_start),
+      .replay_stop(replay_stop),
       .replay_from(replay_from),
       .replay_step(replay_step),
       .replay_horizon(replay_horizon),
@@ -132,6 +134,7 @@ module tb_replay_log;
       free_valid = value;
       free_pos = {POS_W{value}};
       replay_start = value;
+      replay_stop = value;
       replay_from = {POS_W{value}};
       replay_step = {CW_STEP_W{value}};
       replay_horizon = {CW_STEP_W{value}};

@@ -20,6 +20,7 @@ module tb_undo_log;
   reg free_valid;
   reg [CW_UNDO_POS_W-1:0] free_pos;
   reg unwind_start;
+  reg unwind_stop;
   reg [CW_UNDO_POS_W-1:0] unwind_to;
   reg tcm_ready;
 
@@ -48,6 +49,7 @@ module tb_undo_log;
       .free_valid(free_valid),
       .free_pos(free_pos),
       .unwind_start(unwind_start),
+      .unwind_stop(unwind_stop),
       .unwind_to(unwind_to),
       .unwind_busy(unwind_busy),
       .unwind_done(unwind_done),
@@ -79,6 +81,7 @@ module tb_undo_log;
       free_valid = value;
       free_pos = {CW_UNDO_POS_W{value}};
       unwind_start = value;
+      unwind_stop = value;
       unwind_to = {CW_UNDO_POS_W{value}};
       tcm_ready = value;
     end

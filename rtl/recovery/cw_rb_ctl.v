@@ -16,6 +16,7 @@ module cw_rb_ctl (
     rb_start,
     rb_halt,
     rb_flush,
+    rb_stop,
     target_step,
     target_serial,
     target_undo,
@@ -138,6 +139,7 @@ module cw_rb_ctl (
   output wire rb_start;
   output wire rb_halt;
   output reg rb_flush;
+  output wire rb_stop;
 
   // checkpoint engine
   input wire [CW_STEP_W-1:0] target_step;
@@ -177,7 +179,7 @@ module cw_rb_ctl (
   output reg horizon_req;
 
   // commit gate
-  output reg gate_replay_arm;
+  output wire gate_replay_arm;
   output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   input wire gate_replay_armed;
   input wire gate_replay_mismatch;
@@ -213,6 +215,7 @@ module cw_rb_ctl (
   reg [CW_ARCH_IDX_W-1:0] word_q;
   reg setup_first_q;
   reg rec_armed_q;
+  reg record_arm_q;
   reg open_q;
 
   wire busy;
@@ -297,6 +300,10 @@ module cw_rb_ctl (
   assign escalate = esc_window || esc_limit || esc_uncorr || esc_mismatch;
   assign complete = first_retire && !escalate;
 
+  // the logs and the record arm stop in the escalation cycle and stay stopped until reset
+  assign rb_stop = (rb_state_q == ST_STOP) || escalate || (busy && safe_state);
+  assign gate_replay_arm = record_arm_q && !rb_stop;
+
   // sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,6 +321,7 @@ module cw_rb_ctl (
       word_q <= CW_ARCH_PC;
       setup_first_q <= 1'b0;
       rec_armed_q <= 1'b0;
+      record_arm_q <= 1'b0;
       rb_flush <= 1'b0;
       unwind_start <= 1'b0;
       restore_valid <= 1'b0;
@@ -321,7 +329,6 @@ module cw_rb_ctl (
       restore_done <= 1'b0;
       replay_start <= 1'b0;
       horizon_req <= 1'b0;
-      gate_replay_arm <= 1'b0;
     end else begin
       rb_flush <= 1'b0;
       unwind_start <= 1'b0;
@@ -330,7 +337,7 @@ module cw_rb_ctl (
       restore_done <= 1'b0;
       replay_start <= 1'b0;
       horizon_req <= 1'b0;
-      gate_replay_arm <= 1'b0;
+      record_arm_q <= 1'b0;
 
       // horizon, one step after the newest verified event
       if (vfy_valid) begin
@@ -406,7 +413,7 @@ module cw_rb_ctl (
           setup_first_q <= 1'b0;
           if (setup_first_q) begin
             replay_start <= 1'b1;
-            gate_replay_arm <= 1'b1;
+            record_arm_q <= 1'b1;
           end else if (delay_q != {DRAIN_W{1'b0}}) begin
             delay_q <= delay_q - 1'b1;
           end else begin
@@ -443,6 +450,12 @@ module cw_rb_ctl (
         stop_q <= 1'b1;
         restore_busy_q <= 1'b0;
         unwind_busy_q <= 1'b0;
+        unwind_start <= 1'b0;
+        restore_valid <= 1'b0;
+        restore_done <= 1'b0;
+        replay_start <= 1'b0;
+        record_arm_q <= 1'b0;
+        horizon_req <= 1'b0;
       end
     end
   end

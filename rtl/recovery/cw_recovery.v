@@ -233,6 +233,7 @@ module cw_recovery (
   wire vfy_trap;
 
   wire rb_start;
+  wire rb_stop;
   wire horizon_req;
   wire undo_high;
   wire replay_high;
@@ -380,6 +381,7 @@ module cw_recovery (
       .free_valid  (valid_pulse),
       .free_pos    (valid_undo),
       .unwind_start(unwind_start),
+      .unwind_stop (rb_stop),
       .unwind_to   (unwind_to),
       .unwind_busy (unwind_busy),
       .unwind_done (unwind_done),
@@ -419,6 +421,7 @@ module cw_recovery (
       .free_valid    (valid_pulse),
       .free_pos      (valid_replay),
       .replay_start  (replay_start),
+      .replay_stop   (rb_stop),
       .replay_from   (replay_from),
       .replay_step   (replay_step),
       .replay_horizon(replay_horizon),
@@ -459,6 +462,7 @@ module cw_recovery (
       .rb_start            (rb_start),
       .rb_halt             (rb_halt),
       .rb_flush            (rb_flush),
+      .rb_stop             (rb_stop),
       .target_step         (target_step),
       .target_serial       (target_serial),
       .target_undo         (target_undo),

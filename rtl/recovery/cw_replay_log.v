@@ -21,6 +21,7 @@ module cw_replay_log (
     free_valid,
     free_pos,
     replay_start,
+    replay_stop,
     replay_from,
     replay_step,
     replay_horizon,
@@ -119,6 +120,7 @@ module cw_replay_log (
 
   // replay control
   input wire replay_start;
+  input wire replay_stop;
   input wire [POS_W-1:0] replay_from;
   input wire [CW_STEP_W-1:0] replay_step;
   input wire [CW_STEP_W-1:0] replay_horizon;
@@ -197,8 +199,8 @@ module cw_replay_log (
   wire lost = vfy_event && pend_q[PEND_W-1] && (stored_q == POS_DEPTH);
   wire pass = vfy_event && !pend_q[PEND_W-1] && (vpos_q != end_q);
 
-  // replay start
-  wire start = cfg_active && replay_start;
+  // replay start, never in or after an escalation
+  wire start = cfg_active && replay_start && !replay_stop;
   wire start_at_horizon = replay_step >= replay_horizon;
 
   // consumption of presented entries
@@ -222,7 +224,7 @@ module cw_replay_log (
       (start_check_q && remain_none && !start_lost_q);
   wire mismatch_next = stray || (at_horizon && (remain_after != {POS_W{1'b0}})) ||
       (start_check_q && !remain_none) || start_lost_q;
-  wire stop = rb_start || end_next || mismatch_next;
+  wire stop = rb_start || replay_stop || end_next || mismatch_next;
 
   // prefetch from the start cycle on, a read that lands after replay stopped is dropped,
   // which keeps the mismatch compare off the ram enable

@@ -11,6 +11,7 @@ module cw_undo_log (
     free_valid,
     free_pos,
     unwind_start,
+    unwind_stop,
     unwind_to,
     unwind_busy,
     unwind_done,
@@ -74,6 +75,7 @@ module cw_undo_log (
 
   // unwind
   input wire unwind_start;
+  input wire unwind_stop;
   input wire [POS_W-1:0] unwind_to;
   output wire unwind_busy;
   output wire unwind_done;
@@ -99,6 +101,7 @@ module cw_undo_log (
   reg [POS_W-1:0] read_end_q;
   reg read_pending_q;
   reg [POS_W-1:0] read_pos_q;
+  reg stopped_q;
 
   reg [1:0] queue_valid_q;
   reg [QUEUE_W-1:0] queue0_q;
@@ -125,14 +128,16 @@ module cw_undo_log (
   wire queue_pop = queue_valid_q[0] && tcm_ready;
   wire [1:0] queue_count = {1'b0, queue_valid_q[0]} + {1'b0, queue_valid_q[1]};
   wire [1:0] queue_after = queue_count - {1'b0, queue_pop} + {1'b0, read_pending_q};
-  wire read_more = busy_q && (read_end_q != target_q);
+  wire read_left = read_end_q != target_q;
+  wire read_more = busy_q && !stopped_q && read_left;
   wire read_issue = read_more && (queue_after <= 2'd1);
   wire [POS_W-1:0] read_pos = read_end_q - POS_ONE;
 
   wire ram_en = app_write || read_issue;
   wire [INDEX_W-1:0] ram_addr = app_write ? head_q[INDEX_W-1:0] : read_pos[INDEX_W-1:0];
 
-  wire unwind_finish = busy_q && !read_more && !read_pending_q && (queue_valid_q == 2'b00);
+  wire unwind_finish = busy_q && !stopped_q && !read_left && !read_pending_q &&
+      (queue_valid_q == 2'b00);
 
   // encode
   cw_secded_enc #(
@@ -201,7 +206,12 @@ module cw_undo_log (
   wire [QUEUE_W-1:0] dec_entry = {dec_addr_word[CW_TCM_WORD_ADDR_W-1:0], dec_data};
 
   // an uncorrectable entry is not written back, because its address cannot be trusted
-  wire queue_push = read_pending_q && !dec_uncorr;
+  wire queue_push = read_pending_q && !dec_uncorr && !unwind_stop && !stopped_q;
+
+  // A stop ends the unwind at an entry boundary. The write presented to the tcm has been issued
+  // and stays until it is taken, while later entries are dropped.
+  wire stop_now = busy_q && !stopped_q && unwind_stop;
+  wire stop_drained = stopped_q && !(queue_valid_q[0] && !queue_pop);
 
   // positions and occupancy, an append in the start cycle is unwound with the rest
   wire [POS_W-1:0] head_next = unwind_finish ? target_q : (app_write ? head_q + POS_ONE : head_q);
@@ -233,14 +243,18 @@ module cw_undo_log (
       read_end_q <= {POS_W{1'b0}};
       read_pending_q <= 1'b0;
       read_pos_q <= {POS_W{1'b0}};
+      stopped_q <= 1'b0;
     end else begin
       done_q <= unwind_finish;
-      if (unwind_start && !busy_q) begin
+      if (unwind_start && !busy_q && !unwind_stop) begin
         busy_q <= 1'b1;
+        stopped_q <= 1'b0;
         target_q <= unwind_to;
         read_end_q <= head_next;
-      end else if (unwind_finish) begin
+      end else if (unwind_finish || stop_drained) begin
         busy_q <= 1'b0;
+      end else if (stop_now) begin
+        stopped_q <= 1'b1;
       end else if (read_issue) begin
         read_end_q <= read_pos;
       end
@@ -257,6 +271,8 @@ module cw_undo_log (
       queue_valid_q <= 2'b00;
       queue0_q <= {QUEUE_W{1'b0}};
       queue1_q <= {QUEUE_W{1'b0}};
+    end else if (unwind_stop || stopped_q) begin
+      queue_valid_q <= {1'b0, queue_valid_q[0] && !queue_pop};
     end else begin
       case ({
         queue_push, queue_pop
@@ -288,14 +304,16 @@ module cw_undo_log (
     end
   end
 
-  // error reports
+  // error reports, none for an entry read after the stop
+  wire read_taken = read_pending_q && !unwind_stop && !stopped_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_corr   <= 1'b0;
       err_uncorr <= 1'b0;
     end else begin
-      err_corr   <= read_pending_q && dec_corr;
-      err_uncorr <= read_pending_q && dec_uncorr;
+      err_corr   <= read_taken && dec_corr;
+      err_uncorr <= read_taken && dec_uncorr;
     end
   end
 

@@ -182,6 +182,7 @@ class Bench {
     dut_->free_valid = 0;
     dut_->free_pos = 0;
     dut_->replay_start = 0;
+    dut_->replay_stop = 0;
     dut_->replay_from = 0;
     dut_->replay_step = 0;
     dut_->replay_horizon = 0;

@@ -87,6 +87,7 @@ class Bench {
     dut_->free_valid = 0;
     dut_->free_pos = 0;
     dut_->unwind_start = 0;
+    dut_->unwind_stop = 0;
     dut_->unwind_to = 0;
     dut_->tcm_ready = 0;
   }
