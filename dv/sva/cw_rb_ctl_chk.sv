@@ -13,6 +13,7 @@ module cw_rb_ctl_chk #(
     input wire rb_start,
     input wire rb_halt,
     input wire rb_flush,
+    input wire rb_stop,
     input wire unwind_start,
     input wire unwind_done,
     input wire restore_valid,
@@ -20,6 +21,7 @@ module cw_rb_ctl_chk #(
     input wire restore_done,
     input wire replay_start,
     input wire gate_replay_arm,
+    input wire horizon_req,
     input wire stat_rollback,
     input wire stat_recovery_valid,
     input wire [31:0] stat_recovery_cycles,
@@ -104,6 +106,20 @@ module cw_rb_ctl_chk #(
   a_unwind_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) unwind_done |-> !$past(unwind_done));
 
+  // an escalation stops the sequence in its own cycle, and the stop lasts until reset
+  a_stop_on_escalation :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_escalated |-> $past(rb_stop));
+  a_stop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_stop |=> rb_stop);
+  a_stop_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_stop |=> rb_halt && cmp_mask);
+  a_stop_no_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_stop |-> !gate_replay_arm);
+  a_stop_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_stop |=> !(unwind_start || restore_valid || restore_done || replay_start || horizon_req ||
+      flt_recovered));
+
 endmodule
 
 bind cw_rb_ctl cw_rb_ctl_chk #(
@@ -121,6 +137,7 @@ bind cw_rb_ctl cw_rb_ctl_chk #(
     .rb_start(rb_start),
     .rb_halt(rb_halt),
     .rb_flush(rb_flush),
+    .rb_stop(rb_stop),
     .unwind_start(unwind_start),
     .unwind_done(unwind_done),
     .restore_valid(restore_valid),
@@ -128,6 +145,7 @@ bind cw_rb_ctl cw_rb_ctl_chk #(
     .restore_done(restore_done),
     .replay_start(replay_start),
     .gate_replay_arm(gate_replay_arm),
+    .horizon_req(horizon_req),
     .stat_rollback(stat_rollback),
     .stat_recovery_valid(stat_recovery_valid),
     .stat_recovery_cycles(stat_recovery_cycles),

@@ -17,6 +17,8 @@ module cw_recovery_chk (
     input wire gate_ckpt_req,
     input wire gate_ckpt_done,
     input wire rb_restore_valid,
+    input wire rb_stop,
+    input wire undo_err_uncorr,
     input wire unwind_valid,
     input wire unwind_ready,
     input wire [12:0] unwind_addr,
@@ -54,6 +56,18 @@ module cw_recovery_chk (
   ) && $stable(
       unwind_data
   ));
+
+  // After an escalation the only unwind write is the completion of the one presented in its
+  // cycle. An uncorrectable entry stops the unwind in the cycle its report arrives.
+  a_unwind_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_stop && !(unwind_valid && !unwind_ready) |=> !unwind_valid);
+  a_undo_uncorr_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) undo_err_uncorr |-> rb_stop);
+  a_replay_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_stop |=> !rb_replay_active);
+  a_restore_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_stop |=> !rb_restore_valid);
 
   // core holds
   a_input_hold :
@@ -101,6 +115,8 @@ bind cw_recovery cw_recovery_chk u_recovery_chk (
     .gate_ckpt_req(gate_ckpt_req),
     .gate_ckpt_done(gate_ckpt_done),
     .rb_restore_valid(rb_restore_valid),
+    .rb_stop(rb_stop),
+    .undo_err_uncorr(undo_err_uncorr),
     .unwind_valid(unwind_valid),
     .unwind_ready(unwind_ready),
     .unwind_addr(unwind_addr),

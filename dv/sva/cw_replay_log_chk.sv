@@ -17,6 +17,7 @@ module cw_replay_log_chk (
     free_valid,
     free_pos,
     replay_start,
+    replay_stop,
     replay_from,
     replay_active,
     event_valid,
@@ -53,6 +54,7 @@ module cw_replay_log_chk (
   input wire free_valid;
   input wire [POS_W-1:0] free_pos;
   input wire replay_start;
+  input wire replay_stop;
   input wire [POS_W-1:0] replay_from;
   input wire replay_active;
   input wire event_valid;
@@ -83,7 +85,8 @@ module cw_replay_log_chk (
   a_no_reserve_halted :
   assert property (@(posedge clk) disable iff (!rst_n) halt |=> !pend[0]);
   a_halt_ends_at_rewind :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_start && cfg_active |=> !halt);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_start && cfg_active && !replay_stop |=> !halt);
   a_split_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_active |=> !high && !replay_active);
 
@@ -117,6 +120,13 @@ module cw_replay_log_chk (
   a_err_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(err_corr && err_uncorr));
 
+  // a stop ends replay, and a start in the same cycle neither activates it nor restarts recording
+  a_stop_ends_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_stop |=> !replay_active && !event_valid && !read_valid);
+  a_stop_keeps_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_stop && halt |=> halt);
+
 endmodule
 
 bind cw_replay_log cw_replay_log_chk #(
@@ -143,6 +153,7 @@ bind cw_replay_log cw_replay_log_chk #(
     .free_valid(free_valid),
     .free_pos(free_pos),
     .replay_start(replay_start),
+    .replay_stop(replay_stop),
     .replay_from(replay_from),
     .replay_active(replay_active),
     .event_valid(event_valid),

@@ -13,6 +13,8 @@ module cw_undo_log_chk (
     free_valid,
     free_pos,
     unwind_start,
+    unwind_stop,
+    stopped,
     unwind_to,
     unwind_target,
     unwind_busy,
@@ -48,6 +50,8 @@ module cw_undo_log_chk (
   input wire free_valid;
   input wire [POS_W-1:0] free_pos;
   input wire unwind_start;
+  input wire unwind_stop;
+  input wire stopped;
   input wire [POS_W-1:0] unwind_to;
   input wire [POS_W-1:0] unwind_target;
   input wire unwind_busy;
@@ -102,6 +106,22 @@ module cw_undo_log_chk (
   a_err_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(err_corr && err_uncorr));
 
+  // after a stop only the write presented in the stop cycle may still be taken
+  a_stop_no_new_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (unwind_stop || stopped) && !(tcm_valid && !tcm_ready) |=> !tcm_valid);
+  a_stop_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |=> !unwind_done);
+  a_stop_no_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unwind_stop || stopped |=> !err_corr && !err_uncorr);
+  a_stop_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unwind_start && unwind_stop && !unwind_busy |=> !unwind_busy);
+  a_stop_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stopped && unwind_busy && !tcm_valid |=> !unwind_busy);
+
 endmodule
 
 bind cw_undo_log cw_undo_log_chk #(
@@ -123,6 +143,8 @@ bind cw_undo_log cw_undo_log_chk #(
     .free_valid(free_valid),
     .free_pos(free_pos),
     .unwind_start(unwind_start),
+    .unwind_stop(unwind_stop),
+    .stopped(stopped_q),
     .unwind_to(unwind_to),
     .unwind_target(target_q),
     .unwind_busy(unwind_busy),

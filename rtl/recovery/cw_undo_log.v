@@ -206,7 +206,7 @@ module cw_undo_log (
   wire [QUEUE_W-1:0] dec_entry = {dec_addr_word[CW_TCM_WORD_ADDR_W-1:0], dec_data};
 
   // an uncorrectable entry is not written back, because its address cannot be trusted
-  wire queue_push = read_pending_q && !dec_uncorr && !unwind_stop && !stopped_q;
+  wire queue_push = read_pending_q && !dec_uncorr;
 
   // A stop ends the unwind at an entry boundary. The write presented to the tcm has been issued
   // and stays until it is taken, while later entries are dropped.

@@ -61,14 +61,15 @@ run() {
   fi
 }
 
-for test in fill unwind unwind_backpressure random ecc reset split; do
+for test in fill unwind unwind_backpressure random ecc reset split stop uncorrectable; do
   for seed in 1 2; do
     run "undo_${test}_$seed" undo "$out/undo/tb_undo" --test=$test --seed=$seed +verilator+seed+$seed
   done
 done
 
 for test in record alarm full replay read_spacing vpos horizon_empty no_replay mismatch_read \
-  mismatch_no_entry mismatch_skip mismatch_skip_read mismatch_cause mismatch_horizon ecc reset split random; do
+  mismatch_no_entry mismatch_skip mismatch_skip_read mismatch_cause mismatch_horizon ecc reset split random \
+  stop_start stop_replay; do
   for seed in 1 2; do
     run "replay_${test}_$seed" replay "$out/replay/tb_replay" --test=$test --seed=$seed +verilator+seed+$seed
   done

@@ -100,6 +100,9 @@ class Bench {
   // recordable events retire even when the log is full
   bool ignore_full = false;
   uint64_t horizon_cut = 0;
+  // escalation in the replay start cycle, or this many cycles into replay
+  bool stop_at_start = false;
+  unsigned stop_in_replay = 0;
 
   int errors = 0;
   uint64_t cycle = 0;
@@ -115,6 +118,8 @@ class Bench {
   unsigned uncorr_seen = 0;
   unsigned singles = 0;
   unsigned doubles = 0;
+  unsigned start_stops = 0;
+  unsigned replay_stops = 0;
   bool escalated = false;
   bool full_seen = false;
   bool verbose = false;
@@ -158,6 +163,7 @@ class Bench {
     expect_mismatch_ = false;
     diverged_ = false;
     escalated = false;
+    stop_ = false;
     forced_.clear();
     outs_.assign(kTrapLead + 1, Outputs{});
     planned_start_ = false;
@@ -221,6 +227,10 @@ class Bench {
     const bool boundary = take_boundary();
     const bool validate = boundary_pending_ && cycle == boundary_cycle_ + kVerifyDelay && !alarm;
     const bool start = planned_start_ && cycle == start_cycle_;
+    if (start && stop_at_start) stop_for(true);
+    if (stop_in_replay > 0 && replaying() && !escalated && cycle == replay_started_ + stop_in_replay) {
+      stop_for(false);
+    }
     if (planned_resume_ && cycle == resume_cycle_) resume();
 
     Event ret;
@@ -241,6 +251,7 @@ class Bench {
     dut_->free_valid = validate;
     dut_->free_pos = model.vpos;
     dut_->replay_start = start;
+    dut_->replay_stop = stop_;
     dut_->replay_from = target_.pos;
     dut_->replay_step = target_.step;
     dut_->replay_horizon = start_horizon_;
@@ -275,7 +286,7 @@ class Bench {
       if (window_open_ && boundary_step_ >= horizon_) window_open_ = false;
     }
     if (alarm) begin_rollback();
-    if (start) {
+    if (start && !stop_) {
       if (model.lost) {
         expect(expect_mismatch_, mismatch_by_);
         lost_starts++;
@@ -617,6 +628,11 @@ class Bench {
       }
       return;
     }
+    // after the stop cycle nothing is replayed, and a start in that cycle leaves the log alone
+    if (stop_ && cycle > stop_cycle_) {
+      if (dut_->replay_active || dut_->event_valid || dut_->read_valid) error("replay after the stop");
+      if (stop_was_start_ && dut_->vpos != vpos_at_stop_) error("vpos moved by a start in the stop cycle");
+    }
     if (dut_->err_corr) corr_seen++;
     if (dut_->err_uncorr) {
       uncorr_seen++;
@@ -680,8 +696,21 @@ class Bench {
     }
   }
 
-  // the safe state halts both cores until the next reset
+  void stop_for(bool at_start) {
+    if (at_start && target_.step < start_horizon_) start_stops++;
+    if (!at_start && dut_->replay_active) replay_stops++;
+    stop_was_start_ = at_start;
+    vpos_at_stop_ = dut_->vpos;
+    escalate();
+  }
+
+  // the safe state halts both cores until the next reset, and the controller stops the log from the
+  // escalation cycle on
   void escalate() {
+    if (!stop_) {
+      stop_ = true;
+      stop_cycle_ = cycle;
+    }
     escalated = true;
     mode_ = kHalted;
     drain_left_ = 0;
@@ -755,6 +784,11 @@ class Bench {
   uint64_t mismatch_by_ = 0;
   bool diverged_ = false;
   uint64_t diverge_step_ = 0;
+
+  bool stop_ = false;
+  uint64_t stop_cycle_ = 0;
+  bool stop_was_start_ = false;
+  unsigned vpos_at_stop_ = 0;
 };
 
 void run(Bench& bench, unsigned cycles) {
@@ -1032,6 +1066,37 @@ int test_ecc(Bench& bench) {
   return bench.errors;
 }
 
+// a replay start in the escalation cycle never activates the log
+int test_stop_start(Bench& bench) {
+  bench.read_rate = 0.3;
+  bench.irq_rate = 0.15;
+  bench.stop_at_start = true;
+  for (int round = 0; round < 30; round++) {
+    rollback(bench, 10 + bench.below(50), 40 + bench.below(150));
+    run(bench, 50);
+    if (!bench.escalated) bench.error("start not stopped");
+    bench.reset(2);
+  }
+  std::printf("%u starts with entries to replay stopped\n", bench.start_stops);
+  if (bench.start_stops == 0 || bench.replays != 0) bench.error("stopped starts not reached");
+  return bench.errors;
+}
+
+// an escalation during replay ends it in the next cycle
+int test_stop_replay(Bench& bench) {
+  bench.read_rate = 0.3;
+  bench.irq_rate = 0.15;
+  for (int round = 0; round < 30; round++) {
+    bench.stop_in_replay = 3 + bench.below(40);
+    rollback(bench, 10 + bench.below(50), 40 + bench.below(150));
+    run(bench, 50);
+    if (bench.escalated) bench.reset(2);
+  }
+  std::printf("%u replays stopped while active\n", bench.replay_stops);
+  if (bench.replay_stops == 0) bench.error("no replay stopped while active");
+  return bench.errors;
+}
+
 int test_reset(Bench& bench) {
   bench.read_rate = 0.3;
   bench.irq_rate = 0.15;
@@ -1128,6 +1193,10 @@ int main(int argc, char** argv) {
     errors = test_ecc(bench);
   } else if (test == "reset") {
     errors = test_reset(bench);
+  } else if (test == "stop_start") {
+    errors = test_stop_start(bench);
+  } else if (test == "stop_replay") {
+    errors = test_stop_replay(bench);
   } else if (test == "split") {
     errors = test_split(bench);
   } else if (test == "random") {

@@ -77,6 +77,11 @@ class Bench {
     pending_free_ = false;
     unwinding_ = false;
     expected_.clear();
+    stop_ = false;
+    stop_at_ = ~uint64_t(0);
+    stop_on_uncorr = false;
+    held_at_stop_ = false;
+    writes_after_stop = 0;
   }
 
   void drive_idle() {
@@ -105,8 +110,23 @@ class Bench {
     dut_->unwind_start = start_now_;
     dut_->unwind_to = unwind_to_;
     dut_->tcm_ready = chance(ready_rate);
+    if (cycle == stop_at_) begin_stop();
+    dut_->unwind_stop = stop_;
     dut_->clk = 0;
     dut_->eval();
+
+    // the controller escalates in the cycle that brings an uncorrectable report
+    if (stop_on_uncorr && !stop_ && dut_->err_uncorr) {
+      begin_stop();
+      dut_->unwind_stop = 1;
+      dut_->eval();
+    }
+    if (stop_ && cycle == stop_cycle_) {
+      held_at_stop_ = dut_->tcm_valid && !dut_->tcm_ready;
+      held_addr_ = dut_->tcm_addr;
+      held_data_ = dut_->tcm_data;
+    }
+    if (stop_ && cycle > stop_cycle_) check_stopped();
 
     // tcm side: accept a store only while the log has room
     Store accepted;
@@ -174,6 +194,30 @@ class Bench {
       error("high differs from the model");
     }
   }
+
+  // a write presented in the stop cycle completes, and nothing else follows it
+  void check_stopped() {
+    if (dut_->tcm_valid) {
+      if (!held_at_stop_ || writes_after_stop > 0) {
+        error("new unwind write after the stop");
+      } else if (dut_->tcm_addr != held_addr_ || dut_->tcm_data != held_data_) {
+        error("held write changed after the stop");
+      }
+      if (dut_->tcm_ready) writes_after_stop++;
+    }
+    if (dut_->unwind_done && cycle > stop_cycle_ + 1) error("unwind_done after the stop");
+    if (dut_->err_corr || dut_->err_uncorr) error("error report after the stop");
+  }
+
+  // from this cycle on, as the rollback controller holds it until reset
+  void begin_stop() {
+    stop_ = true;
+    stop_cycle_ = cycle;
+  }
+
+  void stop_after(uint64_t cycles) { stop_at_ = cycle + cycles; }
+  bool stopped() const { return stop_; }
+  bool held_at_stop() const { return held_at_stop_; }
 
   void check_write() {
     unwind_writes++;
@@ -258,6 +302,8 @@ class Bench {
   unsigned corr_seen = 0;
   unsigned uncorr_seen = 0;
   bool done_seen = false;
+  bool stop_on_uncorr = false;
+  unsigned writes_after_stop = 0;
 
  private:
   std::mt19937_64 rng_;
@@ -274,6 +320,12 @@ class Bench {
   std::set<unsigned> skip_;
   bool settled_ = false;
   uint64_t last_write_ = 0;
+  bool stop_ = false;
+  uint64_t stop_at_ = ~uint64_t(0);
+  uint64_t stop_cycle_ = 0;
+  bool held_at_stop_ = false;
+  uint16_t held_addr_ = 0;
+  uint64_t held_data_ = 0;
 };
 
 // stores until the log refuses them
@@ -354,6 +406,112 @@ int test_unwind_sizes(Bench& bench, double ready_rate) {
       bench.error("unwind slower than one entry a cycle");
     }
   }
+  return bench.errors;
+}
+
+// a log of exactly size entries after a fresh target, which it returns
+unsigned prepare(Bench& bench, unsigned size) {
+  bench.free(bench.model.head);
+  bench.step();
+  const unsigned target = bench.model.head;
+  if (size == undo::kDepth) {
+    fill(bench, 2000);
+  } else {
+    bench.store_rate = 1.0;
+    while (bench.model.occupancy() + 2 < size) bench.step();
+    bench.store_rate = 0.0;
+    bench.drain();
+    while (bench.model.occupancy() < size) {
+      bench.store_rate = 1.0;
+      bench.step();
+      bench.store_rate = 0.0;
+      bench.drain();
+    }
+  }
+  if (bench.model.occupancy() != size) bench.error("setup size");
+  return target;
+}
+
+// the functional reset that follows the safe state, after which no unwind write may appear
+void reset_after_stop(Bench& bench) {
+  bench.reset(1 + int(bench.below(3)));
+  bench.ready_rate = 1.0;
+  for (int i = 0; i < 20; i++) {
+    if (bench.dut()->tcm_valid) bench.error("unwind write after the functional reset");
+    bench.step();
+  }
+}
+
+// escalation at any point of an unwind, with the tcm holding off writes
+int test_stop(Bench& bench) {
+  unsigned held = 0;
+  unsigned cut = 0;
+  unsigned at_start = 0;
+  for (int round = 0; round < 80; round++) {
+    const unsigned size = 1 + bench.below(round % 4 == 0 ? undo::kDepth : 40);
+    const unsigned target = prepare(bench, size);
+    bench.ready_rate = 0.2 + 0.2 * bench.below(5);
+    const unsigned delay = round % 10 == 0 ? 0 : bench.below(unsigned(size / bench.ready_rate) + 8);
+    bench.begin_unwind(target);
+    bench.stop_after(delay);
+    for (unsigned i = 0; i < delay + 300; i++) bench.step();
+
+    // the writes are the newest entries in order, up to the one presented at the stop
+    const unsigned before = bench.unwind_writes - bench.writes_after_stop;
+    if (bench.writes_after_stop != (bench.held_at_stop() ? 1u : 0u)) bench.error("held write not completed");
+    if (bench.unwind_writes > size) bench.error("more writes than entries");
+    if (delay == 0 && bench.unwind_writes != 0) bench.error("unwind written after a stop in its start cycle");
+    if (bench.dut()->unwind_busy) bench.error("busy after the stopped unwind");
+    held += bench.held_at_stop();
+    cut += bench.unwind_writes < size;
+    at_start += delay == 0;
+    if (bench.errors) {
+      std::printf("round %d: size %u stop after %u, %u writes before it, held %d\n", round, size, delay, before,
+                  bench.held_at_stop());
+      break;
+    }
+    reset_after_stop(bench);
+  }
+  std::printf("stopped unwinds: %u cut short, %u with a held write, %u stopped at the start\n", cut, held, at_start);
+  if (held == 0 || cut == 0 || at_start == 0) bench.error("stop cases not reached");
+  return bench.errors;
+}
+
+// an uncorrectable entry in mid-unwind, the controller stopping at its report
+int test_uncorrectable(Bench& bench) {
+  unsigned held = 0;
+  for (int round = 0; round < 40; round++) {
+    const unsigned size = 2 + bench.below(round % 5 == 0 ? undo::kDepth - 1 : 60);
+    const unsigned target = prepare(bench, size);
+    const unsigned newer = bench.below(size);
+    const undo::Entry bad = bench.model.entries[size - 1 - newer];
+    const bool data_word = bench.chance(0.5);
+    const int base = data_word ? 0 : kDataCodeBits;
+    const int width = data_word ? kDataCodeBits : kEntryBits - kDataCodeBits;
+    const int first = int(bench.below(unsigned(width)));
+    const int second = (first + 1 + int(bench.below(unsigned(width - 1)))) % width;
+    bench.flip(bad.pos, base + first);
+    bench.flip(bad.pos, base + second);
+    bench.skip(bad.pos);
+
+    bench.ready_rate = bench.chance(0.5) ? 1.0 : 0.2 + 0.2 * bench.below(4);
+    bench.stop_on_uncorr = true;
+    bench.begin_unwind(target);
+    for (unsigned i = 0; i < 8 * size + 300; i++) bench.step();
+
+    // exactly the entries newer than the uncorrectable one are written back
+    if (!bench.stopped() || bench.uncorr_seen != 1) bench.error("uncorrectable entry not reported once");
+    if (bench.unwind_writes != newer) {
+      std::printf("round %d: size %u, %u newer entries, %u writes\n", round, size, newer, bench.unwind_writes);
+      bench.error("writes around the uncorrectable entry");
+    }
+    if (bench.writes_after_stop != (bench.held_at_stop() ? 1u : 0u)) bench.error("held write not completed");
+    if (bench.dut()->unwind_busy) bench.error("busy after the stopped unwind");
+    held += bench.held_at_stop();
+    if (bench.errors) break;
+    reset_after_stop(bench);
+  }
+  std::printf("uncorrectable entries: %u stops with a held write\n", held);
   return bench.errors;
 }
 
@@ -514,6 +672,10 @@ int main(int argc, char** argv) {
     errors = test_ecc(bench);
   } else if (test == "reset") {
     errors = test_reset(bench);
+  } else if (test == "stop") {
+    errors = test_stop(bench);
+  } else if (test == "uncorrectable") {
+    errors = test_uncorrectable(bench);
   } else if (test == "split") {
     errors = test_split(bench);
   } else {
