@@ -112,4 +112,18 @@ class Model {
   }
 };
 
+// The escalation cycle of the cycle limit for a rollback whose cores stay halted. From that cycle
+// the sequence issues nothing more, and a replay start presented in it is ignored.
+inline uint64_t limit_cycle(uint64_t alarm_cycle) {
+  Model model;
+  Wait halted;
+  uint64_t cycle = alarm_cycle;
+  model.step(cycle, true, false, 0, true, halted, false, false, false, 0);
+  while (!model.limit && cycle < alarm_cycle + 2 * kLimit) {
+    cycle++;
+    model.step(cycle, true, false, 0, false, halted, false, false, false, 0);
+  }
+  return cycle;
+}
+
 }  // namespace rb

@@ -79,6 +79,12 @@ struct Trace {
   int halt_in_split = 0;
   int wait_cycles = 0;
   int excluded = 0;
+  uint64_t stop_cycle = 0;
+  uint64_t escalation_cycle = 0;
+  uint64_t model_stop_cycle = 0;
+  int after_stop = 0;
+  int stop_dropped = 0;
+  bool replay_seen = false;
 };
 
 tcm::Secded secded;
@@ -286,7 +292,18 @@ class Bench {
       log->check(dut->flt_rb_window || dut->flt_rb_limit || dut->flt_log_uncorr ||
                      dut->flt_rb_mismatch,
                  "cycle %lu escalation without a source", cycle);
+      if (trace.escalation_cycle == 0) trace.escalation_cycle = cycle - 1;
     }
+
+    // the stop holds until reset, and no step of the sequence follows the stop cycle
+    if (rst_n && trace.stop_cycle != 0 && !dut->rb_stop) trace.stop_dropped++;
+    if (dut->rb_stop && trace.stop_cycle == 0) trace.stop_cycle = cycle;
+    bool step = dut->unwind_start || dut->restore_valid || dut->restore_done || dut->replay_start ||
+                dut->gate_replay_arm || dut->horizon_req;
+    if (trace.stop_cycle != 0 && (cycle > trace.stop_cycle ? step : bool(dut->gate_replay_arm))) {
+      trace.after_stop++;
+    }
+    if (replay_on) trace.replay_seen = true;
   }
 
   // model expectations for the reports of the previous cycle
@@ -360,8 +377,8 @@ class Bench {
       wfi_left = setup.wfi_wait;
     }
 
-    // replay log
-    if (dut->replay_start && setup.target_step < dut->replay_horizon) {
+    // replay log, which ignores a start in a stop cycle
+    if (dut->replay_start && !dut->rb_stop && setup.target_step < dut->replay_horizon) {
       replay_end_left = setup.replay_end_after;
       replay_on = true;
     }
@@ -389,6 +406,7 @@ class Bench {
     if (rst_n) {
       model.step(cycle, setup.active, vfy, vfy_step, dut->alarm, wait, dut->main_ret_valid,
                  dut->gate_replay_armed, valid, valid_step);
+      if ((model.window || model.limit) && trace.model_stop_cycle == 0) trace.model_stop_cycle = cycle;
     } else {
       model.reset();
     }
@@ -409,6 +427,7 @@ class Bench {
   }
 
   void reset_stand_ins() {
+    trace.stop_cycle = 0;
     prev_mask = false;
     prev_halt = false;
     halted_for = 0;
@@ -508,6 +527,15 @@ void check_sequence(TestLog& log, Bench& b) {
   log.check(t.escalated == 0 && t.uncorr == 0 && t.mismatch == 0, "escalation %d", t.escalated);
   log.check(t.rollback_seen && !t.rollback_after_f, "STATUS.ROLLBACK seen %d after F %d",
             t.rollback_seen, t.rollback_after_f);
+}
+
+// an escalation stops the sequence in its own cycle, for good
+void check_stop(TestLog& log, Bench& b) {
+  const Trace& t = b.trace;
+  log.check(t.stop_cycle != 0 && t.stop_cycle == t.escalation_cycle, "stop at %lu, escalation at %lu",
+            t.stop_cycle, t.escalation_cycle);
+  log.check(t.after_stop == 0 && t.stop_dropped == 0, "%d steps after the stop, stop dropped %d times",
+            t.after_stop, t.stop_dropped);
 }
 
 void test_rollback(TestLog& log, uint32_t seed, int entries) {
@@ -697,6 +725,7 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
               "log uncorrectable %d mismatch %d", b.trace.uncorr, b.trace.mismatch);
     log.check(b.trace.recovered == 0, "escalated rollback reported as recovered");
     log.check(b.dut->rb_halt && b.dut->cmp_mask, "cores released after the escalation");
+    check_stop(log, b);
   }
   log.end();
 }
@@ -721,6 +750,9 @@ void test_second_alarm(TestLog& log, uint32_t seed, bool during_rollback) {
   log.check(b.trace.window == 1 && b.trace.escalated == 1, "window escalation %d escalated %d",
             b.trace.window, b.trace.escalated);
   log.check(b.trace.recovered == (during_rollback ? 0 : 1), "recovered %d", b.trace.recovered);
+  log.check(b.trace.stop_cycle == b.trace.model_stop_cycle, "stop at %lu, model at %lu",
+            b.trace.stop_cycle, b.trace.model_stop_cycle);
+  check_stop(log, b);
   log.end();
 }
 
@@ -746,7 +778,47 @@ void test_limit(TestLog& log, uint32_t seed, bool with_wait) {
   } else {
     log.check(b.trace.limit == 1 && b.trace.escalated == 1 && b.trace.recovered == 0,
               "limit %d escalated %d", b.trace.limit, b.trace.escalated);
+    log.check(b.trace.stop_cycle == b.trace.model_stop_cycle, "stop at %lu, model at %lu",
+              b.trace.stop_cycle, b.trace.model_stop_cycle);
+    check_stop(log, b);
   }
+  log.end();
+}
+
+// The unwind ends so late that the replay start falls in the escalation cycle of the limit. The
+// stand-in unwinds one entry a cycle, so its entry count also stands for cycles held off by the tcm.
+void test_limit_at_replay_start(TestLog& log, uint32_t seed) {
+  log.begin("limit_at_replay_start");
+  const int probe = 100;
+  int start_after = 0;
+  {
+    Bench b(&log, seed);
+    b.setup.undo_entries = probe;
+    b.reset();
+    b.verify_until(120);
+    b.alarm();
+    b.run_rollback();
+    start_after = int(b.trace.replay_start_cycle - b.model.alarm_cycle);
+  }
+  Bench b(&log, seed);
+  const int stop_after = int(rb::limit_cycle(0));
+  b.setup.undo_entries = probe + stop_after - start_after;
+  b.reset();
+  b.verify_until(120);
+  b.alarm();
+  b.run_rollback();
+  const Trace& t = b.trace;
+  uint64_t stop = b.model.alarm_cycle + uint64_t(stop_after);
+  log.check(t.replay_starts == 1 && t.replay_start_cycle == stop && t.model_stop_cycle == stop,
+            "replay starts %d at %lu, model limit at %lu, expected %lu", t.replay_starts,
+            t.replay_start_cycle, t.model_stop_cycle, stop);
+  log.check(t.limit == 1 && t.escalated == 1 && t.recovered == 0, "limit %d escalated %d", t.limit,
+            t.escalated);
+  log.check(t.arms == 0 && !t.replay_seen && !t.resumed, "arms %d, replay %d, resumed %d", t.arms,
+            t.replay_seen, t.resumed);
+  check_stop(log, b);
+  std::printf("  replay start and limit escalation at T+%d with %d undo entries\n", stop_after,
+              b.setup.undo_entries);
   log.end();
 }
 
@@ -799,6 +871,10 @@ void test_outside_wait(TestLog& log, uint32_t seed, WaitKind kind, const char* n
       log.check(trace.limit == 1 && trace.escalated == 1 && trace.recovered == 0,
                 "limit %d escalated %d recovered %d", trace.limit, trace.escalated,
                 trace.recovered);
+      log.check(trace.stop_cycle != 0 && trace.stop_cycle == trace.escalation_cycle &&
+                    trace.after_stop == 0 && trace.stop_dropped == 0,
+                "stop at %lu, escalation at %lu, %d steps after it", trace.stop_cycle,
+                trace.escalation_cycle, trace.after_stop);
       break;
     case WaitKind::kNone:
       break;
@@ -904,6 +980,7 @@ int main(int argc, char** argv) {
   test_second_alarm(log, seed, false);
   test_limit(log, seed, false);
   test_limit(log, seed, true);
+  test_limit_at_replay_start(log, seed);
   test_outside_wait(log, seed, WaitKind::kNewAccess, "not_counting_new_access");
   test_outside_wait(log, seed, WaitKind::kWfi, "not_counting_wfi");
   test_outside_wait(log, seed, WaitKind::kWfiInReplay, "counts_wfi_in_replay");

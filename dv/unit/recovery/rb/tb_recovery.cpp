@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "Vcw_recovery.h"
+#include "Vcw_recovery___024root.h"
 #include "bus_tb.h"
 #include "rb_model.h"
 #include "tcm_model.h"
@@ -79,6 +80,14 @@ class Bench {
   uint64_t last_tap_step = 0;
   std::map<uint64_t, uint64_t> retired_at;
   bool alarm = false;
+  bool safe = false;
+  bool quiesce = false;
+
+  // tcm stand-in: with a period the unwind port is ready one cycle in that many, and never inside
+  // the hold window
+  int ready_period = 0;
+  uint64_t hold_from = 0;
+  uint64_t hold_to = 0;
 
   // after the resume the core first waits this long in a wfi, or for a device response
   int hold_left = 0;
@@ -93,6 +102,14 @@ class Bench {
 
   // observations
   std::vector<UndoEntry> unwound;
+  std::vector<uint64_t> unwound_at;
+  std::vector<uint64_t> held_at;
+  std::vector<uint64_t> restore_at;
+  std::vector<uint64_t> replay_start_at;
+  uint64_t escalation_cycle = 0;
+  uint64_t stop_cycle = 0;
+  int limit_reports = 0;
+  int uncorr_reports = 0;
   std::vector<int> restore_index;
   std::vector<uint64_t> restore_data;
   int restore_bad = 0;
@@ -141,11 +158,11 @@ class Bench {
   }
 
   void apply() {
-    dut->func_quiesce = 0;
+    dut->func_quiesce = quiesce;
     dut->cfg_split = split;
     dut->cfg_ckpt_interval = interval;
     dut->cfg_boot_addr = kBootAddr;
-    dut->safe_state = 0;
+    dut->safe_state = safe;
     dut->cmp_alarm = alarm;
 
     // old-data tap of a store accepted two cycles ago
@@ -208,6 +225,8 @@ class Bench {
     dut->gate_rec_single = 0;
     dut->gate_rec_double = 0;
     dut->unwind_ready = !unwind_stalls || rng() % 4 != 0;
+    if (ready_period > 0) dut->unwind_ready = cycle % ready_period == 0;
+    if (cycle >= hold_from && cycle < hold_to) dut->unwind_ready = 0;
     pending_event = event;
     pending_store = store && event.valid;
   }
@@ -219,7 +238,15 @@ class Bench {
     if (dut->rb_ckpt_req) ckpt_reqs++;
     if (dut->unwind_valid && dut->unwind_ready) {
       unwound.push_back({true, uint32_t(dut->unwind_addr), uint64_t(dut->unwind_data)});
+      unwound_at.push_back(cycle);
     }
+    if (dut->unwind_valid && !dut->unwind_ready) held_at.push_back(cycle);
+    if (dut->rootp->cw_recovery__DOT__replay_start) replay_start_at.push_back(cycle);
+    if (dut->rootp->cw_recovery__DOT__rb_stop && stop_cycle == 0) stop_cycle = cycle;
+    if (dut->flt_escalated && escalation_cycle == 0) escalation_cycle = cycle - 1;
+    if (dut->flt_rb_limit) limit_reports++;
+    if (dut->flt_log_uncorr) uncorr_reports++;
+    if (dut->rb_restore_valid) restore_at.push_back(cycle);
     if (dut->rb_restore_valid) {
       uint64_t data = uint64_t(dut->rb_restore_code[0]) | (uint64_t(dut->rb_restore_code[1]) << 32);
       uint8_t check = uint8_t(dut->rb_restore_code[2] & 0xFF);
@@ -347,6 +374,29 @@ class Bench {
     for (int i = 0; i < cycles; i++) tick();
   }
 
+  // quiesce cycle, then the functional reset alone
+  void functional_reset() {
+    quiesce = true;
+    tick();
+    quiesce = false;
+    dut->rst_n = 0;
+    for (int i = 0; i < 2; i++) {
+      dut->clk = 0;
+      dut->eval();
+      dut->clk = 1;
+      dut->eval();
+      context->timeInc(1);
+    }
+    dut->rst_n = 1;
+    safe = false;
+  }
+
+  // two bits of the data codeword of undo entry index, counted from the reset
+  void flip_undo(size_t index) {
+    auto& mem = dut->rootp->cw_recovery__DOT__u_undo__DOT__u_ram__DOT__gen_model__DOT__ram_mem;
+    mem[index % 256][0] ^= (1u << 3) | (1u << 17);
+  }
+
   void raise_alarm();
 };
 
@@ -379,6 +429,14 @@ void clear_observations(Bench& b) {
   b.recovered = 0;
   b.recovery_time = 0;
   b.escalated = 0;
+  b.unwound_at.clear();
+  b.held_at.clear();
+  b.restore_at.clear();
+  b.replay_start_at.clear();
+  b.escalation_cycle = 0;
+  b.stop_cycle = 0;
+  b.limit_reports = 0;
+  b.uncorr_reports = 0;
   b.replay_cycles = 0;
   b.excluded = 0;
   b.first_retire = 0;
@@ -552,6 +610,166 @@ void test_record_arm(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+// stores after a validated target until the undo log holds the given number of entries since it
+ArchState stores_after_target(TestLog& log, Bench& b, int entries) {
+  settle_on_checkpoint(b);
+  b.interval = 4096;
+  b.store_every = true;
+  for (int i = 0; i < 2000; i++) {
+    if (b.undo.size() - b.validated.undo_count >= size_t(entries)) break;
+    b.tick();
+  }
+  b.store_every = false;
+  log.check(b.undo.size() - b.validated.undo_count == size_t(entries), "%zu entries since the target",
+            b.undo.size() - b.validated.undo_count);
+  return b.validated;
+}
+
+// The unwind writes are the newest entries in order, and after the escalation cycle only the
+// write held at that cycle completes. Returns the number of writes after it.
+size_t check_stopped_unwind(TestLog& log, Bench& b) {
+  size_t newest = b.undo_at_flush;
+  for (size_t i = 0; i < b.unwound.size() && i < newest; i++) {
+    const UndoEntry& want = b.undo[newest - 1 - i];
+    log.check(b.unwound[i].addr == want.addr && b.unwound[i].data == want.data,
+              "unwind write %zu addr %x data %016lx expected %x %016lx", i, b.unwound[i].addr,
+              b.unwound[i].data, want.addr, want.data);
+  }
+  uint64_t stop = b.escalation_cycle;
+  bool held = false;
+  for (uint64_t cycle : b.held_at) held = held || cycle == stop;
+  size_t after = 0;
+  for (uint64_t cycle : b.unwound_at) after += cycle > stop;
+  log.check(after == (held ? 1u : 0u), "%zu unwind writes after the escalation, held at it %d", after,
+            held);
+  for (uint64_t cycle : b.held_at) {
+    log.check(cycle <= stop || held, "unwind write presented at %lu after the escalation", cycle);
+  }
+  for (uint64_t cycle : b.restore_at) {
+    log.check(cycle <= stop, "restore word at %lu after the escalation", cycle);
+  }
+  log.check(b.stop_cycle == stop && b.escalated == 1 && b.recovered == 0,
+            "stop at %lu escalation at %lu, escalated %d recovered %d", b.stop_cycle, stop,
+            b.escalated, b.recovered);
+  log.check(b.replay_cycles == 0 && b.arms == 0, "replay active %d cycles, %d arms", b.replay_cycles,
+            b.arms);
+  log.check(b.dut->rb_halt && b.dut->cmp_mask, "cores released after the escalation");
+  return after;
+}
+
+// safe state, then the functional reset, after which no unwind write appears
+void reset_after_escalation(TestLog& log, Bench& b) {
+  b.run(2);
+  b.safe = true;
+  b.run(20);
+  b.functional_reset();
+  size_t writes = b.unwound.size();
+  size_t held = b.held_at.size();
+  b.ready_period = 0;
+  b.hold_to = 0;
+  b.run(100);
+  log.check(b.unwound.size() == writes && b.held_at.size() == held && b.replay_cycles == 0,
+            "unwind or replay after the functional reset");
+}
+
+void test_undo_uncorrectable(TestLog& log, uint32_t seed) {
+  log.begin("recovery_undo_uncorrectable");
+  Bench b(&log, seed);
+  b.reset();
+  ArchState target = stores_after_target(log, b, 40);
+  size_t bad = target.undo_count + 15;
+  b.flip_undo(bad);
+  clear_observations(b);
+  b.raise_alarm();
+  for (int i = 0; i < 1200 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(40);
+
+  // exactly the entries newer than the uncorrectable one are written back
+  size_t newer = b.undo_at_flush - 1 - bad;
+  log.check(b.unwound.size() == newer, "unwound %zu entries, %zu newer than the uncorrectable one",
+            b.unwound.size(), newer);
+  log.check(b.uncorr_reports == 1 && b.limit_reports == 0, "uncorrectable reports %d",
+            b.uncorr_reports);
+  check_stopped_unwind(log, b);
+  std::printf("  uncorrectable entry with %zu newer ones: %zu unwind writes\n", newer, b.unwound.size());
+  reset_after_escalation(log, b);
+  log.end();
+}
+
+void test_limit_in_unwind(TestLog& log, uint32_t seed) {
+  log.begin("recovery_limit_in_unwind");
+  Bench b(&log, seed);
+  b.reset();
+  stores_after_target(log, b, 200);
+  clear_observations(b);
+
+  // the tcm takes one unwind write in four, and none around the escalation
+  uint64_t stop = rb::limit_cycle(b.cycle);
+  b.ready_period = 4;
+  b.hold_from = stop - 2;
+  b.hold_to = stop + 5;
+  b.raise_alarm();
+  for (int i = 0; i < 1200 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(40);
+
+  log.check(b.escalation_cycle == stop && b.limit_reports == 1, "limit escalation at %lu, model %lu",
+            b.escalation_cycle, stop);
+  size_t after = check_stopped_unwind(log, b);
+  log.check(after == 1 && b.unwound.size() < 200, "%zu of 200 entries written, %zu after the stop",
+            b.unwound.size(), after);
+  std::printf("  limit at T+%lu: %zu of 200 entries written, %zu after the escalation\n",
+              stop - b.alarm_cycle, b.unwound.size(), after);
+  reset_after_escalation(log, b);
+  log.end();
+}
+
+// rollback held at the unwind so that it reaches the replay start after release_after cycles
+void run_to_replay_start(TestLog& log, Bench& b, uint64_t release_after) {
+  b.unwind_stalls = false;
+  b.reset();
+  b.run(30);
+  stores_after_target(log, b, 20);
+  b.run(30);
+  clear_observations(b);
+  b.hold_from = b.cycle;
+  b.hold_to = b.cycle + release_after;
+  b.raise_alarm();
+  for (int i = 0; i < 1200 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(40);
+}
+
+void test_limit_at_replay_start(TestLog& log, uint32_t seed) {
+  log.begin("recovery_limit_at_replay_start");
+  uint64_t offset = 0;
+  {
+    Bench calibration(&log, seed);
+    run_to_replay_start(log, calibration, 300);
+    log.check(calibration.replay_start_at.size() == 1, "calibration replay starts %zu",
+              calibration.replay_start_at.size());
+    if (!calibration.replay_start_at.empty()) {
+      offset = calibration.replay_start_at[0] - calibration.hold_to;
+    }
+  }
+  Bench b(&log, seed);
+  uint64_t stop = rb::limit_cycle(0);
+  run_to_replay_start(log, b, stop - offset);
+  stop += b.alarm_cycle;
+
+  // the replay start falls in the escalation cycle and is ignored
+  log.check(b.replay_start_at.size() == 1 && b.replay_start_at[0] == stop && b.escalation_cycle == stop,
+            "replay start at %lu, escalation at %lu, model limit at %lu",
+            b.replay_start_at.empty() ? 0 : b.replay_start_at[0], b.escalation_cycle, stop);
+  log.check(b.validated.step < b.horizon_at_alarm, "target %lu at the horizon %lu", b.validated.step,
+            b.horizon_at_alarm);
+  log.check(b.limit_reports == 1 && b.unwound.size() == b.undo_at_flush - b.validated.undo_count,
+            "limit reports %d, %zu entries unwound", b.limit_reports, b.unwound.size());
+  log.check(b.restore_at.size() == size_t(rb::kArchWords), "restored %zu words", b.restore_at.size());
+  check_stopped_unwind(log, b);
+  std::printf("  replay start and limit escalation at T+%lu\n", stop - b.alarm_cycle);
+  reset_after_escalation(log, b);
+  log.end();
+}
+
 void test_split(TestLog& log, uint32_t seed) {
   log.begin("recovery_split_idle");
   Bench b(&log, seed);
@@ -592,6 +810,9 @@ int main(int argc, char** argv) {
   test_outside_wait(log, seed, true, false, 20, 0);
   test_outside_wait(log, seed, true, true, 150, 150);
   test_record_arm(log, seed);
+  test_undo_uncorrectable(log, seed);
+  test_limit_in_unwind(log, seed);
+  test_limit_at_replay_start(log, seed);
   test_split(log, seed);
   return log.finish("tb_recovery");
 }
