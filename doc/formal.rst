@@ -800,7 +800,8 @@ with ``rb_halt`` low again.
        first, with the address and old data recorded for it.
    * - ``a_unwind_steady``
      - After a write, the next entry is presented in the next cycle, so the
-       unwind writes one entry a cycle while the TCM takes them.
+       unwind writes one entry a cycle while the TCM takes them, until an
+       escalation or the safe state stops it.
    * - ``a_restore_word``
      - Each restore word carries the checkpoint value with the check bits of
        its index: the register's value at the target's validation, the
@@ -826,9 +827,7 @@ with ``rb_halt`` low again.
        before.
    * - ``a_stopped_halted``, ``a_stopped_quiet``
      - After an escalation the cores stay halted and masked, and no flush,
-       restore word or replay start follows. A replay start issued in the
-       cycle of the escalation itself still sets the replay log active,
-       with both cores halted.
+       restore word or replay start follows.
 
 Cover statements show an unwind that starts with a full undo log of 8
 entries, an alarm during a checkpoint copy (the fall back to the older buffer

@@ -910,7 +910,8 @@ module cw_recovery_formal (
           (entry_valid_q && (unwind_addr == entry_addr_q) && (unwind_data == entry_data_q)));
       a_unwind_all : assert (!unwind_done || (unwind_pos_q == unwind_end_q));
       a_unwind_steady :
-      assert (!(unwinding_q && unwind_wrote_q && (unwind_pos_q != unwind_end_q)) || unwind_valid);
+      assert (!(unwinding_q && unwind_wrote_q && (unwind_pos_q != unwind_end_q)) || unwind_valid ||
+          flt_escalated || stopped_q || safe_stop_q);
     end
     if (rst_n && ((PROOF == PROOF_RESTORE) || (PROOF == PROOF_DATA))) begin
       a_restore_word :

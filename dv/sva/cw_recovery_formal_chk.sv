@@ -509,7 +509,8 @@ module cw_recovery_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n) unwind_done |-> chk_unwind_pos_q == chk_unwind_end_q);
   a_unwind_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_unwinding_q && chk_unwind_write && (chk_unwind_next != chk_unwind_end_q) |=> unwind_valid);
+      chk_unwinding_q && chk_unwind_write && (chk_unwind_next != chk_unwind_end_q) |=>
+      unwind_valid || flt_escalated || chk_stopped_q || chk_safe_stop_q);
 
   // restore data
   a_restore_word :

@@ -118,9 +118,8 @@ module cw_undo_log_chk (
   a_stop_no_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       unwind_start && unwind_stop && !unwind_busy |=> !unwind_busy);
-  a_stop_drains :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stopped && unwind_busy && !tcm_valid |=> !unwind_busy);
+  a_stop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> unwind_busy);
 
 endmodule
 

@@ -128,15 +128,14 @@ module cw_undo_log (
   wire queue_pop = queue_valid_q[0] && tcm_ready;
   wire [1:0] queue_count = {1'b0, queue_valid_q[0]} + {1'b0, queue_valid_q[1]};
   wire [1:0] queue_after = queue_count - {1'b0, queue_pop} + {1'b0, read_pending_q};
-  wire read_left = read_end_q != target_q;
-  wire read_more = busy_q && !stopped_q && read_left;
-  wire read_issue = read_more && (queue_after <= 2'd1);
+  wire read_more = busy_q && (read_end_q != target_q);
+  wire read_issue = read_more && !stopped_q && (queue_after <= 2'd1);
   wire [POS_W-1:0] read_pos = read_end_q - POS_ONE;
 
   wire ram_en = app_write || read_issue;
   wire [INDEX_W-1:0] ram_addr = app_write ? head_q[INDEX_W-1:0] : read_pos[INDEX_W-1:0];
 
-  wire unwind_finish = busy_q && !stopped_q && !read_left && !read_pending_q &&
+  wire unwind_finish = busy_q && !stopped_q && !read_more && !read_pending_q &&
       (queue_valid_q == 2'b00);
 
   // encode
@@ -209,9 +208,9 @@ module cw_undo_log (
   wire queue_push = read_pending_q && !dec_uncorr;
 
   // A stop ends the unwind at an entry boundary. The write presented to the tcm has been issued
-  // and stays until it is taken, while later entries are dropped.
+  // and stays until it is taken, while later entries are dropped. The log then stays busy with
+  // its head unchanged until reset.
   wire stop_now = busy_q && !stopped_q && unwind_stop;
-  wire stop_drained = stopped_q && !(queue_valid_q[0] && !queue_pop);
 
   // positions and occupancy, an append in the start cycle is unwound with the rest
   wire [POS_W-1:0] head_next = unwind_finish ? target_q : (app_write ? head_q + POS_ONE : head_q);
@@ -251,7 +250,7 @@ module cw_undo_log (
         stopped_q <= 1'b0;
         target_q <= unwind_to;
         read_end_q <= head_next;
-      end else if (unwind_finish || stop_drained) begin
+      end else if (unwind_finish) begin
         busy_q <= 1'b0;
       end else if (stop_now) begin
         stopped_q <= 1'b1;

@@ -461,7 +461,9 @@ int test_stop(Bench& bench) {
     if (bench.writes_after_stop != (bench.held_at_stop() ? 1u : 0u)) bench.error("held write not completed");
     if (bench.unwind_writes > size) bench.error("more writes than entries");
     if (delay == 0 && bench.unwind_writes != 0) bench.error("unwind written after a stop in its start cycle");
-    if (bench.dut()->unwind_busy) bench.error("busy after the stopped unwind");
+    if (delay != 0 && bench.unwind_writes < size && !bench.dut()->unwind_busy) {
+      bench.error("log not held busy after the stop");
+    }
     held += bench.held_at_stop();
     cut += bench.unwind_writes < size;
     at_start += delay == 0;
@@ -506,7 +508,6 @@ int test_uncorrectable(Bench& bench) {
       bench.error("writes around the uncorrectable entry");
     }
     if (bench.writes_after_stop != (bench.held_at_stop() ? 1u : 0u)) bench.error("held write not completed");
-    if (bench.dut()->unwind_busy) bench.error("busy after the stopped unwind");
     held += bench.held_at_stop();
     if (bench.errors) break;
     reset_after_stop(bench);

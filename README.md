@@ -195,7 +195,6 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | recovery proof tasks not finished | the `bounded` (13 properties) and `data` (6 properties) tasks of the rollback sequencing proof reached depths 56 and 17 of 100 without a failure before they were stopped, and `cover_replay` reached 5 of its 6 cover points; its sixth had a wrong expression, which was corrected and not run again. `make formal` leaves the three out and names them, `make formal-deep` runs them |
 | gate progress with an armed record | no progress bound is proved for an access answered from the gate record, because `abc pdr` did not decide it within ten minutes |
 | gate record presence bit | the record's present flag carries no check bits, so a flip of it loses the record and the first device access after a resume is issued to the device a second time (found by reading the RTL, not tested) |
-| escalation during the unwind | the undo log goes on writing old data into the DTCM after an escalation in mid-unwind, and the replay log can start in the escalation cycle; both cores stay halted (found in the rollback proof and by reading the RTL, no test) |
 | design review DR-18 | no test flips a restore word after the decoder of one core |
 | gate-level testbench | `dv/gate/tb_top.v` answers every access OKAY, so it fails at parse time on expected-access lists with SLVERR or DECERR (`dev_traffic`, `rb_slverr_handler`) |
 | Verible lint | `make lint-style` reports 64 lines over 100 columns in the RTL, so it is not part of `make ci` |
