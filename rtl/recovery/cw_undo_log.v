@@ -247,7 +247,6 @@ module cw_undo_log (
       done_q <= unwind_finish;
       if (unwind_start && !busy_q && !unwind_stop) begin
         busy_q <= 1'b1;
-        stopped_q <= 1'b0;
         target_q <= unwind_to;
         read_end_q <= head_next;
       end else if (unwind_finish) begin
