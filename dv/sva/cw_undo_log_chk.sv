@@ -113,8 +113,7 @@ module cw_undo_log_chk (
   a_stop_not_done :
   assert property (@(posedge clk) disable iff (!rst_n) stopped |=> !unwind_done);
   a_stop_no_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      unwind_stop || stopped |=> !err_corr && !err_uncorr);
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |=> !err_corr && !err_uncorr);
   a_stop_no_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       unwind_start && unwind_stop && !unwind_busy |=> !unwind_busy);

@@ -302,8 +302,8 @@ module cw_undo_log (
     end
   end
 
-  // error reports, none for an entry read after the stop
-  wire read_taken = read_pending_q && !unwind_stop && !stopped_q;
+  // error reports, none for an entry read after the stop cycle
+  wire read_taken = read_pending_q && !stopped_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

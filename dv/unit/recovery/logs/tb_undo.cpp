@@ -206,7 +206,7 @@ class Bench {
       if (dut_->tcm_ready) writes_after_stop++;
     }
     if (dut_->unwind_done && cycle > stop_cycle_ + 1) error("unwind_done after the stop");
-    if (dut_->err_corr || dut_->err_uncorr) error("error report after the stop");
+    if ((dut_->err_corr || dut_->err_uncorr) && cycle > stop_cycle_ + 1) error("error report after the stop");
   }
 
   // from this cycle on, as the rollback controller holds it until reset
