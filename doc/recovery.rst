@@ -497,16 +497,16 @@ After an escalation
 Escalation stops the rollback where it stands. The unwind stops at an entry
 boundary. An entry whose DTCM write has been issued completes with fresh check
 bits, and no later entry is written, so no word is torn. A write counts as
-issued from the cycle in which the undo log presents it to the DTCM, so a write
-that the DTCM holds off in the escalation cycle stays presented until the DTCM
-accepts it. The DTCM then holds
-the result of the entries written back before the escalation, applied newest
-first, and every other word keeps its value from before the rollback. An
-uncorrectable entry is never written back, so after rule 3 exactly the entries
-newer than it have been applied. The restore, the replay log and the record
-arm stop in the same cycle. Replay never starts in or after the escalation
-cycle. The cores stay halted until the functional reset that follows the safe
-state, and no unwind write follows that reset.
+issued from the cycle in which the undo log presents it to the DTCM, so a
+write that the DTCM holds off in the escalation cycle stays presented until
+the DTCM accepts it. The DTCM then holds the result of the entries written
+back before the escalation, applied newest first, and every other word keeps
+its value from before the rollback. An uncorrectable entry is never written
+back, so after rule 3 exactly the entries newer than it have been applied. The
+restore, the replay log and the record arm stop in the same cycle. Replay
+never starts in or after the escalation cycle. The cores stay halted until the
+functional reset that follows the safe state, and no unwind write follows that
+reset.
 
 Recovery corner cases
 ---------------------
