@@ -42,7 +42,7 @@ module tb_rb_ctl;
   reg replay_err_corr;
   reg replay_err_uncorr;
   reg gate_replay_armed;
-  reg gate_replay_wait;
+  reg gate_rsp_wait;
   reg gate_replay_mismatch;
   reg gate_rec_single;
   reg gate_rec_double;
@@ -130,7 +130,7 @@ module tb_rb_ctl;
       .gate_replay_arm(gate_replay_arm),
       .gate_replay_tag(gate_replay_tag),
       .gate_replay_armed(gate_replay_armed),
-      .gate_replay_wait(gate_replay_wait),
+      .gate_rsp_wait(gate_rsp_wait),
       .gate_replay_mismatch(gate_replay_mismatch),
       .gate_rec_single(gate_rec_single),
       .gate_rec_double(gate_rec_double),
@@ -218,7 +218,7 @@ module tb_rb_ctl;
       replay_err_corr = value;
       replay_err_uncorr = value;
       gate_replay_armed = value;
-      gate_replay_wait = value;
+      gate_rsp_wait = value;
       gate_replay_mismatch = value;
       gate_rec_single = value;
       gate_rec_double = value;
