@@ -49,6 +49,8 @@ module cw_ckpt (
 
   parameter UNDO_POS_W = CW_UNDO_POS_W;
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
+  parameter WORDS = CW_ARCH_WORDS;
+  parameter DATA_W = CW_XLEN;
 
   localparam CFG_W = 32;
 
@@ -328,7 +330,10 @@ module cw_ckpt (
   // register shadow
   assign shadow_write = vfy_valid && vfy_rd_we && !vfy_trap;
 
-  cw_ckpt_shadow u_shadow (
+  cw_ckpt_shadow #(
+      .WORDS (WORDS),
+      .DATA_W(DATA_W)
+  ) u_shadow (
       .clk        (clk),
       .rst_n      (rst_n),
       .wr_valid   (shadow_write),
@@ -343,7 +348,10 @@ module cw_ckpt (
   // csr buffers
   assign tap_buffer = !newest_q;
 
-  cw_ckpt_csr u_csr (
+  cw_ckpt_csr #(
+      .WORDS (WORDS),
+      .DATA_W(DATA_W)
+  ) u_csr (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_boot_addr(cfg_boot_addr),
@@ -356,8 +364,9 @@ module cw_ckpt (
   );
 
   // restore read port
-  assign rst_is_gpr   = (rst_index >= CW_ARCH_GPR_FIRST) && (rst_index <= CW_ARCH_GPR_LAST);
-  assign rst_in_range = (rst_index < CW_ARCH_WORDS);
+  assign rst_in_range = (rst_index < WORDS);
+  assign rst_is_gpr = rst_in_range && (rst_index >= CW_ARCH_GPR_FIRST) &&
+      (rst_index <= CW_ARCH_GPR_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -18,9 +18,17 @@ module cw_ckpt_csr (
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter WORDS = CW_ARCH_WORDS;
+  parameter DATA_W = CW_XLEN;
+
   localparam BUFFERS = 2;
   localparam CODE_W = CW_RESTORE_CODE_W;
-  localparam BUFFER_W = CW_TAP_WORDS * CODE_W;
+
+  // the pc and the csrs below WORDS are kept, each as its check bits and low DATA_W bits
+  localparam KEPT_WORDS = (WORDS > CW_ARCH_MODE) ? WORDS - CW_ARCH_MODE + 1 : 1;
+  localparam KEPT_W = CW_TCM_CHECK_W + DATA_W;
+  localparam BUFFER_W = KEPT_WORDS * KEPT_W;
+  localparam [CW_XLEN-1:0] KEPT_MASK = {CW_XLEN{1'b1}} >> (CW_XLEN - DATA_W);
 
   // reset image words that are not zero
   localparam [CW_XLEN-1:0] RESET_MODE = {{(CW_XLEN - CW_MODE_PRIV_W) {1'b0}}, CW_PRIV_M};
@@ -45,26 +53,29 @@ module cw_ckpt_csr (
   wire [BUFFER_W-1:0] tap_codes;
   wire [BUFFER_W-1:0] buffer_codes[0:BUFFERS-1];
   wire [BUFFER_W-1:0] read_codes;
-  wire [CODE_W-1:0] read_chain[0:CW_TAP_WORDS];
+  wire [KEPT_W-1:0] read_chain[0:KEPT_WORDS];
   reg [CW_XLEN-1:0] image_data;
+  wire [CW_XLEN-1:0] image_kept;
+  wire [CW_XLEN-1:0] read_data;
   wire [CW_TCM_CHECK_W-1:0] image_check;
 
   // tap words with their check bits, word 0 is the pc and word k is arch index 31 + k
   genvar word;
   generate
-    for (word = 0; word < CW_TAP_WORDS; word = word + 1) begin : g_tap_enc
+    for (word = 0; word < KEPT_WORDS; word = word + 1) begin : g_tap_enc
       localparam [CW_ARCH_IDX_W-1:0] WORD_INDEX = (word == 0) ? CW_ARCH_PC : CW_ARCH_MODE + word - 1;
+      wire [DATA_W-1:0] word_data = tap_data[word*CW_XLEN+:DATA_W];
       wire [CW_TCM_CHECK_W-1:0] word_check;
 
       cw_secded_enc #(
           .ADDR_W(CW_ARCH_IDX_W)
       ) u_enc (
-          .enc_data (tap_data[word*CW_XLEN+:CW_XLEN]),
+          .enc_data (tap_data[word*CW_XLEN+:CW_XLEN] & KEPT_MASK),
           .enc_addr (WORD_INDEX),
           .enc_check(word_check)
       );
 
-      assign tap_codes[word*CODE_W+:CODE_W] = {word_check, tap_data[word*CW_XLEN+:CW_XLEN]};
+      assign tap_codes[word*KEPT_W+:KEPT_W] = {word_check, word_data};
     end
   endgenerate
 
@@ -95,14 +106,14 @@ module cw_ckpt_csr (
 
   // stored word read
   assign read_codes = rd_buffer ? buffer_codes[1] : buffer_codes[0];
-  assign read_chain[0] = {CODE_W{1'b0}};
+  assign read_chain[0] = {KEPT_W{1'b0}};
 
   generate
-    for (word = 0; word < CW_TAP_WORDS; word = word + 1) begin : g_read
+    for (word = 0; word < KEPT_WORDS; word = word + 1) begin : g_read
       localparam [CW_ARCH_IDX_W-1:0] WORD_INDEX = (word == 0) ? CW_ARCH_PC : CW_ARCH_MODE + word - 1;
       wire word_hit = (rd_index == WORD_INDEX);
 
-      assign read_chain[word+1] = read_chain[word] | ({CODE_W{word_hit}} & read_codes[word*CODE_W+:CODE_W]);
+      assign read_chain[word+1] = read_chain[word] | ({KEPT_W{word_hit}} & read_codes[word*KEPT_W+:KEPT_W]);
     end
   endgenerate
 
@@ -117,14 +128,25 @@ module cw_ckpt_csr (
     endcase
   end
 
+  assign image_kept = image_data & KEPT_MASK;
+
   cw_secded_enc #(
       .ADDR_W(CW_ARCH_IDX_W)
   ) u_image_enc (
-      .enc_data (image_data),
+      .enc_data (image_kept),
       .enc_addr (rd_index),
       .enc_check(image_check)
   );
 
-  assign rd_code = (reset_image_q && !rd_buffer) ? {image_check, image_data} : read_chain[CW_TAP_WORDS];
+  generate
+    if (DATA_W < CW_XLEN) begin : g_pad
+      assign read_data = {{(CW_XLEN - DATA_W) {1'b0}}, read_chain[KEPT_WORDS][DATA_W-1:0]};
+    end else begin : g_full
+      assign read_data = read_chain[KEPT_WORDS][DATA_W-1:0];
+    end
+  endgenerate
+
+  assign rd_code = (reset_image_q && !rd_buffer) ? {image_check, image_kept} :
+      {read_chain[KEPT_WORDS][KEPT_W-1:DATA_W], read_data};
 
 endmodule

@@ -18,8 +18,15 @@ module cw_ckpt_shadow (
   `include "cw_recovery.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REGS = 32;
+  parameter WORDS = CW_ARCH_WORDS;
+  parameter DATA_W = CW_XLEN;
+
+  // smaller sizes keep the registers below index WORDS, each with its low DATA_W bits
+  localparam SLOTS = 1 << CW_REG_IDX_W;
+  localparam REGS = (WORDS < SLOTS) ? WORDS : SLOTS;
   localparam INDEX_PAD_W = CW_ARCH_IDX_W - CW_REG_IDX_W;
+  localparam KEPT_W = CW_TCM_CHECK_W + DATA_W;
+  localparam [CW_XLEN-1:0] KEPT_MASK = {CW_XLEN{1'b1}} >> (CW_XLEN - DATA_W);
 
   input wire clk;
   input wire rst_n;
@@ -38,25 +45,26 @@ module cw_ckpt_shadow (
   output wire [CW_RESTORE_CODE_W-1:0] rd_code;
 
   wire [CW_TCM_CHECK_W-1:0] wr_check;
-  wire [CW_RESTORE_CODE_W-1:0] wr_code;
-  wire [REGS*CW_RESTORE_CODE_W-1:0] ckpt_codes;
-  wire [REGS-1:0] ckpt_zero;
+  wire [KEPT_W-1:0] wr_code;
+  wire [SLOTS*KEPT_W-1:0] ckpt_codes;
+  wire [SLOTS-1:0] ckpt_zero;
   wire [CW_TCM_CHECK_W-1:0] zero_check;
-  wire [CW_RESTORE_CODE_W-1:0] stored_code;
+  wire [KEPT_W-1:0] stored_code;
+  wire [CW_XLEN-1:0] stored_data;
 
   // write codeword, arch index of xN is N
   cw_secded_enc #(
       .ADDR_W(CW_ARCH_IDX_W)
   ) u_wr_enc (
-      .enc_data (wr_data),
+      .enc_data (wr_data & KEPT_MASK),
       .enc_addr ({{INDEX_PAD_W{1'b0}}, wr_index}),
       .enc_check(wr_check)
   );
 
-  assign wr_code = {wr_check, wr_data};
+  assign wr_code = {wr_check, wr_data[DATA_W-1:0]};
 
   // x0 has no shadow and reads as the zero codeword of index 0
-  assign ckpt_codes[CW_RESTORE_CODE_W-1:0] = {CW_RESTORE_CODE_W{1'b0}};
+  assign ckpt_codes[KEPT_W-1:0] = {KEPT_W{1'b0}};
   assign ckpt_zero[0] = 1'b1;
 
   // two codewords per register. view_sel_q names the one that holds the
@@ -65,8 +73,8 @@ module cw_ckpt_shadow (
   genvar reg_index;
   generate
     for (reg_index = 1; reg_index < REGS; reg_index = reg_index + 1) begin : g_reg
-      reg [CW_RESTORE_CODE_W-1:0] view0_q;
-      reg [CW_RESTORE_CODE_W-1:0] view1_q;
+      reg [KEPT_W-1:0] view0_q;
+      reg [KEPT_W-1:0] view1_q;
       reg view_sel_q;
       reg dirty_q;
       reg reset_view_q;
@@ -105,8 +113,13 @@ module cw_ckpt_shadow (
         end
       end
 
-      assign ckpt_codes[reg_index*CW_RESTORE_CODE_W+:CW_RESTORE_CODE_W] = view_sel_q ? view1_q : view0_q;
+      assign ckpt_codes[reg_index*KEPT_W+:KEPT_W] = view_sel_q ? view1_q : view0_q;
       assign ckpt_zero[reg_index] = reset_view_q;
+    end
+
+    for (reg_index = REGS; reg_index < SLOTS; reg_index = reg_index + 1) begin : g_absent
+      assign ckpt_codes[reg_index*KEPT_W+:KEPT_W] = {KEPT_W{1'b0}};
+      assign ckpt_zero[reg_index] = 1'b1;
     end
   endgenerate
 
@@ -119,7 +132,17 @@ module cw_ckpt_shadow (
       .enc_check(zero_check)
   );
 
-  assign stored_code = ckpt_codes[rd_index*CW_RESTORE_CODE_W+:CW_RESTORE_CODE_W];
-  assign rd_code = ckpt_zero[rd_index] ? {zero_check, {CW_XLEN{1'b0}}} : stored_code;
+  assign stored_code = ckpt_codes[rd_index*KEPT_W+:KEPT_W];
+
+  generate
+    if (DATA_W < CW_XLEN) begin : g_pad
+      assign stored_data = {{(CW_XLEN - DATA_W) {1'b0}}, stored_code[DATA_W-1:0]};
+    end else begin : g_full
+      assign stored_data = stored_code[DATA_W-1:0];
+    end
+  endgenerate
+
+  assign rd_code = ckpt_zero[rd_index] ? {zero_check, {CW_XLEN{1'b0}}} :
+      {stored_code[KEPT_W-1:DATA_W], stored_data};
 
 endmodule

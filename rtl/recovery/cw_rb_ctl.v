@@ -78,6 +78,7 @@ module cw_rb_ctl (
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
   parameter LIMIT = CW_RB_LIMIT;
   parameter COUNT_W = CW_RB_COUNT_W;
+  parameter WORDS = CW_ARCH_WORDS;
 
   localparam REG_DATA_W = 32;
   localparam [COUNT_W-1:0] COUNT_LIMIT = LIMIT;
@@ -110,7 +111,7 @@ module cw_rb_ctl (
   // the replay log fetches its first entry before the core resumes
   localparam [DRAIN_W-1:0] SETTLE_CYCLES = 3'd2;
 
-  localparam [CW_ARCH_IDX_W-1:0] LAST_WORD = CW_ARCH_WORDS - 1;
+  localparam [CW_ARCH_IDX_W-1:0] LAST_WORD = WORDS - 1;
   localparam [CW_STEP_W-1:0] STEP_ONE = {{(CW_STEP_W - 1) {1'b0}}, 1'b1};
 
   input wire clk;

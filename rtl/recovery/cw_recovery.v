@@ -101,6 +101,10 @@ module cw_recovery (
   parameter RB_LIMIT = CW_RB_LIMIT;
   parameter RB_COUNT_W = CW_RB_COUNT_W;
 
+  // restored words and their data bits, reduced only by the formal bench
+  parameter RESTORE_WORDS = CW_ARCH_WORDS;
+  parameter RESTORE_DATA_W = CW_XLEN;
+
   localparam REG_DATA_W = 32;
 
   input wire clk;
@@ -320,7 +324,9 @@ module cw_recovery (
   // checkpoint engine and register shadow
   cw_ckpt #(
       .UNDO_POS_W  (UNDO_POS_W),
-      .REPLAY_POS_W(REPLAY_POS_W)
+      .REPLAY_POS_W(REPLAY_POS_W),
+      .WORDS       (RESTORE_WORDS),
+      .DATA_W      (RESTORE_DATA_W)
   ) u_ckpt (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -440,7 +446,8 @@ module cw_recovery (
       .UNDO_POS_W  (UNDO_POS_W),
       .REPLAY_POS_W(REPLAY_POS_W),
       .LIMIT       (RB_LIMIT),
-      .COUNT_W     (RB_COUNT_W)
+      .COUNT_W     (RB_COUNT_W),
+      .WORDS       (RESTORE_WORDS)
   ) u_rb_ctl (
       .clk                 (clk),
       .rst_n               (rst_n),
