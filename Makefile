@@ -7,7 +7,7 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage coverage-report formal-deep pnr pnr-island \
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage coverage-report pnr pnr-island \
   gate-xstart gate-top rtl-xstart
 
 all: ci
@@ -157,10 +157,6 @@ mutants: $(MUTANT_TARGETS)
 
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
-
-# the recovery tasks of dv/formal/deep_tasks.txt, which make formal leaves out; outside CI
-formal-deep:
-	FORMAL_TIME_LIMIT=$${FORMAL_TIME_LIMIT:-7200} bash dv/formal/run.sh $(BUILD)/formal-deep cw_recovery $$(awk '$$1 == "cw_recovery" { print $$2 }' dv/formal/deep_tasks.txt)
 
 synth:
 	bash syn/run_synth.sh $(TOP) $(BUILD)/synth

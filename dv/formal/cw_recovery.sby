@@ -1,9 +1,13 @@
 [tasks]
 sequence
 target
-bounded
+restore
+undo
+unwind
+replay
+replay_log
+progress
 escalate
-data
 limit
 cover
 cover_limit
@@ -11,35 +15,43 @@ cover_replay
 
 [options]
 sequence: mode prove
-target: mode prove
-bounded: mode bmc
-bounded: depth 100
-escalate: mode bmc
-escalate: depth 100
-data: mode bmc
-data: depth 100
-limit: mode bmc
-limit: depth 40
-limit: aigsmt none
 sequence: aigsmt none
+target: mode prove
 target: aigsmt none
-bounded: aigsmt none
+restore: mode prove
+restore: depth 4
+undo: mode prove
+undo: depth 4
+unwind: mode prove
+unwind: aigsmt none
+replay: mode prove
+replay_log: mode prove
+replay_log: depth 4
+replay: depth 4
+progress: mode prove
+progress: depth 4
+escalate: mode prove
 escalate: aigsmt none
-data: aigsmt none
+limit: mode prove
+limit: depth 4
 cover: mode cover
 cover: depth 40
 cover_limit: mode cover
 cover_limit: depth 40
 cover_replay: mode cover
-cover_replay: depth 90
+cover_replay: depth 60
 
 [engines]
 sequence: abc pdr
 target: abc pdr
-bounded: abc bmc3
-escalate: abc bmc3
-data: abc bmc3
-limit: abc bmc3
+restore: smtbmc yices
+undo: smtbmc yices
+unwind: abc pdr
+replay: smtbmc yices
+replay_log: smtbmc yices
+progress: smtbmc yices
+escalate: abc pdr
+limit: smtbmc yices
 cover: smtbmc yices
 cover_limit: smtbmc yices
 cover_replay: smtbmc yices
@@ -47,13 +59,17 @@ cover_replay: smtbmc yices
 [script]
 sequence: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=0 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 target: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=5 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-bounded: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=10 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-limit: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=7 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-data: read_slang -I . -D CW_FORMAL_FREE_DEPTH=4 -G PROOF=11 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+restore: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=3 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+undo: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=8 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+unwind: read_slang -I . -D CW_FORMAL_FREE_DEPTH=4 -G PROOF=2 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+replay: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=6 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+replay_log: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=10 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+progress: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=7 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 escalate: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=1 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+limit: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=7 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 cover: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=4 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-cover_replay: read_slang -I . -D CW_FORMAL_FREE_DEPTH=8 -G PROOF=9 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 cover_limit: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=4 -G LOG_ERRORS=1 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+cover_replay: read_slang -I . -D CW_FORMAL_FREE_DEPTH=8 -G PROOF=9 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 prep -top cw_recovery_formal
 setundef -undriven -anyseq
 opt_dff
@@ -62,9 +78,9 @@ opt_dff
 opt_clean
 opt -full
 setundef -anyconst
-data: techmap
-data: opt -fast
-data: setundef -anyconst
+techmap
+opt -fast
+setundef -anyconst
 
 [files]
 cw_recovery_formal.sv

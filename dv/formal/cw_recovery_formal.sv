@@ -63,8 +63,14 @@ module cw_recovery_formal (
   localparam PROOF_PROGRESS = 7;
   localparam PROOF_UNDO = 8;
   localparam PROOF_COVER_DEEP = 9;
-  localparam PROOF_BOUNDED = 10;
-  localparam PROOF_DATA = 11;
+  localparam PROOF_REPLAY_LOG = 10;
+  localparam PROOF_REPLAY_KEPT = 11;
+
+  // tasks that carry the induction lemmas
+  localparam REPLAY_LEMMAS = (PROOF == PROOF_REPLAY) || (PROOF == PROOF_REPLAY_LOG) ||
+      (PROOF == PROOF_REPLAY_KEPT);
+  localparam LEMMAS = REPLAY_LEMMAS || (PROOF == PROOF_RESTORE) || (PROOF == PROOF_UNDO) ||
+      (PROOF == PROOF_PROGRESS);
 
   // reduced sizes
   parameter UNDO_DEPTH = 8;
@@ -77,6 +83,8 @@ module cw_recovery_formal (
   localparam STEP_BITS = 5;
   localparam INTERVAL_W = 3;
   localparam COUNT_W = CW_RB_COUNT_W;
+  localparam RESTORE_WORDS = 4;
+  localparam RESTORE_DATA_W = 8;
 
   localparam REG_DATA_W = 32;
   localparam TAP_STEP_WORD = CW_ARCH_STEP - CW_ARCH_MODE + 1;
@@ -84,8 +92,9 @@ module cw_recovery_formal (
   localparam [CW_STEP_W-1:0] STEP_TOP = (1 << STEP_BITS) - 1;
   localparam [UNDO_POS_W-1:0] UNDO_ONE = 1;
   localparam [REPLAY_POS_W-1:0] REPLAY_ONE = 1;
-  localparam [CW_ARCH_IDX_W-1:0] LAST_WORD = CW_ARCH_WORDS - 1;
-  localparam [CW_ARCH_IDX_W:0] WORDS = CW_ARCH_WORDS;
+  localparam [CW_ARCH_IDX_W-1:0] LAST_WORD = RESTORE_WORDS - 1;
+  localparam [CW_ARCH_IDX_W:0] WORDS = RESTORE_WORDS;
+  localparam [CW_XLEN-1:0] KEPT_MASK = {CW_XLEN{1'b1}} >> (CW_XLEN - RESTORE_DATA_W);
   localparam [COUNT_W-1:0] COUNT_LIMIT = LIMIT;
   localparam AGE_W = 2;
   localparam [AGE_W-1:0] AGE_VALIDATE = 2'd3;
@@ -237,14 +246,16 @@ module cw_recovery_formal (
   end
 
   cw_recovery #(
-      .UNDO_DEPTH  (UNDO_DEPTH),
-      .UNDO_HIGH   (UNDO_HIGH),
-      .UNDO_POS_W  (UNDO_POS_W),
-      .REPLAY_DEPTH(REPLAY_DEPTH),
-      .REPLAY_HIGH (REPLAY_HIGH),
-      .REPLAY_POS_W(REPLAY_POS_W),
-      .RB_LIMIT    (LIMIT),
-      .RB_COUNT_W  (COUNT_W)
+      .UNDO_DEPTH    (UNDO_DEPTH),
+      .UNDO_HIGH     (UNDO_HIGH),
+      .UNDO_POS_W    (UNDO_POS_W),
+      .REPLAY_DEPTH  (REPLAY_DEPTH),
+      .REPLAY_HIGH   (REPLAY_HIGH),
+      .REPLAY_POS_W  (REPLAY_POS_W),
+      .RB_LIMIT      (LIMIT),
+      .RB_COUNT_W    (COUNT_W),
+      .RESTORE_WORDS (RESTORE_WORDS),
+      .RESTORE_DATA_W(RESTORE_DATA_W)
   ) u_rec (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -331,7 +342,20 @@ module cw_recovery_formal (
       .flt_rb_interrupted   (flt_rb_interrupted)
   );
 
+  // controller states, as cw_rb_ctl numbers them
+  localparam RB_STATE_W = 3;
+  localparam [RB_STATE_W-1:0] RB_IDLE = 3'd0;
+  localparam [RB_STATE_W-1:0] RB_HALT = 3'd1;
+  localparam [RB_STATE_W-1:0] RB_RESTORE = 3'd2;
+  localparam [RB_STATE_W-1:0] RB_SETUP = 3'd3;
+  localparam [RB_STATE_W-1:0] RB_RESUME = 3'd4;
+  localparam [RB_STATE_W-1:0] RB_WINDOW = 3'd5;
+  localparam [RB_STATE_W-1:0] RB_STOP = 3'd6;
+
   // internal points the properties name
+  wire [RB_STATE_W-1:0] rb_state = u_rec.u_rb_ctl.rb_state_q;
+  wire rb_halt_state = (rb_state == RB_HALT) || (rb_state == RB_RESTORE) ||
+      (rb_state == RB_SETUP) || (rb_state == RB_STOP);
   wire valid_pulse = u_rec.valid_pulse;
   wire [CW_STEP_W-1:0] valid_step = u_rec.valid_step;
   wire [CW_STEP_W-1:0] target_step = u_rec.target_step;
@@ -513,8 +537,8 @@ module cw_recovery_formal (
         safe_stop_q <= 1'b1;
       end
 
-      // the core's request is outstanding until its tap or the flush
-      if (main_ckpt_tap_valid || rb_flush || rb_start) begin
+      // the core's request is outstanding until its tap or the alarm
+      if (main_ckpt_tap_valid || rb_start) begin
         req_out_q <= 1'b0;
       end else if (rb_ckpt_req) begin
         req_out_q <= 1'b1;
@@ -724,7 +748,7 @@ module cw_recovery_formal (
 
   wire [CW_XLEN-1:0] buffer_value = tgt_buffer_q ? buffer1_q :
       (buffer0_image_q ? image_value : buffer0_q);
-  wire [CW_XLEN-1:0] expect_value = word_is_gpr ? gpr_ckpt_q : buffer_value;
+  wire [CW_XLEN-1:0] expect_value = (word_is_gpr ? gpr_ckpt_q : buffer_value) & KEPT_MASK;
   wire [CW_TCM_CHECK_W-1:0] expect_check;
 
   cw_secded_enc #(
@@ -775,6 +799,153 @@ module cw_recovery_formal (
         buffer0_q <= tap_value;
       end else begin
         buffer1_q <= tap_value;
+      end
+    end
+  end
+
+  // design state that the restore lemmas compare with the model
+  localparam KEPT_W = CW_TCM_CHECK_W + RESTORE_DATA_W;
+  localparam [CW_ARCH_IDX_W-1:0] PC_INDEX = CW_ARCH_PC;
+  wire ckpt_await = u_rec.u_ckpt.await_q;
+  wire [AGE_W-1:0] ckpt_await_age = u_rec.u_ckpt.await_age_q;
+  wire ckpt_req_sent = u_rec.u_ckpt.req_sent_q;
+  wire ckpt_rollback = u_rec.u_ckpt.rb_active_q;
+  wire rb_flushed = u_rec.u_rb_ctl.flushed_q;
+  wire [2:0] rb_delay = u_rec.u_rb_ctl.delay_q;
+  wire [UNDO_POS_W-1:0] undo_count = u_rec.u_undo.count_q;
+  wire [COUNT_W-1:0] rb_count = u_rec.u_rb_ctl.count_q;
+  wire [UNDO_POS_W-1:0] in_flight = {{(UNDO_POS_W - 1) {1'b0}}, store_q[0]} +
+      {{(UNDO_POS_W - 1) {1'b0}}, store_q[1]};
+  localparam [UNDO_POS_W-1:0] UNDO_FULL = UNDO_DEPTH;
+  wire csr_image = u_rec.u_ckpt.u_csr.reset_image_q;
+  wire [KEPT_W-1:0] csr_buffer0 = u_rec.u_ckpt.u_csr.g_buffer[0].codes_q;
+  wire [KEPT_W-1:0] csr_buffer1 = u_rec.u_ckpt.u_csr.g_buffer[1].codes_q;
+  wire [KEPT_W-1:0] shadow_view0[1:RESTORE_WORDS-1];
+  wire [KEPT_W-1:0] shadow_view1[1:RESTORE_WORDS-1];
+  wire [RESTORE_WORDS-1:1] shadow_sel;
+  wire [RESTORE_WORDS-1:1] shadow_dirty;
+  wire [RESTORE_WORDS-1:1] shadow_reset;
+
+  genvar shadow_reg;
+  generate
+    for (shadow_reg = 1; shadow_reg < RESTORE_WORDS; shadow_reg = shadow_reg + 1) begin : g_shadow
+      assign shadow_view0[shadow_reg] = u_rec.u_ckpt.u_shadow.g_reg[shadow_reg].view0_q;
+      assign shadow_view1[shadow_reg] = u_rec.u_ckpt.u_shadow.g_reg[shadow_reg].view1_q;
+      assign shadow_sel[shadow_reg]   = u_rec.u_ckpt.u_shadow.g_reg[shadow_reg].view_sel_q;
+      assign shadow_dirty[shadow_reg] = u_rec.u_ckpt.u_shadow.g_reg[shadow_reg].dirty_q;
+      assign shadow_reset[shadow_reg] = u_rec.u_ckpt.u_shadow.g_reg[shadow_reg].reset_view_q;
+    end
+  endgenerate
+
+  // the chosen register's views, and the model's values as the codes they should hold
+  wire [CW_REG_IDX_W-1:0] sym_reg = sym_word[CW_REG_IDX_W-1:0];
+  wire [KEPT_W-1:0] sym_ckpt_view = shadow_sel[sym_reg] ? shadow_view1[sym_reg] :
+      shadow_view0[sym_reg];
+  wire [KEPT_W-1:0] sym_live_view = shadow_sel[sym_reg] ? shadow_view0[sym_reg] :
+      shadow_view1[sym_reg];
+  wire [CW_TCM_CHECK_W-1:0] gpr_ckpt_check;
+  wire [CW_TCM_CHECK_W-1:0] gpr_live_check;
+  wire [CW_TCM_CHECK_W-1:0] buffer0_check;
+  wire [CW_TCM_CHECK_W-1:0] buffer1_check;
+
+  cw_secded_enc #(
+      .ADDR_W(CW_ARCH_IDX_W)
+  ) u_ckpt_enc (
+      .enc_data (gpr_ckpt_q & KEPT_MASK),
+      .enc_addr (sym_word),
+      .enc_check(gpr_ckpt_check)
+  );
+
+  cw_secded_enc #(
+      .ADDR_W(CW_ARCH_IDX_W)
+  ) u_live_enc (
+      .enc_data (gpr_live_q & KEPT_MASK),
+      .enc_addr (sym_word),
+      .enc_check(gpr_live_check)
+  );
+
+  cw_secded_enc #(
+      .ADDR_W(CW_ARCH_IDX_W)
+  ) u_buffer0_enc (
+      .enc_data (buffer0_q & KEPT_MASK),
+      .enc_addr (PC_INDEX),
+      .enc_check(buffer0_check)
+  );
+
+  cw_secded_enc #(
+      .ADDR_W(CW_ARCH_IDX_W)
+  ) u_buffer1_enc (
+      .enc_data (buffer1_q & KEPT_MASK),
+      .enc_addr (PC_INDEX),
+      .enc_check(buffer1_check)
+  );
+
+  wire [KEPT_W-1:0] gpr_ckpt_code = {gpr_ckpt_check, gpr_ckpt_q[RESTORE_DATA_W-1:0]};
+  wire [KEPT_W-1:0] gpr_live_code = {gpr_live_check, gpr_live_q[RESTORE_DATA_W-1:0]};
+  wire [KEPT_W-1:0] buffer0_code = {buffer0_check, buffer0_q[RESTORE_DATA_W-1:0]};
+  wire [KEPT_W-1:0] buffer1_code = {buffer1_check, buffer1_q[RESTORE_DATA_W-1:0]};
+  wire [KEPT_W-1:0] csr_target = tgt_buffer_q ? csr_buffer1 : csr_buffer0;
+  wire [KEPT_W-1:0] csr_other = tgt_buffer_q ? csr_buffer0 : csr_buffer1;
+  wire [KEPT_W-1:0] model_target = tgt_buffer_q ? buffer1_code : buffer0_code;
+  wire [KEPT_W-1:0] model_other = tgt_buffer_q ? buffer0_code : buffer1_code;
+  wire [CW_RESTORE_CODE_W-1:0] read_code = u_rec.u_ckpt.rst_is_gpr ? u_rec.u_ckpt.shadow_code :
+      u_rec.u_ckpt.csr_code;
+  wire read_sym = u_rec.u_ckpt.rst_in_range && (u_rec.rst_index == sym_word);
+
+  // replay log positions against the model
+  function event_class;
+    input valid;
+    input read;
+    input [CW_TRAP_KIND_W-1:0] kind;
+    input [CW_CAUSE_W-1:0] cause;
+    begin
+      event_class = valid && ((read && (kind == CW_TRAP_NONE)) || (kind == CW_TRAP_INTERRUPT) ||
+          ((kind == CW_TRAP_DEBUG) && (cause == CW_DEBUG_CAUSE_HALTREQ)));
+    end
+  endfunction
+
+  wire replay_halt = u_rec.u_replay.halt_q;
+  wire replay_lost_q = u_rec.u_replay.lost_q;
+  wire [REPLAY_POS_W-1:0] replay_vpos = u_rec.u_replay.vpos_q;
+  wire [REPLAY_POS_W-1:0] replay_end_pos = u_rec.u_replay.end_q;
+  wire [3:0] stage_event = {
+    event_class(
+        u_rec.vfy_valid_q, u_rec.vfy_input_read_q, u_rec.vfy_trap_kind_q, u_rec.vfy_trap_cause_q
+    ),
+    event_class(
+        u_rec.late_valid_q, u_rec.late_input_read_q, u_rec.late_trap_kind_q, u_rec.late_trap_cause_q
+    ),
+    event_class(cmp_ret_valid, cmp_ret_input_read, cmp_ret_trap_kind, cmp_ret_trap_cause),
+    event_class(skew_valid_q, skew_input_read_q, skew_trap_kind_q, skew_trap_cause_q)
+  };
+  wire [REPLAY_POS_W-1:0] replay_fetch = u_rec.u_replay.fetch_q;
+  wire [REPLAY_POS_W-1:0] replay_held = {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.fetch_pending_q} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.stream_valid_q[0]} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.stream_valid_q[1]} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.read_valid_q} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.event_valid_q};
+  reg [3:0] quiet_q;
+  localparam [REPLAY_POS_W-1:0] REPLAY_FULL = REPLAY_DEPTH;
+  wire [3:0] age_mask = (4'd2 << pend_age_q) - 4'd1;
+  reg [REPLAY_POS_W-1:0] base_q;
+  wire unmarked_0 = vfy_event_q[0] && !quiet_q[0];
+  wire unmarked_1 = vfy_event_q[1] && !quiet_q[1];
+  wire unmarked_2 = vfy_event_q[2] && !quiet_q[2];
+  wire unmarked_3 = vfy_event_q[3] && !quiet_q[3];
+  wire [REPLAY_POS_W-1:0] unmarked = {{(REPLAY_POS_W - 1) {1'b0}}, unmarked_0} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, unmarked_1} + {{(REPLAY_POS_W - 1) {1'b0}}, unmarked_2} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, unmarked_3};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 4'hf;
+      base_q  <= {REPLAY_POS_W{1'b0}};
+    end else begin
+      quiet_q <= rb_start ? 4'd0 : {quiet_q[2:0], !rb_replay_active && !replay_halt};
+      if (validate) begin
+        base_q <= {REPLAY_POS_W{1'b0}};
+      end else if (replay_start) begin
+        base_q <= events_q;
       end
     end
   end
@@ -869,29 +1040,163 @@ module cw_recovery_formal (
       a_target_buffer : assert (newest == tgt_buffer_q);
       a_tap_other_buffer : assert (!tap_write || (tap_buffer != tgt_buffer_q));
     end
-    if (rst_n && ((PROOF == PROOF_REPLAY) || (PROOF == PROOF_BOUNDED))) begin
+    if (rst_n && REPLAY_LEMMAS) begin
       a_stream_stops : assert (!vfy || vfy_expect);
       // replay from the target to the horizon
       a_horizon : assert (!seq_q || (replay_horizon == horizon_q));
-      a_replay_from :
-      assert (!replay_started_q || !seq_q || (replay_remain == events_at_alarm_q) ||
-          !rb_replay_active);
       a_replay_end_at_horizon : assert (!replay_end || at_horizon_q || flat_q[1]);
       a_replay_in_window : assert (!rb_replay_active || window_q || seq_q);
       a_replay_before_horizon :
       assert (!(rb_replay_active && main_ret_valid) || (main_ret_step < horizon_q));
-      a_replay_kept : assert (!replay_lost);
+
+      // lemmas: verified stream and replay state against the model
+      l_verified_valid :
+      assert (vfy_valid_q == {u_rec.vfy_valid_q, u_rec.late_valid_q, cmp_ret_valid, skew_valid_q});
+      l_stream_stop : assert (!stream_stop_q || u_rec.u_rb_ctl.stop_q || restore_done);
+      l_halted_empty :
+      assert (!(seq_q && ((rb_state == RB_RESTORE) || (rb_state == RB_SETUP))) ||
+          (vfy_valid_q == 4'd0));
+      l_replay_horizon :
+      assert ((u_rec.u_replay.start_check_q == flat_q[0]) && (!rb_replay_active ||
+          (u_rec.u_replay.horizon_last_q + STEP_ONE == horizon_q)));
+      l_replay_steps :
+      assert (!rb_replay_active || (seq_q ? (target_step < horizon_q) : (next_step_q < horizon_q)));
+      l_replay_flushed : assert (!(rb_replay_active && seq_q) || flushed_q);
+      l_replay_tap : assert (!(rb_replay_active && pend_q) || (pend_step_q < horizon_q));
+      l_replay_start :
+      assert (!replay_start || (seq_q && ((rb_state == RB_SETUP) || (rb_state == RB_STOP))));
     end
-    if (rst_n && ((PROOF == PROOF_PROGRESS) || (PROOF == PROOF_BOUNDED))) begin
+    if (rst_n && ((PROOF == PROOF_REPLAY_LOG) || (PROOF == PROOF_REPLAY_KEPT))) begin
+      a_replay_from :
+      assert (!replay_started_q || !seq_q || (replay_remain == events_at_alarm_q) ||
+          !rb_replay_active);
+      if (PROOF == PROOF_REPLAY_KEPT) begin
+        a_replay_kept : assert (!replay_lost);
+      end
+
+      // lemmas: reservations, positions and counts
+      l_event_stages : assert (vfy_event_q == stage_event);
+      l_marks : assert (u_rec.u_replay.pend_q == (vfy_event_q & quiet_q));
+      l_positions :
+      assert ((rb_state == RB_STOP) || replay_lost_q ||
+          (replay_vpos - target_replay == events_q - base_q));
+      l_idle_log :
+      assert ((rb_state != RB_IDLE) || (!rb_replay_active && !replay_halt && (quiet_q == 4'hf) &&
+          (replay_end_pos == replay_vpos) && (base_q == {REPLAY_POS_W{1'b0}})));
+      l_halted_quiet : assert (!seq_q || !pend_q);
+      l_resumed_log :
+      assert (!(replay_started_q && ((rb_state == RB_SETUP) || (rb_state == RB_RESUME) ||
+          (rb_state == RB_WINDOW))) || !replay_halt);
+      l_fetched :
+      assert (!rb_replay_active || ((quiet_q == 4'd0) && !u_rec.u_replay.write_q &&(replay_remain == replay_end_pos - replay_fetch + replay_held) &&
+          (replay_end_pos - replay_fetch <= replay_remain)));
+      l_stored :
+      assert ((u_rec.u_replay.tail_q == target_replay) &&
+          (u_rec.u_replay.stored_q == replay_end_pos - target_replay) &&
+          ((rb_state == RB_STOP) || (u_rec.u_replay.stored_q <= REPLAY_FULL)));
+      l_setup :
+      assert ((rb_state != RB_SETUP) || (u_rec.u_rb_ctl.setup_first_q ?
+          (!replay_started_q && !replay_start) : (replay_start || replay_started_q)));
+      l_started :
+      assert ((!((rb_state == RB_HALT) || (rb_state == RB_RESTORE)) || !replay_started_q) &&
+          (!((rb_state == RB_RESUME) || (rb_state == RB_WINDOW)) || replay_started_q));
+      l_replayed_log :
+      assert (!(replay_started_q && ((rb_state == RB_SETUP) || (rb_state == RB_RESUME) ||
+          (rb_state == RB_WINDOW))) || u_rec.u_replay.mismatch ||
+          ((replay_end_pos - replay_vpos == replay_remain + unmarked) &&
+          (replay_remain <= REPLAY_FULL) && (replay_end_pos - replay_vpos <= REPLAY_FULL) &&
+          (rb_replay_active || u_rec.u_replay.start_check_q || u_rec.u_replay.start_lost_q ||
+          (replay_remain == {REPLAY_POS_W{1'b0}}))));
+      l_window_tap :
+      assert (!(window_q && (rb_state != RB_STOP) && pend_q && (pend_step_q >= horizon_q)) ||
+          (!rb_replay_active &&
+          !replay_halt && ((quiet_q | ~age_mask) == 4'hf)));
+      l_halted_log :
+      assert (!(seq_q && !replay_started_q && (rb_state != RB_STOP)) || (replay_halt &&
+          !rb_replay_active && (replay_end_pos == replay_vpos) &&
+          (base_q == {REPLAY_POS_W{1'b0}}) && (events_q == events_at_alarm_q)));
+    end
+    if (rst_n && (PROOF == PROOF_PROGRESS)) begin
       a_alarm_taken : assert (!(alarm_free && !busy && !safe_state) || rb_start);
       a_halt_bound :
       assert (!seq_q || stopped_q || safe_stop_q || flt_escalated || (halt_count_q <= COUNT_LIMIT));
     end
-    if (rst_n && ((PROOF == PROOF_UNDO) || (PROOF == PROOF_BOUNDED))) begin
+    if (rst_n && LEMMAS) begin
+      // lemmas: controller state against the model's phases
+      l_phase_idle :
+      assert ((rb_state <= RB_STOP) && ((rb_state != RB_IDLE) || (!seq_q && !window_q)));
+      l_phase_halted :
+      assert (!((rb_state == RB_HALT) || (rb_state == RB_RESTORE) || (rb_state == RB_SETUP)) ||
+          (seq_q && !window_q));
+      l_stream_open :
+      assert ((u_rec.u_rb_ctl.mask_q == rb_halt_state) && (u_rec.u_rb_ctl.stop_q ==
+          ((rb_state == RB_HALT) || (rb_state == RB_RESTORE) || (rb_state == RB_STOP))));
+      l_flush_seen :
+      assert (!((rb_state == RB_HALT) && rb_flushed) || ((rb_delay <= 3'd4) &&
+          ((rb_delay != 3'd4) || rb_flush) && ((rb_delay > 3'd3) || flushed_q)));
+      l_phase_flushed :
+      assert (!(seq_q && ((rb_state == RB_RESTORE) || (rb_state == RB_SETUP) ||
+          (rb_state == RB_RESUME))) || flushed_q);
+      l_phase_resume :
+      assert ((rb_state != RB_RESUME) || ((seq_q != window_q) && !(window_q && retired_q)));
+      l_phase_window : assert ((rb_state != RB_WINDOW) || (window_q && !seq_q && retired_q));
+      l_phase_stop : assert ((rb_state == RB_STOP) == (stopped_q || safe_stop_q || flt_escalated));
+      l_phase_count :
+      assert (!seq_q || (rb_state == RB_STOP) || ((halt_count_q == rb_count) &&
+          (rb_count <= COUNT_LIMIT)));
+      l_rb_count : assert (!u_rec.stat_rollback || (rb_count <= COUNT_LIMIT));
+      l_verified_step :
+      assert ((vfy_step_d1_q == skew_step_q) && (vfy_step_d2_q == cmp_ret_step) &&
+          (vfy_step_d3_q == u_rec.late_step_q) && (vfy_step_q == u_rec.vfy_step_q));
+      l_horizon :
+      assert ((horizon_live_q == u_rec.u_rb_ctl.horizon_live_q) &&
+          (horizon_q == u_rec.u_rb_ctl.horizon_q));
+    end
+    if (rst_n && (PROOF == PROOF_UNDO)) begin
       a_target_undo : assert (target_undo == tgt_undo_q);
       a_undo_head : assert (undo_busy || (undo_head_q == head_q));
       a_undo_taken : assert (!undo_valid || undo_write);
       a_unwind_to_target : assert (!unwind_start || (unwind_to == tgt_undo_q));
+
+      // lemmas: undo positions and the stores still in flight
+      l_tap_undo : assert (!pend_q || (pend_undo_q == u_rec.u_ckpt.tap_undo_q));
+      l_tail : assert (u_rec.u_undo.tail_q == tgt_undo_q);
+      l_count : assert (undo_count == undo_head_q - u_rec.u_undo.tail_q);
+      l_room : assert (undo_busy || (undo_count + in_flight <= UNDO_FULL));
+      l_tap_in_log : assert (!pend_q || (pend_undo_q - tgt_undo_q <= head_q - tgt_undo_q));
+      l_unwind_quiet :
+      assert (!(undo_busy || unwind_start) || ((store_q == 2'b00) && flushed_q && seq_q &&
+          ckpt_rollback));
+      l_unwind_target :
+      assert (!undo_busy || ((u_rec.u_undo.target_q == tgt_undo_q) && (head_q == tgt_undo_q)));
+      l_unwind_busy :
+      assert (!((rb_state == RB_RESTORE) && (undo_busy || unwind_start || unwind_done)) ||
+          u_rec.u_rb_ctl.unwind_busy_q);
+      l_unwind_state :
+      assert (!(undo_busy || unwind_start) || (rb_state == RB_RESTORE) || (rb_state == RB_STOP));
+      l_drain :
+      assert (!((rb_state == RB_HALT) && rb_flushed) || ((rb_delay <= 3'd4) &&
+          ((rb_delay != 3'd4) || rb_flush) && ((rb_delay > 3'd3) || flushed_q) &&
+          ((rb_delay > 3'd2) || !store_q[0]) && ((rb_delay > 3'd1) || (store_q == 2'b00))));
+      l_restore_quiet :
+      assert (!((rb_state == RB_RESTORE) || (rb_state == RB_SETUP)) ||
+          (flushed_q && (store_q == 2'b00)));
+    end
+    if (rst_n && LEMMAS) begin
+      // lemmas: checkpoint engine against the model
+      l_await :
+      assert ((pend_q == ckpt_await) && (!pend_q || ((pend_age_q == ckpt_await_age) &&
+          (pend_step_q == u_rec.u_ckpt.tap_step_q))));
+      l_request : assert ((req_out_q == ckpt_req_sent) && !(pend_q && req_out_q));
+      l_target : assert ((tgt_buffer_q == newest) && (tgt_step_q == target_step));
+      l_tap_retired : assert (!pend_q || !vfy_valid_q[pend_age_q]);
+      l_unflushed : assert (!(seq_q && !flushed_q) || ckpt_rollback);
+      l_rollback_quiet : assert (!ckpt_rollback || (!ckpt_req_sent && !pend_q));
+      l_restore_active :
+      assert (!(restore_done || (rb_state == RB_HALT) || (rb_state == RB_RESTORE)) || ckpt_rollback);
+      l_halted :
+      assert (!((rb_state == RB_HALT) || (rb_state == RB_RESTORE) ||
+          (rb_state == RB_SETUP)) || seq_q);
     end
     if (rst_n && (PROOF == PROOF_ESCALATE)) begin
       a_window_bit : assert (!cause_window_q || (flt_escalated && flt_rb_window));
@@ -902,7 +1207,7 @@ module cw_recovery_formal (
       a_stopped_halted : assert (!stopped_q || (rb_halt && cmp_mask));
       a_stopped_quiet : assert (!stopped_q || !(rb_restore_valid || replay_start || rb_flush));
     end
-    if (rst_n && ((PROOF == PROOF_UNWIND) || (PROOF == PROOF_DATA))) begin
+    if (rst_n && (PROOF == PROOF_UNWIND)) begin
       a_unwind_only : assert (!unwind_valid || unwinding_q);
       a_unwind_bound : assert (!unwind_write || (unwind_pos_q != unwind_end_q));
       a_unwind_entry :
@@ -912,10 +1217,29 @@ module cw_recovery_formal (
       a_unwind_steady :
       assert (!(unwinding_q && unwind_wrote_q && (unwind_pos_q != unwind_end_q)) || unwind_valid);
     end
-    if (rst_n && ((PROOF == PROOF_RESTORE) || (PROOF == PROOF_DATA))) begin
+    if (rst_n && (PROOF == PROOF_RESTORE)) begin
       a_restore_word :
       assert (!(rb_restore_valid && (rb_restore_index == sym_word)) ||
           (rb_restore_code == expect_code_q));
+
+      l_image : assert (buffer0_image_q == csr_image);
+      l_buffer_target : assert ((!tgt_buffer_q && buffer0_image_q) || (csr_target == model_target));
+      l_buffer_other : assert (!pend_q || (csr_other == model_other));
+      l_verified_rd :
+      assert ((rd_valid_q == {u_rec.vfy_rd_we_q, u_rec.late_rd_we_q}) &&
+          (rd_kind_q == u_rec.vfy_trap_kind_q) && (rd_kind_d1_q == u_rec.late_trap_kind_q) &&
+          (!rd_valid_q[1] || ((rd_q == u_rec.vfy_rd_q) &&
+          (rd_data_q[RESTORE_DATA_W-1:0] == u_rec.vfy_rd_data_q[RESTORE_DATA_W-1:0]))) &&
+          (!rd_valid_q[0] || ((rd_d1_q == u_rec.late_rd_q) &&
+          (rd_data_d1_q[RESTORE_DATA_W-1:0] == u_rec.late_rd_data_q[RESTORE_DATA_W-1:0]))));
+      l_shadow_ckpt :
+      assert (!word_is_gpr || (shadow_reset[sym_reg] ?
+          (gpr_ckpt_q[RESTORE_DATA_W-1:0] == {RESTORE_DATA_W{1'b0}}) :
+          (sym_ckpt_view == gpr_ckpt_code)));
+      l_shadow_live :
+      assert (!word_is_gpr || (shadow_dirty[sym_reg] ? (sym_live_view == gpr_live_code) :
+          (gpr_live_q[RESTORE_DATA_W-1:0] == gpr_ckpt_q[RESTORE_DATA_W-1:0])));
+      l_read : assert (!read_sym || (read_code == {expect_check, expect_value}));
     end
   end
 

@@ -47,13 +47,6 @@ for sby_file in *.sby; do
       fi
     done
     tasks="$only_tasks"
-  else
-    # tasks named in deep_tasks.txt run only when named, because none finishes within the limit
-    deep="$(awk -v j="$job" '$1 == j { print $2 }' deep_tasks.txt 2>/dev/null)"
-    for task in $deep; do
-      echo "$job $task: LEFT OUT of the default run, run it with make formal-deep"
-    done
-    tasks="$(grep -vxF -f <(printf '%s\n' $deep) <<<"$tasks")"
   fi
 
   timeout "$limit" sby -f --prefix "$prefix" "$sby_file" $tasks >"$build/$job.log" 2>&1
