@@ -61,6 +61,13 @@ module cw_ram_sp #(
       end
 
       assign ram_rdata = ram_rdata_q ^ ram_flip;
+
+      // every stored word side by side, for the bench's lemmas on the log contents
+      wire [DEPTH*WIDTH-1:0] ram_image;
+      genvar word;
+      for (word = 0; word < DEPTH; word = word + 1) begin : g_image
+        assign ram_image[word*WIDTH+:WIDTH] = ram_mem[word];
+      end
     end
   endgenerate
 

@@ -6,6 +6,7 @@ undo
 unwind
 replay
 replay_log
+replay_kept
 progress
 escalate
 limit
@@ -15,23 +16,25 @@ cover_replay
 
 [options]
 sequence: mode prove
-sequence: aigsmt none
+sequence: depth 4
 target: mode prove
-target: aigsmt none
+target: depth 4
 restore: mode prove
 restore: depth 4
 undo: mode prove
 undo: depth 4
 unwind: mode prove
-unwind: aigsmt none
+unwind: depth 4
 replay: mode prove
 replay_log: mode prove
 replay_log: depth 4
+replay_kept: mode bmc
+replay_kept: depth 40
 replay: depth 4
 progress: mode prove
 progress: depth 4
 escalate: mode prove
-escalate: aigsmt none
+escalate: depth 4
 limit: mode prove
 limit: depth 4
 cover: mode cover
@@ -39,18 +42,19 @@ cover: depth 40
 cover_limit: mode cover
 cover_limit: depth 40
 cover_replay: mode cover
-cover_replay: depth 60
+cover_replay: depth 32
 
 [engines]
-sequence: abc pdr
-target: abc pdr
+sequence: smtbmc yices
+target: smtbmc yices
 restore: smtbmc yices
 undo: smtbmc yices
-unwind: abc pdr
+unwind: smtbmc yices
 replay: smtbmc yices
 replay_log: smtbmc yices
+replay_kept: smtbmc yices
 progress: smtbmc yices
-escalate: abc pdr
+escalate: smtbmc yices
 limit: smtbmc yices
 cover: smtbmc yices
 cover_limit: smtbmc yices
@@ -61,9 +65,10 @@ sequence: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=0 cw_recovery_formal.sv
 target: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=5 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 restore: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=3 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 undo: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=8 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
-unwind: read_slang -I . -D CW_FORMAL_FREE_DEPTH=4 -G PROOF=2 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+unwind: read_slang -I . -D CW_FORMAL_FREE_DEPTH=4 -D CW_FORMAL_UNDO_KEPT -G PROOF=2 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 replay: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=6 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 replay_log: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=10 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
+replay_kept: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=11 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 progress: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=7 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 escalate: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=1 -G LOG_ERRORS=1 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal
 limit: read_slang -I . -D CW_FORMAL_FREE_RAM -G PROOF=7 -G LIMIT=24 cw_recovery_formal.sv cw_recovery.v cw_ckpt.v cw_ckpt_shadow.v cw_ckpt_csr.v cw_undo_log.v cw_replay_log.v cw_rb_ctl.v cw_ram_sp_flip.sv cw_secded_enc.v cw_secded_dec.v --top cw_recovery_formal

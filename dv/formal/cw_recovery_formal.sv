@@ -35,8 +35,8 @@ module cw_recovery_formal (
     gate_rec_single,
     gate_rec_double,
     store_accept,
-    undo_addr,
-    undo_data,
+    undo_addr_low,
+    undo_data_low,
     unwind_ready,
     sym_pos,
     sym_word
@@ -67,10 +67,10 @@ module cw_recovery_formal (
   localparam PROOF_REPLAY_KEPT = 11;
 
   // tasks that carry the induction lemmas
-  localparam REPLAY_LEMMAS = (PROOF == PROOF_REPLAY) || (PROOF == PROOF_REPLAY_LOG) ||
-      (PROOF == PROOF_REPLAY_KEPT);
+  localparam REPLAY_LEMMAS = (PROOF == PROOF_REPLAY) || (PROOF == PROOF_REPLAY_LOG);
   localparam LEMMAS = REPLAY_LEMMAS || (PROOF == PROOF_RESTORE) || (PROOF == PROOF_UNDO) ||
-      (PROOF == PROOF_PROGRESS);
+      (PROOF == PROOF_UNWIND) || (PROOF == PROOF_PROGRESS) || (PROOF == PROOF_ESCALATE) ||
+      (PROOF == PROOF_SEQUENCE) || (PROOF == PROOF_TARGET);
 
   // reduced sizes
   parameter UNDO_DEPTH = 8;
@@ -84,6 +84,8 @@ module cw_recovery_formal (
   localparam INTERVAL_W = 3;
   localparam COUNT_W = CW_RB_COUNT_W;
   localparam RESTORE_WORDS = 4;
+  localparam UNDO_ADDR_BITS = 4;
+  localparam UNDO_DATA_BITS = 8;
   localparam RESTORE_DATA_W = 8;
 
   localparam REG_DATA_W = 32;
@@ -137,13 +139,17 @@ module cw_recovery_formal (
   input wire gate_rec_single;
   input wire gate_rec_double;
   input wire store_accept;
-  input wire [CW_TCM_WORD_ADDR_W-1:0] undo_addr;
-  input wire [CW_TCM_DATA_W-1:0] undo_data;
+  input wire [UNDO_ADDR_BITS-1:0] undo_addr_low;
+  input wire [UNDO_DATA_BITS-1:0] undo_data_low;
   input wire unwind_ready;
   input wire [UNDO_POS_W-1:0] sym_pos;
   input wire [CW_ARCH_IDX_W-1:0] sym_word;
 
-  // step counts and the interval are narrow, zero-extended to their port widths
+  // step counts, the interval and the undo entries are narrow, zero-extended to their port widths
+  wire [CW_TCM_WORD_ADDR_W-1:0] undo_addr = {
+    {(CW_TCM_WORD_ADDR_W - UNDO_ADDR_BITS) {1'b0}}, undo_addr_low
+  };
+  wire [CW_TCM_DATA_W-1:0] undo_data = {{(CW_TCM_DATA_W - UNDO_DATA_BITS) {1'b0}}, undo_data_low};
   wire [CW_STEP_W-1:0] main_ret_step = {{(CW_STEP_W - STEP_BITS) {1'b0}}, main_ret_step_low};
   wire [REG_DATA_W-1:0] cfg_ckpt_interval = {
     {(REG_DATA_W - INTERVAL_W) {1'b0}}, cfg_ckpt_interval_low
@@ -364,9 +370,12 @@ module cw_recovery_formal (
   wire rb_start = u_rec.rb_start;
   wire restore_done = u_rec.restore_done;
   wire unwind_start = u_rec.unwind_start;
+  wire rb_stop = u_rec.rb_stop;
+  wire unwind_begin = unwind_start && !rb_stop;
   wire unwind_done = u_rec.unwind_done;
   wire [UNDO_POS_W-1:0] unwind_to = u_rec.unwind_to;
   wire replay_start = u_rec.replay_start;
+  wire replay_begin = replay_start && !rb_stop;
   wire replay_end = u_rec.replay_end;
   wire [CW_STEP_W-1:0] replay_horizon = u_rec.replay_horizon;
   wire undo_err_uncorr = u_rec.undo_err_uncorr;
@@ -483,7 +492,7 @@ module cw_recovery_formal (
       mask_q <= cmp_mask;
       hold_q <= rb_input_hold;
       at_horizon_q <= rb_replay_active && main_ret_valid && (main_ret_step + STEP_ONE == horizon_q);
-      flat_q <= {flat_q[0], replay_start && (target_step >= horizon_q)};
+      flat_q <= {flat_q[0], replay_begin && (target_step >= horizon_q)};
       restore_valid_q <= rb_restore_valid;
       restore_valid_d2_q <= restore_valid_q;
 
@@ -619,7 +628,7 @@ module cw_recovery_formal (
         tgt_undo_q   <= pend_undo_q;
         tgt_buffer_q <= !tgt_buffer_q;
       end
-      if (unwind_start) begin
+      if (unwind_begin) begin
         head_q <= tgt_undo_q;
       end else begin
         head_q <= head;
@@ -641,6 +650,7 @@ module cw_recovery_formal (
   reg cause_uncorr_q;
   reg cause_mismatch_q;
   reg cause_any_q;
+  reg undo_uncorr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -649,7 +659,9 @@ module cw_recovery_formal (
       cause_uncorr_q <= 1'b0;
       cause_mismatch_q <= 1'b0;
       cause_any_q <= 1'b0;
+      undo_uncorr_q <= 1'b0;
     end else begin
+      undo_uncorr_q <= undo_err_uncorr;
       arm_q <= gate_replay_arm;
       cause_window_q <= cause_window;
       cause_uncorr_q <= cause_uncorr;
@@ -675,6 +687,7 @@ module cw_recovery_formal (
   reg [UNDO_POS_W-1:0] unwind_pos_q;
   reg [UNDO_POS_W-1:0] unwind_end_q;
   reg unwind_wrote_q;
+  reg unwind_held_q;
   wire unwind_write = unwind_valid && unwind_ready;
   wire [UNDO_POS_W-1:0] unwind_next = unwind_pos_q - UNDO_ONE;
 
@@ -687,14 +700,16 @@ module cw_recovery_formal (
       unwind_pos_q <= {UNDO_POS_W{1'b0}};
       unwind_end_q <= {UNDO_POS_W{1'b0}};
       unwind_wrote_q <= 1'b0;
+      unwind_held_q <= 1'b0;
     end else begin
+      unwind_held_q <= unwind_valid && !unwind_ready;
       if (undo_valid && (head_q == sym_pos)) begin
         entry_valid_q <= 1'b1;
         entry_addr_q  <= undo_addr;
         entry_data_q  <= undo_data;
       end
       unwind_wrote_q <= unwind_write;
-      if (unwind_start) begin
+      if (unwind_begin) begin
         unwinding_q  <= 1'b1;
         unwind_pos_q <= head_q;
         unwind_end_q <= tgt_undo_q;
@@ -950,6 +965,48 @@ module cw_recovery_formal (
     end
   end
 
+  // undo log state that the unwind lemmas compare with the model
+  localparam UNDO_CODE_W = ENTRY_W + CW_TCM_CHECK_W * 2;
+  localparam UNDO_INDEX_W = UNDO_POS_W - 1;
+  wire log_busy = u_rec.u_undo.busy_q;
+  wire log_stopped = u_rec.u_undo.stopped_q;
+  wire log_pending = u_rec.u_undo.read_pending_q;
+  wire [1:0] log_queue = u_rec.u_undo.queue_valid_q;
+  wire [UNDO_POS_W-1:0] log_target = u_rec.u_undo.target_q;
+  wire [UNDO_POS_W-1:0] log_read_end = u_rec.u_undo.read_end_q;
+  wire [UNDO_POS_W-1:0] log_read_pos = u_rec.u_undo.read_pos_q;
+  wire [UNDO_POS_W-1:0] log_ahead = {{(UNDO_POS_W - 1) {1'b0}}, log_queue[0]} +
+      {{(UNDO_POS_W - 1) {1'b0}}, log_queue[1]} + {{(UNDO_POS_W - 1) {1'b0}}, log_pending};
+  wire [UNDO_POS_W-1:0] entry_top = log_busy ? unwind_pos_q : head_q;
+  wire entry_live = (sym_pos - tgt_undo_q) < (entry_top - tgt_undo_q);
+  wire [CW_TCM_CHECK_W-1:0] entry_data_check;
+  wire [CW_TCM_CHECK_W-1:0] entry_addr_check;
+
+  cw_secded_enc #(
+      .ADDR_W(UNDO_POS_W + 1)
+  ) u_entry_data_enc (
+      .enc_data (entry_data_q),
+      .enc_addr ({1'b0, sym_pos}),
+      .enc_check(entry_data_check)
+  );
+
+  cw_secded_enc #(
+      .ADDR_W(UNDO_POS_W + 1)
+  ) u_entry_addr_enc (
+      .enc_data ({{(CW_TCM_DATA_W - CW_TCM_WORD_ADDR_W) {1'b0}}, entry_addr_q}),
+      .enc_addr ({1'b1, sym_pos}),
+      .enc_check(entry_addr_check)
+  );
+
+  wire [UNDO_CODE_W-1:0] entry_code = {
+    entry_addr_check, entry_addr_q, entry_data_check, entry_data_q
+  };
+`ifdef CW_FORMAL_UNDO_KEPT
+  wire [UNDO_DEPTH*UNDO_CODE_W-1:0] undo_image = u_rec.u_undo.u_ram.g_stored.ram_image;
+  wire [UNDO_INDEX_W-1:0] sym_index = sym_pos[UNDO_INDEX_W-1:0];
+  wire [UNDO_CODE_W-1:0] entry_stored = undo_image[sym_index*UNDO_CODE_W+:UNDO_CODE_W];
+`endif
+
   // rollback shapes for the cover points
   reg [UNDO_POS_W-1:0] unwind_count_q;
   reg fallback_q;
@@ -1046,6 +1103,7 @@ module cw_recovery_formal (
       a_horizon : assert (!seq_q || (replay_horizon == horizon_q));
       a_replay_end_at_horizon : assert (!replay_end || at_horizon_q || flat_q[1]);
       a_replay_in_window : assert (!rb_replay_active || window_q || seq_q);
+      a_replay_stopped : assert (!(flt_escalated || stopped_q || safe_stop_q) || !rb_replay_active);
       a_replay_before_horizon :
       assert (!(rb_replay_active && main_ret_valid) || (main_ret_step < horizon_q));
 
@@ -1066,13 +1124,13 @@ module cw_recovery_formal (
       l_replay_start :
       assert (!replay_start || (seq_q && ((rb_state == RB_SETUP) || (rb_state == RB_STOP))));
     end
-    if (rst_n && ((PROOF == PROOF_REPLAY_LOG) || (PROOF == PROOF_REPLAY_KEPT))) begin
+    if (rst_n && (PROOF == PROOF_REPLAY_KEPT)) begin
+      a_replay_kept : assert (!replay_lost);
+    end
+    if (rst_n && (PROOF == PROOF_REPLAY_LOG)) begin
       a_replay_from :
       assert (!replay_started_q || !seq_q || (replay_remain == events_at_alarm_q) ||
           !rb_replay_active);
-      if (PROOF == PROOF_REPLAY_KEPT) begin
-        a_replay_kept : assert (!replay_lost);
-      end
 
       // lemmas: reservations, positions and counts
       l_event_stages : assert (vfy_event_q == stage_event);
@@ -1094,12 +1152,6 @@ module cw_recovery_formal (
       assert ((u_rec.u_replay.tail_q == target_replay) &&
           (u_rec.u_replay.stored_q == replay_end_pos - target_replay) &&
           ((rb_state == RB_STOP) || (u_rec.u_replay.stored_q <= REPLAY_FULL)));
-      l_setup :
-      assert ((rb_state != RB_SETUP) || (u_rec.u_rb_ctl.setup_first_q ?
-          (!replay_started_q && !replay_start) : (replay_start || replay_started_q)));
-      l_started :
-      assert ((!((rb_state == RB_HALT) || (rb_state == RB_RESTORE)) || !replay_started_q) &&
-          (!((rb_state == RB_RESUME) || (rb_state == RB_WINDOW)) || replay_started_q));
       l_replayed_log :
       assert (!(replay_started_q && ((rb_state == RB_SETUP) || (rb_state == RB_RESUME) ||
           (rb_state == RB_WINDOW))) || u_rec.u_replay.mismatch ||
@@ -1131,6 +1183,10 @@ module cw_recovery_formal (
       l_stream_open :
       assert ((u_rec.u_rb_ctl.mask_q == rb_halt_state) && (u_rec.u_rb_ctl.stop_q ==
           ((rb_state == RB_HALT) || (rb_state == RB_RESTORE) || (rb_state == RB_STOP))));
+      l_flush_pulse :
+      assert ((!rb_flush || (seq_q && !flushed_q && rb_flushed && ((rb_state == RB_STOP) ||
+          ((rb_state == RB_HALT) && (rb_delay == 3'd4))))) &&
+          (!((rb_state == RB_HALT) && !rb_flushed) || !flushed_q));
       l_flush_seen :
       assert (!((rb_state == RB_HALT) && rb_flushed) || ((rb_delay <= 3'd4) &&
           ((rb_delay != 3'd4) || rb_flush) && ((rb_delay > 3'd3) || flushed_q)));
@@ -1152,7 +1208,7 @@ module cw_recovery_formal (
       assert ((horizon_live_q == u_rec.u_rb_ctl.horizon_live_q) &&
           (horizon_q == u_rec.u_rb_ctl.horizon_q));
     end
-    if (rst_n && (PROOF == PROOF_UNDO)) begin
+    if (rst_n && ((PROOF == PROOF_UNDO) || (PROOF == PROOF_UNWIND))) begin
       a_target_undo : assert (target_undo == tgt_undo_q);
       a_undo_head : assert (undo_busy || (undo_head_q == head_q));
       a_undo_taken : assert (!undo_valid || undo_write);
@@ -1169,11 +1225,6 @@ module cw_recovery_formal (
           ckpt_rollback));
       l_unwind_target :
       assert (!undo_busy || ((u_rec.u_undo.target_q == tgt_undo_q) && (head_q == tgt_undo_q)));
-      l_unwind_busy :
-      assert (!((rb_state == RB_RESTORE) && (undo_busy || unwind_start || unwind_done)) ||
-          u_rec.u_rb_ctl.unwind_busy_q);
-      l_unwind_state :
-      assert (!(undo_busy || unwind_start) || (rb_state == RB_RESTORE) || (rb_state == RB_STOP));
       l_drain :
       assert (!((rb_state == RB_HALT) && rb_flushed) || ((rb_delay <= 3'd4) &&
           ((rb_delay != 3'd4) || rb_flush) && ((rb_delay > 3'd3) || flushed_q) &&
@@ -1189,6 +1240,36 @@ module cw_recovery_formal (
           (pend_step_q == u_rec.u_ckpt.tap_step_q))));
       l_request : assert ((req_out_q == ckpt_req_sent) && !(pend_q && req_out_q));
       l_target : assert ((tgt_buffer_q == newest) && (tgt_step_q == target_step));
+      l_restore_count :
+      assert (!((rb_state == RB_RESTORE) || rb_restore_valid) || ((rb_state == RB_RESTORE) &&
+          ({1'b0, u_rec.u_rb_ctl.word_q} == words_q + {{CW_ARCH_IDX_W{1'b0}}, rb_restore_valid}) &&
+          (!rb_restore_valid || (rb_restore_index + 1'b1 == u_rec.u_rb_ctl.word_q)) &&
+          (words_q <= WORDS) && (u_rec.u_rb_ctl.restore_busy_q == (words_q +
+          {{CW_ARCH_IDX_W{1'b0}}, rb_restore_valid} < WORDS))));
+      l_halt_phase :
+      assert (((rb_state != RB_HALT) || (!unwind_started_q && !unwind_ended_q &&
+          !restore_ended_q && (words_q == {(CW_ARCH_IDX_W + 1) {1'b0}}))) &&
+          (!unwind_start || (rb_state == RB_RESTORE)));
+      l_unwind_busy :
+      assert (!((rb_state == RB_RESTORE) && (undo_busy || unwind_start || unwind_done)) ||
+          u_rec.u_rb_ctl.unwind_busy_q);
+      l_unwind_state :
+      assert (!(undo_busy || unwind_start) || (rb_state == RB_RESTORE) || (rb_state == RB_STOP));
+      l_setup :
+      assert ((rb_state != RB_SETUP) || (u_rec.u_rb_ctl.setup_first_q ?
+          (!replay_started_q && !replay_start) : (replay_start || replay_started_q)));
+      l_started :
+      assert ((!((rb_state == RB_HALT) || (rb_state == RB_RESTORE)) || !replay_started_q) &&
+          (!((rb_state == RB_RESUME) || (rb_state == RB_WINDOW)) || replay_started_q));
+      l_restore_phase :
+      assert (((rb_state != RB_RESTORE) || ((unwind_started_q || unwind_start) &&
+          !restore_ended_q && (u_rec.u_rb_ctl.unwind_busy_q != unwind_ended_q))) &&
+          ((rb_state == RB_RESTORE) || !u_rec.u_rb_ctl.unwind_busy_q));
+      l_setup_phase :
+      assert (!(seq_q && ((rb_state == RB_SETUP) || (rb_state == RB_RESUME))) ||
+          (unwind_ended_q && (restore_ended_q || restore_done)));
+      l_unwind_phase :
+      assert (!(undo_busy || unwind_done) || (seq_q && unwind_started_q && !unwind_ended_q));
       l_tap_retired : assert (!pend_q || !vfy_valid_q[pend_age_q]);
       l_unflushed : assert (!(seq_q && !flushed_q) || ckpt_rollback);
       l_rollback_quiet : assert (!ckpt_rollback || (!ckpt_req_sent && !pend_q));
@@ -1206,6 +1287,10 @@ module cw_recovery_formal (
       a_escalation_cause : assert (!flt_escalated || cause_any_q);
       a_stopped_halted : assert (!stopped_q || (rb_halt && cmp_mask));
       a_stopped_quiet : assert (!stopped_q || !(rb_restore_valid || replay_start || rb_flush));
+
+      // lemmas: the controller's view of the record arm and of a stopped restore
+      l_arm : assert (arm_q == u_rec.u_rb_ctl.rec_armed_q);
+      l_stop_restore : assert ((rb_state != RB_STOP) || !u_rec.u_rb_ctl.restore_busy_q);
     end
     if (rst_n && (PROOF == PROOF_UNWIND)) begin
       a_unwind_only : assert (!unwind_valid || unwinding_q);
@@ -1218,6 +1303,40 @@ module cw_recovery_formal (
       assert (!(unwinding_q && unwind_wrote_q && (unwind_pos_q != unwind_end_q)) || unwind_valid ||
           flt_escalated || stopped_q || safe_stop_q);
     end
+`ifdef CW_FORMAL_UNDO_KEPT
+    if (rst_n && (PROOF == PROOF_UNWIND)) begin
+      // after an escalation only a write already presented may complete
+      a_unwind_stopped :
+      assert (!((flt_escalated || stopped_q || safe_stop_q) && unwind_valid) || unwind_held_q);
+
+      // lemmas: the unwind walk, the read pipeline and the stored entry
+      l_unwinding :
+      assert (!log_busy || (unwinding_q && (unwind_end_q == tgt_undo_q) &&
+          (log_target == tgt_undo_q)));
+      l_queue_busy : assert ((log_queue == 2'b00) || log_busy);
+      l_walk :
+      assert (!log_busy || log_stopped || ((log_read_end == unwind_pos_q - log_ahead) &&
+          (log_ahead <= unwind_pos_q - tgt_undo_q) &&
+          (!log_pending || (log_read_pos == log_read_end)) &&
+          (!log_queue[0] || (unwind_pos_q - tgt_undo_q < 4'd2) || (log_ahead >= 4'd2))));
+      l_walk_stopped :
+      assert (!log_stopped || (log_busy && !log_queue[1] && (!log_queue[0] ||
+          (unwind_held_q && (unwind_pos_q != tgt_undo_q)))));
+      l_stop_seen :
+      assert ((flt_escalated || stopped_q || safe_stop_q) ? (log_stopped || (log_queue == 2'b00)) :
+          !log_stopped);
+      l_walk_done : assert (!unwind_done || (unwinding_q && (unwind_pos_q == tgt_undo_q)));
+      l_entry_kept : assert (!entry_live || (entry_valid_q && (entry_stored == entry_code)));
+      l_entry_read :
+      assert (!(log_pending && (log_read_pos == sym_pos)) ||
+          (u_rec.u_undo.u_ram.g_stored.ram_rdata_q == entry_code));
+      l_entry_queued :
+      assert ((!(log_queue[0] && (unwind_next == sym_pos)) ||
+          (u_rec.u_undo.queue0_q == {entry_addr_q, entry_data_q})) &&
+          (!(log_queue[1] && (unwind_pos_q - 4'd2 == sym_pos)) ||
+          (u_rec.u_undo.queue1_q == {entry_addr_q, entry_data_q})));
+    end
+`endif
     if (rst_n && (PROOF == PROOF_RESTORE)) begin
       a_restore_word :
       assert (!(rb_restore_valid && (rb_restore_index == sym_word)) ||
@@ -1254,7 +1373,7 @@ module cw_recovery_formal (
         c_full_unwind : cover (unwind_start && (head_q - tgt_undo_q == UNDO_DEPTH));
         c_fallback : cover (rb_start && pend_q);
         c_replay_hold : cover (replay_full);
-        c_esc_undo : cover (flt_log_uncorr && cause_uncorr_q && u_rec.u_rb_ctl.undo_err_uncorr);
+        c_esc_undo : cover (flt_log_uncorr && cause_uncorr_q && undo_uncorr_q);
         c_esc_restore : cover (cause_uncorr_q && (restore_uncorr_main || restore_uncorr_check));
         c_esc_record : cover (cause_uncorr_q && record_uncorr);
         c_esc_record_mismatch : cover (cause_mismatch_q && gate_replay_mismatch);

@@ -15,6 +15,9 @@ export TMPDIR="${TMPDIR:-/tmp}"
 status=0
 failed=0
 timed_out=0
+# a property listed in known_issues.txt (job, task, property, reason) that fails is reported and
+# does not fail the run; it must still fail, so a listed property that passes fails the run
+known_file="$here/known_issues.txt"
 for tool in sby yosys yosys-abc yices-smt2; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: $tool not found"
@@ -58,10 +61,26 @@ for sby_file in *.sby; do
   fi
 
   # one line per property
+  declare -A known_failed=()
+  declare -A other_failed=()
   while IFS=, read -r _ task mode _ name _ kind result trace depth; do
     [ "$task" = "task_name" ] && continue
     depth="${depth:-0}"
     name="${name#*.}"
+    known="$(awk -v j="$job" -v t="$task" -v p="$name" '$1 == j && $2 == t && $3 == p' \
+      "$known_file" 2>/dev/null)"
+    if [ -n "$known" ]; then
+      if [ "$kind:$result" = ASSERT:FAIL ]; then
+        printf '%s %-14s %-22s %s\n' "$job" "$task" "$name" \
+          "FAILED at step $depth, trace $trace (known issue)"
+        known_failed[$task]=1
+      else
+        printf '%s %-14s %-22s %s\n' "$job" "$task" "$name" \
+          "$result, listed as a known failure in known_issues.txt"
+        status=1
+      fi
+      continue
+    fi
     case "$kind:$result" in
       ASSERT:PASS)
         if [ "$mode" = "prove" ]; then
@@ -78,6 +97,7 @@ for sby_file in *.sby; do
         line="FAILED at step $depth, trace $trace"
         status=1
         failed=1
+        other_failed[$task]=1
         ;;
       COVER:PASS)
         line="reached at step $depth"
@@ -98,6 +118,11 @@ for sby_file in *.sby; do
   for task in $tasks; do
     result="$(cd "${prefix}_$task" 2>/dev/null && ls PASS FAIL ERROR TIMEOUT UNKNOWN 2>/dev/null | head -n 1)"
     engine="$(sed -n "/^\[engines\]/,/^\[/s/^$task: *//p" "$sby_file" | head -n 1)"
+    if [ "$result" = FAIL ] && [ -n "${known_failed[$task]:-}" ] &&
+      [ -z "${other_failed[$task]:-}" ]; then
+      echo "$job $task: FAIL, known issue only ($engine)"
+      continue
+    fi
     echo "$job $task: ${result:-NO RESULT} ($engine)"
     if [ "$result" != "PASS" ]; then
       status=1

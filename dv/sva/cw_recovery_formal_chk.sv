@@ -66,7 +66,35 @@ module cw_recovery_formal_chk (
     undo_err_uncorr,
     replay_err_uncorr,
     replay_mismatch,
-    esc_limit
+    esc_limit,
+    rb_stop,
+    rb_state,
+    rb_mask,
+    rb_stream_stop,
+    rb_flushed,
+    rb_delay,
+    rb_count,
+    rb_unwind_busy,
+    rb_restore_busy,
+    rb_word,
+    rb_setup_first,
+    rb_rec_armed,
+    rb_horizon_live,
+    ckpt_await,
+    ckpt_await_age,
+    ckpt_tap_step,
+    ckpt_req_sent,
+    ckpt_rollback,
+    csr_image,
+    undo_tail,
+    undo_count,
+    undo_target,
+    replay_start_check,
+    replay_horizon_last,
+    replay_tail,
+    replay_stored,
+    replay_end_pos,
+    target_replay_pos
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -81,13 +109,14 @@ module cw_recovery_formal_chk (
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
   parameter LIMIT = CW_RB_LIMIT;
   parameter COUNT_W = CW_RB_COUNT_W;
+  parameter RESTORE_WORDS = CW_ARCH_WORDS;
 
   localparam UNDO_INDEX_W = UNDO_POS_W - 1;
   localparam TAP_STEP_WORD = CW_ARCH_STEP - CW_ARCH_MODE + 1;
   localparam [CW_STEP_W-1:0] STEP_ONE = 1;
   localparam [UNDO_POS_W-1:0] UNDO_ONE = 1;
   localparam [REPLAY_POS_W-1:0] REPLAY_ONE = 1;
-  localparam [CW_ARCH_IDX_W:0] WORDS = CW_ARCH_WORDS;
+  localparam [CW_ARCH_IDX_W:0] WORDS = RESTORE_WORDS;
   localparam [COUNT_W-1:0] COUNT_LIMIT = LIMIT;
   localparam AGE_W = 2;
   localparam [AGE_W-1:0] AGE_VALIDATE = 2'd3;
@@ -166,6 +195,34 @@ module cw_recovery_formal_chk (
   input wire replay_err_uncorr;
   input wire replay_mismatch;
   input wire esc_limit;
+  input wire rb_stop;
+  input wire [2:0] rb_state;
+  input wire rb_mask;
+  input wire rb_stream_stop;
+  input wire rb_flushed;
+  input wire [2:0] rb_delay;
+  input wire [COUNT_W-1:0] rb_count;
+  input wire rb_unwind_busy;
+  input wire rb_restore_busy;
+  input wire [CW_ARCH_IDX_W-1:0] rb_word;
+  input wire rb_setup_first;
+  input wire rb_rec_armed;
+  input wire [CW_STEP_W-1:0] rb_horizon_live;
+  input wire ckpt_await;
+  input wire [1:0] ckpt_await_age;
+  input wire [CW_STEP_W-1:0] ckpt_tap_step;
+  input wire ckpt_req_sent;
+  input wire ckpt_rollback;
+  input wire csr_image;
+  input wire [UNDO_POS_W-1:0] undo_tail;
+  input wire [UNDO_POS_W-1:0] undo_count;
+  input wire [UNDO_POS_W-1:0] undo_target;
+  input wire replay_start_check;
+  input wire [CW_STEP_W-1:0] replay_horizon_last;
+  input wire [REPLAY_POS_W-1:0] replay_tail;
+  input wire [REPLAY_POS_W-1:0] replay_stored;
+  input wire [REPLAY_POS_W-1:0] replay_end_pos;
+  input wire [REPLAY_POS_W-1:0] target_replay_pos;
 
   // rollback phases seen from the ports
   reg chk_seq_q;
@@ -217,7 +274,7 @@ module cw_recovery_formal_chk (
       chk_mask_q <= cmp_mask;
       chk_arm_q <= gate_replay_arm;
       chk_at_horizon_q <= rb_replay_active && main_ret_valid && (main_ret_step + STEP_ONE == chk_horizon_q);
-      chk_flat_q <= {chk_flat_q[0], replay_start && (target_step >= chk_horizon_q)};
+      chk_flat_q <= {chk_flat_q[0], replay_start && !rb_stop && (target_step >= chk_horizon_q)};
       if (rb_start) begin
         chk_seq_q <= 1'b1;
         chk_flushed_q <= 1'b0;
@@ -314,7 +371,7 @@ module cw_recovery_formal_chk (
         chk_tgt_undo_q   <= chk_pend_undo_q;
         chk_tgt_buffer_q <= !chk_tgt_buffer_q;
       end
-      chk_head_q <= unwind_start ? chk_tgt_undo_q : chk_head;
+      chk_head_q <= (unwind_start && !rb_stop) ? chk_tgt_undo_q : chk_head;
     end
   end
 
@@ -340,7 +397,7 @@ module cw_recovery_formal_chk (
       chk_unwinding_q  <= 1'b0;
       chk_unwind_pos_q <= '0;
       chk_unwind_end_q <= '0;
-    end else if (unwind_start) begin
+    end else if (unwind_start && !rb_stop) begin
       chk_unwinding_q  <= 1'b1;
       chk_unwind_pos_q <= chk_head_q;
       chk_unwind_end_q <= chk_tgt_undo_q;
@@ -545,14 +602,158 @@ module cw_recovery_formal_chk (
   a_replay_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !replay_lost);
 
+
+  // after an escalation only a write already presented may complete, and replay stays stopped
+  reg chk_unwind_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_unwind_held_q <= 1'b0;
+    end else begin
+      chk_unwind_held_q <= unwind_valid && !unwind_ready;
+    end
+  end
+
+  wire chk_escalated = flt_escalated || chk_stopped_q || chk_safe_stop_q;
+
+  a_unwind_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_escalated && unwind_valid |-> chk_unwind_held_q);
+  a_replay_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_escalated |-> !rb_replay_active);
+
+  // induction lemmas of the formal bench that need no environment rule
+  localparam [2:0] RB_IDLE = 3'd0;
+  localparam [2:0] RB_HALT = 3'd1;
+  localparam [2:0] RB_RESTORE = 3'd2;
+  localparam [2:0] RB_SETUP = 3'd3;
+  localparam [2:0] RB_RESUME = 3'd4;
+  localparam [2:0] RB_WINDOW = 3'd5;
+  localparam [2:0] RB_STOP = 3'd6;
+  wire chk_halted_state = (rb_state == RB_HALT) || (rb_state == RB_RESTORE) ||
+      (rb_state == RB_SETUP) || (rb_state == RB_STOP);
+
+  l_phase_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (rb_state <= RB_STOP) && ((rb_state != RB_IDLE) || (!chk_seq_q && !chk_window_q)));
+  l_phase_halted :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (rb_state == RB_HALT) || (rb_state == RB_RESTORE) || (rb_state == RB_SETUP) |->
+      chk_seq_q && !chk_window_q);
+  l_phase_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      chk_seq_q && ((rb_state == RB_RESTORE) || (rb_state == RB_SETUP) || (rb_state == RB_RESUME))
+      |-> chk_flushed_q);
+  l_phase_resume :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      rb_state == RB_RESUME |-> (chk_seq_q != chk_window_q) && !(chk_window_q && chk_retired_q));
+  l_phase_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      rb_state == RB_WINDOW |-> chk_window_q && !chk_seq_q && chk_retired_q);
+  l_phase_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (rb_state == RB_STOP) == (chk_stopped_q || chk_safe_stop_q || flt_escalated));
+  l_phase_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      chk_seq_q && (rb_state != RB_STOP) |-> (chk_halt_count_q == rb_count) &&
+      (rb_count <= COUNT_LIMIT));
+  l_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (chk_horizon_live_q == rb_horizon_live) && (chk_horizon_q == replay_horizon));
+  l_stream_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (rb_mask == chk_halted_state) &&
+      (rb_stream_stop == ((rb_state == RB_HALT) || (rb_state == RB_RESTORE) || (rb_state == RB_STOP))));
+  l_flush_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      rb_flush |-> chk_seq_q && !chk_flushed_q && rb_flushed &&
+      ((rb_state == RB_STOP) || ((rb_state == RB_HALT) && (rb_delay == 3'd4))));
+  l_flush_seen :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (rb_state == RB_HALT) |-> (rb_flushed || !chk_flushed_q) && (!rb_flushed ||
+      ((rb_delay <= 3'd4) && ((rb_delay != 3'd4) || rb_flush) && ((rb_delay > 3'd3) || chk_flushed_q))));
+  l_restore_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (rb_state == RB_RESTORE) || rb_restore_valid |-> (rb_state == RB_RESTORE) &&
+      ({1'b0, rb_word} == chk_words_q + rb_restore_valid) &&
+      (!rb_restore_valid || (rb_restore_index + 1'b1 == rb_word)) && (chk_words_q <= WORDS) &&
+      (rb_restore_busy == (chk_words_q + rb_restore_valid < WORDS)));
+  l_halt_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      ((rb_state != RB_HALT) || (!chk_unwind_started_q && !chk_unwind_ended_q &&
+      !chk_restore_ended_q && (chk_words_q == '0))) && (!unwind_start || (rb_state == RB_RESTORE)));
+  l_restore_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      ((rb_state != RB_RESTORE) || ((chk_unwind_started_q || unwind_start) &&
+      !chk_restore_ended_q && (rb_unwind_busy != chk_unwind_ended_q))) &&
+      ((rb_state == RB_RESTORE) || !rb_unwind_busy));
+  l_setup :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      rb_state == RB_SETUP |-> (rb_setup_first ? (!chk_replay_started_q && !replay_start) :
+      (replay_start || chk_replay_started_q)));
+  l_started :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      ((rb_state != RB_HALT) && (rb_state != RB_RESTORE) || !chk_replay_started_q) &&
+      ((rb_state != RB_RESUME) && (rb_state != RB_WINDOW) || chk_replay_started_q));
+  l_setup_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      chk_seq_q && ((rb_state == RB_SETUP) || (rb_state == RB_RESUME)) |->
+      chk_unwind_ended_q && (chk_restore_ended_q || restore_done));
+  l_unwind_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      undo_busy || unwind_done |-> chk_seq_q && chk_unwind_started_q && !chk_unwind_ended_q);
+  l_unwind_state :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      undo_busy || unwind_start |-> (rb_state == RB_RESTORE) || (rb_state == RB_STOP));
+  l_await :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (chk_pend_q == ckpt_await) && (!chk_pend_q || ((chk_pend_age_q == ckpt_await_age) &&
+      (chk_pend_step_q == ckpt_tap_step))));
+  l_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (chk_req_out_q == ckpt_req_sent) && !(chk_pend_q && chk_req_out_q));
+  l_unflushed :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      chk_seq_q && !chk_flushed_q |-> ckpt_rollback);
+  l_rollback_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      ckpt_rollback |-> !ckpt_req_sent && !chk_pend_q);
+  l_image :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) chk_image_q == csr_image);
+  l_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (undo_tail == chk_tgt_undo_q) && (undo_count == undo_head - undo_tail));
+  l_unwind_target :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      undo_busy |-> (undo_target == chk_tgt_undo_q) && (chk_head_q == chk_tgt_undo_q));
+  l_stored :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (replay_tail == target_replay_pos) && (replay_stored == replay_end_pos - replay_tail));
+  l_replay_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      (replay_start_check == chk_flat_q[0]) &&
+      (!rb_replay_active || (replay_horizon_last + STEP_ONE == chk_horizon_q)));
+  l_replay_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      replay_start |-> chk_seq_q && ((rb_state == RB_SETUP) || (rb_state == RB_STOP)));
+  l_replay_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      rb_replay_active && chk_seq_q |-> chk_flushed_q);
+  l_arm :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) chk_arm_q == rb_rec_armed);
+  l_stop_restore :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      rb_state == RB_STOP |-> !rb_restore_busy);
+
 endmodule
 
 bind cw_recovery cw_recovery_formal_chk #(
-    .UNDO_DEPTH  (UNDO_DEPTH),
-    .UNDO_POS_W  (UNDO_POS_W),
-    .REPLAY_POS_W(REPLAY_POS_W),
-    .LIMIT       (RB_LIMIT),
-    .COUNT_W     (RB_COUNT_W)
+    .UNDO_DEPTH   (UNDO_DEPTH),
+    .UNDO_POS_W   (UNDO_POS_W),
+    .REPLAY_POS_W (REPLAY_POS_W),
+    .LIMIT        (RB_LIMIT),
+    .COUNT_W      (RB_COUNT_W),
+    .RESTORE_WORDS(RESTORE_WORDS)
 ) u_recovery_formal_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -621,5 +822,33 @@ bind cw_recovery cw_recovery_formal_chk #(
     .undo_err_uncorr     (undo_err_uncorr),
     .replay_err_uncorr   (replay_err_uncorr),
     .replay_mismatch     (replay_mismatch),
-    .esc_limit           (u_rb_ctl.esc_limit)
+    .esc_limit           (u_rb_ctl.esc_limit),
+    .rb_stop             (rb_stop),
+    .rb_state            (u_rb_ctl.rb_state_q),
+    .rb_mask             (u_rb_ctl.mask_q),
+    .rb_stream_stop      (u_rb_ctl.stop_q),
+    .rb_flushed          (u_rb_ctl.flushed_q),
+    .rb_delay            (u_rb_ctl.delay_q),
+    .rb_count            (u_rb_ctl.count_q),
+    .rb_unwind_busy      (u_rb_ctl.unwind_busy_q),
+    .rb_restore_busy     (u_rb_ctl.restore_busy_q),
+    .rb_word             (u_rb_ctl.word_q),
+    .rb_setup_first      (u_rb_ctl.setup_first_q),
+    .rb_rec_armed        (u_rb_ctl.rec_armed_q),
+    .rb_horizon_live     (u_rb_ctl.horizon_live_q),
+    .ckpt_await          (u_ckpt.await_q),
+    .ckpt_await_age      (u_ckpt.await_age_q),
+    .ckpt_tap_step       (u_ckpt.tap_step_q),
+    .ckpt_req_sent       (u_ckpt.req_sent_q),
+    .ckpt_rollback       (u_ckpt.rb_active_q),
+    .csr_image           (u_ckpt.u_csr.reset_image_q),
+    .undo_tail           (u_undo.tail_q),
+    .undo_count          (u_undo.count_q),
+    .undo_target         (u_undo.target_q),
+    .replay_start_check  (u_replay.start_check_q),
+    .replay_horizon_last (u_replay.horizon_last_q),
+    .replay_tail         (u_replay.tail_q),
+    .replay_stored       (u_replay.stored_q),
+    .replay_end_pos      (u_replay.end_q),
+    .target_replay_pos   (target_replay)
 );
