@@ -934,11 +934,15 @@ module cw_recovery_formal (
     event_class(skew_valid_q, skew_input_read_q, skew_trap_kind_q, skew_trap_cause_q)
   };
   wire [REPLAY_POS_W-1:0] replay_fetch = u_rec.u_replay.fetch_q;
-  wire [REPLAY_POS_W-1:0] replay_held = {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.fetch_pending_q} +
-      {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.stream_valid_q[0]} +
-      {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.stream_valid_q[1]} +
-      {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.read_valid_q} +
-      {{(REPLAY_POS_W - 1) {1'b0}}, u_rec.u_replay.event_valid_q};
+  wire replay_pending = u_rec.u_replay.fetch_pending_q;
+  wire [1:0] replay_streamed = u_rec.u_replay.stream_valid_q;
+  wire replay_read_held = u_rec.u_replay.read_valid_q;
+  wire replay_event_held = u_rec.u_replay.event_valid_q;
+  wire [REPLAY_POS_W-1:0] replay_held = {{(REPLAY_POS_W - 1) {1'b0}}, replay_pending} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, replay_streamed[0]} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, replay_streamed[1]} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, replay_read_held} +
+      {{(REPLAY_POS_W - 1) {1'b0}}, replay_event_held};
   reg [3:0] quiet_q;
   localparam [REPLAY_POS_W-1:0] REPLAY_FULL = REPLAY_DEPTH;
   wire [3:0] age_mask = (4'd2 << pend_age_q) - 4'd1;
@@ -1146,7 +1150,8 @@ module cw_recovery_formal (
       assert (!(replay_started_q && ((rb_state == RB_SETUP) || (rb_state == RB_RESUME) ||
           (rb_state == RB_WINDOW))) || !replay_halt);
       l_fetched :
-      assert (!rb_replay_active || ((quiet_q == 4'd0) && !u_rec.u_replay.write_q &&(replay_remain == replay_end_pos - replay_fetch + replay_held) &&
+      assert (!rb_replay_active || ((quiet_q == 4'd0) && !u_rec.u_replay.write_q &&
+          (replay_remain == replay_end_pos - replay_fetch + replay_held) &&
           (replay_end_pos - replay_fetch <= replay_remain)));
       l_stored :
       assert ((u_rec.u_replay.tail_q == target_replay) &&
@@ -1274,7 +1279,8 @@ module cw_recovery_formal (
       l_unflushed : assert (!(seq_q && !flushed_q) || ckpt_rollback);
       l_rollback_quiet : assert (!ckpt_rollback || (!ckpt_req_sent && !pend_q));
       l_restore_active :
-      assert (!(restore_done || (rb_state == RB_HALT) || (rb_state == RB_RESTORE)) || ckpt_rollback);
+      assert (!(restore_done || (rb_state == RB_HALT) || (rb_state == RB_RESTORE)) ||
+          ckpt_rollback);
       l_halted :
       assert (!((rb_state == RB_HALT) || (rb_state == RB_RESTORE) ||
           (rb_state == RB_SETUP)) || seq_q);

@@ -632,6 +632,10 @@ module cw_recovery_formal_chk (
   localparam [2:0] RB_STOP = 3'd6;
   wire chk_halted_state = (rb_state == RB_HALT) || (rb_state == RB_RESTORE) ||
       (rb_state == RB_SETUP) || (rb_state == RB_STOP);
+  wire chk_stopping_state = (rb_state == RB_HALT) || (rb_state == RB_RESTORE) ||
+      (rb_state == RB_STOP);
+  wire chk_drain_seen = (rb_delay <= 3'd4) && ((rb_delay != 3'd4) || rb_flush) &&
+      ((rb_delay > 3'd3) || chk_flushed_q);
 
   l_phase_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
@@ -663,7 +667,7 @@ module cw_recovery_formal_chk (
   l_stream_open :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
       (rb_mask == chk_halted_state) &&
-      (rb_stream_stop == ((rb_state == RB_HALT) || (rb_state == RB_RESTORE) || (rb_state == RB_STOP))));
+      (rb_stream_stop == chk_stopping_state));
   l_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
       rb_flush |-> chk_seq_q && !chk_flushed_q && rb_flushed &&
@@ -671,7 +675,7 @@ module cw_recovery_formal_chk (
   l_flush_seen :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
       (rb_state == RB_HALT) |-> (rb_flushed || !chk_flushed_q) && (!rb_flushed ||
-      ((rb_delay <= 3'd4) && ((rb_delay != 3'd4) || rb_flush) && ((rb_delay > 3'd3) || chk_flushed_q))));
+      chk_drain_seen));
   l_restore_count :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
       (rb_state == RB_RESTORE) || rb_restore_valid |-> (rb_state == RB_RESTORE) &&

@@ -113,7 +113,9 @@ module cw_ckpt_csr (
       localparam [CW_ARCH_IDX_W-1:0] WORD_INDEX = (word == 0) ? CW_ARCH_PC : CW_ARCH_MODE + word - 1;
       wire word_hit = (rd_index == WORD_INDEX);
 
-      assign read_chain[word+1] = read_chain[word] | ({KEPT_W{word_hit}} & read_codes[word*KEPT_W+:KEPT_W]);
+      wire [KEPT_W-1:0] word_code = read_codes[word*KEPT_W+:KEPT_W];
+
+      assign read_chain[word+1] = read_chain[word] | ({KEPT_W{word_hit}} & word_code);
     end
   endgenerate
 
