@@ -350,8 +350,8 @@ missing, when a property fails or is left undecided, when a cover point is not
 reached, and when the run exceeds ``FORMAL_TIME_LIMIT`` seconds (900 by
 default). A property listed in ``dv/formal/known_issues.txt`` (proof, task,
 property and reason) is reported when it fails and does not fail the run,
-and fails the run when it passes, so that the list is kept current. It needs SymbiYosys, Yosys with ``read_slang``, ``yosys-abc`` and
-Yices. The logs and traces are written under the build directory.
+and fails the run when it passes, so that the list is kept current. It
+needs SymbiYosys, Yosys with ``read_slang``, ``yosys-abc`` and Yices. The logs and traces are written under the build directory.
 
 In simulation, the bound checker treats the bus-side environment rules and
 ``u_split_fixed``, ``u_arm_halted`` and ``u_retire_after`` as assumptions, so
@@ -797,17 +797,24 @@ bench model:
   stream and remaining count to the model's event count since the
   validation, and the horizon of an active replay.
 
-The lemmas that need no environment rule are also asserted in the bound
-checker, so simulation checks them on every cycle at the full sizes. Those
-on the stores in flight, the retire steps, the single chosen word or undo
-position and the replay reservations rest on the bench's assumptions or on
-its chosen index, and are asserted in the bench only.
+The bench asserts 76 lemmas. 32 of them, on the controller phases, the
+drain after the flush, the restore count, the pending and target checkpoint,
+the undo tail and count, the replay log's tail and stored count, the replay
+start and the record arm, are also asserted in the bound checker, so
+simulation checks them on every cycle at the full sizes. The others are
+asserted in the bench only. Those on the retire pipeline, the stores in
+flight and the replay reservations rest on the bench's assumptions about the
+core, those on the CSR buffer, the register shadow and the RAM word follow
+the bench's single chosen index, and those on the unwind read pipeline and
+the replay prefetch were not carried over to the checker.
 
 Tasks and results
 ~~~~~~~~~~~~~~~~~
 
-Measured with @RUNCMD@ on the loaded shared machine. All recovery tasks
-together took @CPU_ALL@ s of processor time.
+Each task was run alone with ``sby`` on the shared machine while other work
+loaded it. The time is wall-clock, with the processor time (user and
+system) in parentheses. All recovery tasks together took 468 s, or
+341 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -818,7 +825,81 @@ together took @CPU_ALL@ s of processor time.
      - Engine
      - Result
      - Time (processor)
-@ROWS@
+   * - ``sequence``
+     - Halt, mask, flush, unwind and restore order (11 properties).
+     - ``smtbmc yices``, k-induction
+     - All proved.
+     - 14 s (11 s)
+   * - ``target``
+     - Validation, target step, undo position and buffer, tap buffer (4).
+     - ``smtbmc yices``, k-induction
+     - All proved.
+     - 15 s (11 s)
+   * - ``restore``
+     - ``a_restore_word`` (1).
+     - ``smtbmc yices``, k-induction
+     - Proved.
+     - 26 s (18 s)
+   * - ``undo``
+     - Undo head, taps taken, target undo position (4).
+     - ``smtbmc yices``, k-induction
+     - All proved.
+     - 15 s (11 s)
+   * - ``unwind``
+     - Unwind writes against the undo log's stored entries,
+       ``a_unwind_stopped`` and the undo properties (10).
+     - ``smtbmc yices``, k-induction
+     - All proved.
+     - 33 s (24 s)
+   * - ``replay``
+     - Verified stream, horizon, end of replay, ``a_replay_stopped`` (6).
+     - ``smtbmc yices``, k-induction
+     - All proved.
+     - 18 s (11 s)
+   * - ``replay_log``
+     - ``a_replay_from`` with the properties of ``replay`` (7).
+     - ``smtbmc yices``, k-induction
+     - All proved.
+     - 22 s (14 s)
+   * - ``replay_kept``
+     - ``a_replay_kept`` (1), 40 cycles.
+     - ``abc bmc3``
+     - Fails at step 38 (see `Known failure`_).
+     - 83 s (56 s)
+   * - ``progress``
+     - ``a_alarm_taken``, ``a_halt_bound`` (2).
+     - ``smtbmc yices``, k-induction
+     - Both proved.
+     - 13 s (10 s)
+   * - ``escalate``
+     - Escalation causes and bits, the stopped rollback, with any log read
+       corrupted (7).
+     - ``smtbmc yices``, k-induction
+     - All proved.
+     - 12 s (10 s)
+   * - ``limit``
+     - ``a_alarm_taken`` and ``a_halt_bound`` with ``RB_LIMIT`` at 24 (2).
+     - ``smtbmc yices``, k-induction
+     - Both proved.
+     - 11 s (10 s)
+   * - ``cover``
+     - Alarm during a copy, full undo log, hold level, uncorrectable undo
+       entry, restore word and record word, record mismatch (7), 40 cycles.
+     - ``smtbmc yices``
+     - All reached, at steps 3 to 14.
+     - 34 s (31 s)
+   * - ``cover_limit``
+     - The limit escalation with ``RB_LIMIT`` at 24 (1), 40 cycles.
+     - ``smtbmc yices``
+     - Reached at step 27.
+     - 33 s (29 s)
+   * - ``cover_replay``
+     - Completed rollback, replayed interrupt, end of replay, alarm in the
+       recovery window, uncorrectable replay entry, replay mismatch (6), with
+       the replay log's entries and a quiet environment, 32 cycles.
+     - ``smtbmc yices``
+     - All reached, at steps 23 to 28.
+     - 138 s (96 s)
 
 ``bash dv/formal/run.sh build/formal cw_recovery unwind`` runs one task of
 this proof alone. A run stopped by ``FORMAL_TIME_LIMIT`` exits with 124

@@ -62,7 +62,7 @@ module cw_ram_sp #(
 
       assign ram_rdata = ram_rdata_q ^ ram_flip;
 
-      // every stored word side by side, for the bench's lemmas on the log contents
+      // stored words for the bench's lemmas
       wire [DEPTH*WIDTH-1:0] ram_image;
       genvar word;
       for (word = 0; word < DEPTH; word = word + 1) begin : g_image

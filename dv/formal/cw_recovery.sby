@@ -52,7 +52,7 @@ undo: smtbmc yices
 unwind: smtbmc yices
 replay: smtbmc yices
 replay_log: smtbmc yices
-replay_kept: smtbmc yices
+replay_kept: abc bmc3
 progress: smtbmc yices
 escalate: smtbmc yices
 limit: smtbmc yices

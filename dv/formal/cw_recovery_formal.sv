@@ -818,7 +818,7 @@ module cw_recovery_formal (
     end
   end
 
-  // design state that the restore lemmas compare with the model
+  // design state for the restore lemmas
   localparam KEPT_W = CW_TCM_CHECK_W + RESTORE_DATA_W;
   localparam [CW_ARCH_IDX_W-1:0] PC_INDEX = CW_ARCH_PC;
   wire ckpt_await = u_rec.u_ckpt.await_q;
@@ -852,7 +852,7 @@ module cw_recovery_formal (
     end
   endgenerate
 
-  // the chosen register's views, and the model's values as the codes they should hold
+  // chosen register views and model codes
   wire [CW_REG_IDX_W-1:0] sym_reg = sym_word[CW_REG_IDX_W-1:0];
   wire [KEPT_W-1:0] sym_ckpt_view = shadow_sel[sym_reg] ? shadow_view1[sym_reg] :
       shadow_view0[sym_reg];
@@ -907,7 +907,7 @@ module cw_recovery_formal (
       u_rec.u_ckpt.csr_code;
   wire read_sym = u_rec.u_ckpt.rst_in_range && (u_rec.rst_index == sym_word);
 
-  // replay log positions against the model
+  // replay log state for the lemmas
   function event_class;
     input valid;
     input read;
@@ -969,7 +969,7 @@ module cw_recovery_formal (
     end
   end
 
-  // undo log state that the unwind lemmas compare with the model
+  // undo log state for the unwind lemmas
   localparam UNDO_CODE_W = ENTRY_W + CW_TCM_CHECK_W * 2;
   localparam UNDO_INDEX_W = UNDO_POS_W - 1;
   wire log_busy = u_rec.u_undo.busy_q;
@@ -1111,7 +1111,7 @@ module cw_recovery_formal (
       a_replay_before_horizon :
       assert (!(rb_replay_active && main_ret_valid) || (main_ret_step < horizon_q));
 
-      // lemmas: verified stream and replay state against the model
+      // stream and replay lemmas
       l_verified_valid :
       assert (vfy_valid_q == {u_rec.vfy_valid_q, u_rec.late_valid_q, cmp_ret_valid, skew_valid_q});
       l_stream_stop : assert (!stream_stop_q || u_rec.u_rb_ctl.stop_q || restore_done);
@@ -1136,7 +1136,7 @@ module cw_recovery_formal (
       assert (!replay_started_q || !seq_q || (replay_remain == events_at_alarm_q) ||
           !rb_replay_active);
 
-      // lemmas: reservations, positions and counts
+      // replay position lemmas
       l_event_stages : assert (vfy_event_q == stage_event);
       l_marks : assert (u_rec.u_replay.pend_q == (vfy_event_q & quiet_q));
       l_positions :
@@ -1179,7 +1179,7 @@ module cw_recovery_formal (
       assert (!seq_q || stopped_q || safe_stop_q || flt_escalated || (halt_count_q <= COUNT_LIMIT));
     end
     if (rst_n && LEMMAS) begin
-      // lemmas: controller state against the model's phases
+      // controller phase lemmas
       l_phase_idle :
       assert ((rb_state <= RB_STOP) && ((rb_state != RB_IDLE) || (!seq_q && !window_q)));
       l_phase_halted :
@@ -1219,7 +1219,7 @@ module cw_recovery_formal (
       a_undo_taken : assert (!undo_valid || undo_write);
       a_unwind_to_target : assert (!unwind_start || (unwind_to == tgt_undo_q));
 
-      // lemmas: undo positions and the stores still in flight
+      // undo position lemmas
       l_tap_undo : assert (!pend_q || (pend_undo_q == u_rec.u_ckpt.tap_undo_q));
       l_tail : assert (u_rec.u_undo.tail_q == tgt_undo_q);
       l_count : assert (undo_count == undo_head_q - u_rec.u_undo.tail_q);
@@ -1239,7 +1239,7 @@ module cw_recovery_formal (
           (flushed_q && (store_q == 2'b00)));
     end
     if (rst_n && LEMMAS) begin
-      // lemmas: checkpoint engine against the model
+      // checkpoint engine lemmas
       l_await :
       assert ((pend_q == ckpt_await) && (!pend_q || ((pend_age_q == ckpt_await_age) &&
           (pend_step_q == u_rec.u_ckpt.tap_step_q))));
@@ -1294,7 +1294,7 @@ module cw_recovery_formal (
       a_stopped_halted : assert (!stopped_q || (rb_halt && cmp_mask));
       a_stopped_quiet : assert (!stopped_q || !(rb_restore_valid || replay_start || rb_flush));
 
-      // lemmas: the controller's view of the record arm and of a stopped restore
+      // record arm and stop lemmas
       l_arm : assert (arm_q == u_rec.u_rb_ctl.rec_armed_q);
       l_stop_restore : assert ((rb_state != RB_STOP) || !u_rec.u_rb_ctl.restore_busy_q);
     end
@@ -1315,7 +1315,7 @@ module cw_recovery_formal (
       a_unwind_stopped :
       assert (!((flt_escalated || stopped_q || safe_stop_q) && unwind_valid) || unwind_held_q);
 
-      // lemmas: the unwind walk, the read pipeline and the stored entry
+      // unwind walk lemmas
       l_unwinding :
       assert (!log_busy || (unwinding_q && (unwind_end_q == tgt_undo_q) &&
           (log_target == tgt_undo_q)));

@@ -622,7 +622,7 @@ module cw_recovery_formal_chk (
   a_replay_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) chk_escalated |-> !rb_replay_active);
 
-  // induction lemmas of the formal bench that need no environment rule
+  // induction lemmas of the formal bench
   localparam [2:0] RB_IDLE = 3'd0;
   localparam [2:0] RB_HALT = 3'd1;
   localparam [2:0] RB_RESTORE = 3'd2;

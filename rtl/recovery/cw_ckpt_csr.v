@@ -24,7 +24,7 @@ module cw_ckpt_csr (
   localparam BUFFERS = 2;
   localparam CODE_W = CW_RESTORE_CODE_W;
 
-  // the pc and the csrs below WORDS are kept, each as its check bits and low DATA_W bits
+  // smaller sizes keep the pc and the csrs below index WORDS, each with its low DATA_W bits
   localparam KEPT_WORDS = (WORDS > CW_ARCH_MODE) ? WORDS - CW_ARCH_MODE + 1 : 1;
   localparam KEPT_W = CW_TCM_CHECK_W + DATA_W;
   localparam BUFFER_W = KEPT_WORDS * KEPT_W;

@@ -169,7 +169,7 @@ since the recovery proofs and the new mutant rows were added.
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench | `make test` |
 | unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC) and `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged | `make pnr` |
 | gate-level checks | the laid-out unit netlists and the island netlist of the synthesis above leave reset with every control output known and stay known for 200 cycles; the `smoke` program runs to its end code on that island netlist in Icarus (cycle 4,438, 20 minutes) | `make gate-xstart`, `make gate-top` |
-| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 18 properties proved unbounded; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction except `a_replay_kept`, which fails at step 38 (see Known issues), and every cover point reached; @README_TIME@ | `make formal` |
+| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 18 properties proved unbounded; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction except `a_replay_kept`, which fails at step 38 (see Known issues), and every cover point reached; the rollback sequencing tasks take 341 s of processor time together, the longest (cover_replay) 96 s | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16). M01 to M46 and M57 to M68 were run row by row, M47 to M50, M52, M53 and M56 by their proof tasks, M51 by the rollback controller unit test, M54 and M55 by the replay log unit test. The whole table has not been run in one `make mutants` on the final tree | `make mutants` |
 | code coverage | 98.7% of the RTL's line points (683 of 692) and 98.2% of its branch points (939 of 956), target 90% each, met; 70 of the 71 cover points hit, 16 points excluded by 2 rules (`dv/coverage/exclusions.tsv`). Measured before `rb_replay_hold` was added, which reaches the missing point `c_replay_full` in simulation; the report has not been run with it | `make coverage-report` (end of `make ci`) |
