@@ -186,7 +186,7 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold -1.9 ps before placement | flop-to-macro data pins of the undo log RAM in the island synthesis; the laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out |
 | layout incomplete | `make pnr` has laid out seven units (see Measured results). The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep); the ports are now timed against a virtual clock with 400 ps source latency for the TCM, and the second attempt has not been run. `cw_regs` and `cw_ckpt` have not been laid out. The core's first layout as a hard macro (101,019 cells after hold buffering) passed clock tree synthesis and global routing with setup and hold met and no routing overflow, in at most 2.7 GB, and had not finished detailed routing 3 hours 40 minutes after it started. The island assembly from hardened blocks (`make pnr-island`) has not been run. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
-| CI time | `make ci` held to two processors had not finished after 60 minutes, against a limit of 60 minutes for such a machine. Most of the time goes to Verilator model builds, to mutant rows that rebuild every model of their unit's test, and to the recovery proofs |
+| CI time | `make ci` held to two processors had not finished after 60 minutes, against a limit of 60 minutes for such a machine. Most of the time goes to Verilator model builds and to mutant rows that rebuild every model of their unit's test |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
