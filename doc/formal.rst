@@ -776,8 +776,8 @@ log at its hold level, and each escalation cause.
 Induction
 ~~~~~~~~~
 
-Every property task is proved unbounded by k-induction (``smtbmc yices``) at
-depth 4. A property of the list above is rarely inductive alone, so each
+Every property task except ``replay_kept`` is proved unbounded by
+k-induction (``smtbmc yices``) at depth 4. A property of the list above is rarely inductive alone, so each
 task asserts lemmas (``l_*``) beside its properties, and the induction
 assumes all of them in the steps before the one it checks. Every lemma is
 proved together with the properties. The lemmas tie the design's state to the
