@@ -44,6 +44,9 @@ lint:
 	@bad=0; for f in $(FORMAT_SOURCES); do \
 	  verible-verilog-format $$f | cmp -s - $$f || { echo "lint: $$f is not as verible-verilog-format writes it"; bad=1; }; \
 	done; [ $$bad = 0 ]
+	@echo "lint: verible-verilog-lint"
+	@command -v verible-verilog-lint >/dev/null || { echo "lint: verible-verilog-lint not found"; exit 1; }
+	@verible-verilog-lint --rules_config=.rules.verible_lint $(RTL_SOURCES)
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint: verilator $$b"; \
 	  verilator --lint-only -Wall -f rtl/cw_$$b.f --top-module $(TOP); \
@@ -51,7 +54,7 @@ lint:
 	  slang -q -f rtl/cw_$$b.f --top $(TOP); \
 	done
 
-# verible-verilog-lint on the rtl, failing on any finding
+# verible-verilog-lint on the rtl alone, which make lint also runs
 .PHONY: lint-style
 
 lint-style:

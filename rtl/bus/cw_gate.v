@@ -228,7 +228,8 @@ module cw_gate (
   // a compared access that only waits for its checkpoint, and one the core holds without answer
   assign gate_ckpt_wait = (gate_state_q == ST_WAIT) && dev_req_valid && !gate_drop_now &&
       gate_cmp_ok && !gate_ckpt_ready;
-  assign gate_dev_parked = dev_req_valid && ((gate_state_q == ST_DROP) || (gate_state_q == ST_BUSY));
+  assign gate_dev_parked = dev_req_valid &&
+      ((gate_state_q == ST_DROP) || (gate_state_q == ST_BUSY));
 
   // from the cycle an access has passed its compare and checkpoint wait until its response is
   // returned: committing, held behind the bus, issued, or answered from the record
@@ -348,10 +349,12 @@ module cw_gate (
   assign bus_reg_done = (bus_target_q == TGT_REG) && reg_rsp_valid;
   assign bus_mst_done = (bus_target_q == TGT_MST) && mst_rsp_valid;
   assign bus_err_done = (bus_target_q == TGT_ERR);
-  assign bus_expire = (bus_target_q == TGT_MST) && !mst_rsp_valid && (bus_timer_q == {TIMER_W{1'b0}});
+  assign bus_expire = (bus_target_q == TGT_MST) && !mst_rsp_valid &&
+      (bus_timer_q == {TIMER_W{1'b0}});
   assign bus_unsent = gate_drop && mst_req_valid && !mst_req_ready;
   assign bus_done = bus_reg_done || bus_mst_done || bus_err_done || bus_expire;
-  assign bus_rdata = bus_reg_done ? bus_reg_lanes : (bus_mst_done ? mst_rsp_rdata : {CW_XLEN{1'b0}});
+  assign bus_rdata = bus_reg_done ? bus_reg_lanes :
+      (bus_mst_done ? mst_rsp_rdata : {CW_XLEN{1'b0}});
   assign bus_err = bus_reg_done ? reg_rsp_err : (bus_mst_done ? mst_rsp_err : 1'b1);
 
   always @(posedge clk or negedge rst_n) begin

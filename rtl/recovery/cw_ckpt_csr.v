@@ -63,7 +63,8 @@ module cw_ckpt_csr (
   genvar word;
   generate
     for (word = 0; word < KEPT_WORDS; word = word + 1) begin : g_tap_enc
-      localparam [CW_ARCH_IDX_W-1:0] WORD_INDEX = (word == 0) ? CW_ARCH_PC : CW_ARCH_MODE + word - 1;
+      localparam [CW_ARCH_IDX_W-1:0] WORD_INDEX =
+          (word == 0) ? CW_ARCH_PC : CW_ARCH_MODE + word - 1;
       wire [DATA_W-1:0] word_data = tap_data[word*CW_XLEN+:DATA_W];
       wire [CW_TCM_CHECK_W-1:0] word_check;
 
@@ -110,7 +111,8 @@ module cw_ckpt_csr (
 
   generate
     for (word = 0; word < KEPT_WORDS; word = word + 1) begin : g_read
-      localparam [CW_ARCH_IDX_W-1:0] WORD_INDEX = (word == 0) ? CW_ARCH_PC : CW_ARCH_MODE + word - 1;
+      localparam [CW_ARCH_IDX_W-1:0] WORD_INDEX =
+          (word == 0) ? CW_ARCH_PC : CW_ARCH_MODE + word - 1;
       wire word_hit = (rd_index == WORD_INDEX);
 
       wire [KEPT_W-1:0] word_code = read_codes[word*KEPT_W+:KEPT_W];
