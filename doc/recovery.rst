@@ -368,8 +368,10 @@ validated checkpoint.
      - T+2
      - The checker core is flushed and halted, through the skew.
    * - 4
-     - from T+1
-     - The undo log is unwound down to the target's position. In parallel the
+     - from 5 cycles after the flush
+     - The undo log is unwound down to the target's position. It starts
+       when the TCM has delivered the old data of every store accepted before
+       the flush, which takes four cycles. In parallel the
        restore port writes the GPRs from the shadow's checkpoint view and the
        CSR buffer into both cores, one word a cycle, with the data decoded
        separately for each core. The shadow's current view is set back to the

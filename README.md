@@ -111,8 +111,8 @@ once, in coverage builds, and `make ci` ends with their coverage report.
 
 | target | what it runs |
 |---|---|
-| `make lint` | register header check, Verible format check of the RTL and checker files, Verilator `-Wall` and slang on each of the four builds |
-| `make lint-style` | `verible-verilog-lint` with the rules of `.rules.verible_lint` (outside CI until its findings are fixed, see Known issues) |
+| `make lint` | register header check, Verible format check of the RTL and checker files, `verible-verilog-lint` on the RTL with the rules of `.rules.verible_lint`, Verilator `-Wall` and slang on each of the four builds |
+| `make lint-style` | `verible-verilog-lint` alone |
 | `make elab` | Yosys elaboration of each build, failing on any latch, loop, undriven or multiply driven net |
 | `make test` | unit tests (`dv/unit/*`), top-level programs against Spike (`dv/tb/run_tests.py`), a subset of the list on each of the three builds that leave an option out (`make top-builds`), the safety suite with its reference model (`dv/tb/safety`), the split-mode testbench (`dv/tb/split`) and `make measure`; the four suites are coverage builds and leave their data in `build/coverage/data` |
 | `make measure` | the 200-flip campaign sample, the recovery time and the checkpoint overhead, each against its target |
@@ -193,4 +193,6 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
 | replay log drops an event after a full replay | the rollback sequencing proof fails `a_replay_kept`: when a replay of a full replay log ends, `rb_input_hold` rises only in the next cycle, and an event retired in that first cycle of the hold is dropped; the log then marks itself short, so a later rollback to that checkpoint escalates at the replay start (`dv/formal/known_issues.txt`, task `replay_kept`) |
 | gate-level testbench | `dv/gate/tb_top.v` answers every access OKAY, so it fails at parse time on expected-access lists with SLVERR or DECERR (`dev_traffic`, `rb_slverr_handler`) |
-| Verible lint | `make lint-style` reports 64 lines over 100 columns in the RTL, so it is not part of `make ci` |
+| record error after the commit | an uncorrectable record word found while an armed access waits after its commit escalates with `RB_MISMATCH`, where rule 5 gives `LOG_UNCORR` (found by reading the RTL, no test) |
+| assertions after injected flips | the safety testbench does not count bound-checker assertion failures after a test's own state flip. Such failures appear in `rb_replay_short` (`a_horizon`), `rb_record_mismatch` (`a_rec_view`, `a_replay_mismatch`), `rb_buffer_uncorrectable` (`a_restore_word`) and, from the recovery proof lemmas, `l_horizon`, `l_replay_horizon` and `l_restore_phase`; they have not been traced one by one |
+| unwind start in the reference model | the model starts the unwind at T+1, while the specification and the RTL start it five cycles after the flush, so the model's cycle of an escalation by rule 3 is early; no test compares that cycle |
