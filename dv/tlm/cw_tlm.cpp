@@ -860,6 +860,7 @@ void Recovery::alarm(uint64_t cycle) {
     escalate(cycle, 1, "alarm inside the recovery window");
     return;
   }
+  open_ = true;
 
   // the verified stream stops at the first failed compare
   while (!pending_.empty()) {
@@ -931,10 +932,7 @@ void Recovery::alarm(uint64_t cycle) {
   rollback_start_ = cycle;
   window_ = true;
   rollbacks_.push_back(result);
-  if (phase_ != kFailed) {
-    phase_ = kHalting;
-    open_ = true;
-  }
+  if (phase_ != kFailed) phase_ = kHalting;
 }
 
 void Recovery::flush(uint64_t cycle) {
