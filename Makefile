@@ -185,16 +185,21 @@ GATE_NETLISTS := $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v \
 gate-xstart:
 	bash dv/gate/run.sh $(BUILD)/gate $(GATE_NETLISTS)
 
-# smoke program on the island's synthesized netlist, loaded and checked at the ports
-gate-top:
-	bash dv/gate/run_top.sh $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v $(BUILD)/gate/top
+# one program on the island's synthesized netlist, loaded and checked at the ports
+# (GATE_TEST, a program of dv/tests/cases with its expected access list)
+GATE_TEST ?= smoke
 
-# the same smoke program on the RTL of each build in Icarus, from x and with 4-state values,
+gate-top:
+	bash dv/gate/run_top.sh $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v \
+	  $(BUILD)/gate/$(subst /,_,$(GATE_TEST)) $(GATE_TEST)
+
+# the same program on the RTL of each build in Icarus, from x and with 4-state values,
 # which finds sensitivity and x faults that the 2-state Verilator runs cannot
 rtl-xstart:
 	@set -e; for b in $(BUILDS); do \
 	  echo "rtl-xstart: $$b"; \
-	  bash dv/gate/run_top.sh --rtl rtl/cw_$$b.f $(BUILD)/rtl-xstart/$$b; \
+	  bash dv/gate/run_top.sh --rtl rtl/cw_$$b.f $(BUILD)/rtl-xstart/$$b/$(subst /,_,$(GATE_TEST)) \
+	    $(GATE_TEST); \
 	done
 
 model:

@@ -57,21 +57,52 @@ else
   sources=("$design" "$root/dv/gate/fakeram_models.v" "${models[@]}")
 fi
 
+# A program is looked up as the top-level tests do (folder/name, else cases/top), and a bare
+# name that is not in cases/top is taken from the one case folder that holds it.
+find_program() {
+  local candidates=() suffix folder
+  for suffix in c S; do
+    if [[ "$program" == */* ]]; then
+      candidates+=("$cases/$program.$suffix")
+    else
+      candidates+=("$cases/top/$program.$suffix")
+    fi
+  done
+  mapfile -t candidates < <(ls "${candidates[@]}" 2>/dev/null)
+  if [ "${#candidates[@]}" -eq 0 ] && [[ "$program" != */* ]]; then
+    mapfile -t candidates < <(ls "$cases"/*/"$program".[cS] 2>/dev/null)
+  fi
+  if [ "${#candidates[@]}" -ne 1 ]; then
+    return 1
+  fi
+  echo "${candidates[0]}"
+}
+if ! source_file=$(find_program); then
+  echo "$label: FAIL, no single source for program $program in $cases"
+  exit 1
+fi
+access_list="${source_file%.*}.axi"
+if [ ! -s "$access_list" ]; then
+  echo "$label: FAIL, expected access list $access_list missing"
+  exit 1
+fi
+name=$(basename "${source_file%.*}")
+
 # program image as 32-bit words from the base of each tcm
 cd "$out"
 if ! riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib \
   -nostartfiles -O2 -I "$cases/common" -I "$root/include" -T "$cases/common/link.ld" \
-  "$cases/common/crt0.S" "$cases/top/$program.c" -o "$program.elf"; then
+  "$cases/common/crt0.S" "$source_file" -o "$name.elf"; then
   echo "$label: FAIL, $program does not compile"
   exit 1
 fi
 riscv64-unknown-elf-objcopy -O binary -j .text.init -j .text.debug -j .text -j .rodata \
-  "$program.elf" itcm.bin
-riscv64-unknown-elf-objcopy -O binary -j .data "$program.elf" dtcm.bin
+  "$name.elf" itcm.bin
+riscv64-unknown-elf-objcopy -O binary -j .data "$name.elf" dtcm.bin
 for tcm in itcm dtcm; do
   od -An -tx4 -v -w4 "$tcm.bin" | tr -d ' ' >"$tcm.hex"
 done
-cp "$cases/top/$program.axi" expect.axi
+cp "$access_list" expect.axi
 
 if ! iverilog -g2005 -I "$root/rtl/include" -s tb_top -o top.vvp "$root/dv/gate/tb_top.v" \
   "${sources[@]}" >build.log 2>&1; then

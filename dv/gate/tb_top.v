@@ -4,6 +4,7 @@ module tb_top;
 
   `include "cw_params.vh"
   `include "cw_regmap.vh"
+  `include "cw_fault.vh"
 
   localparam HALF_PERIOD = 1.3;
   localparam RESET_CYCLES = 4;
@@ -16,6 +17,9 @@ module tb_top;
   localparam [31:0] END_ADDR = 32'h4000_0000;
   localparam [31:0] RAM_BASE = 32'h6000_0000;
   localparam RAM_WORDS = 512;
+  localparam [1:0] AXI_OKAY = 2'b00;
+  localparam [1:0] AXI_SLVERR = 2'b10;
+  localparam [1:0] AXI_DECERR = 2'b11;
 
   reg clk;
   reg por_n;
@@ -186,7 +190,7 @@ module tb_top;
     end
   endtask
 
-  // axi memory and host page, one transaction at a time
+  // axi memory and host page, one transaction at a time, each answered as its expected access says
   reg [63:0] ram[0:RAM_WORDS-1];
   reg [31:0] write_addr;
   reg [2:0] write_size;
@@ -196,6 +200,7 @@ module tb_top;
   reg write_data_seen;
   reg end_seen;
   reg [31:0] end_code;
+  reg [63:0] read_word;
   integer lane;
 
   // expected accesses in the form of the top-level lists: R|W address bytes data|- [response] [*repeat],
@@ -205,7 +210,9 @@ module tb_top;
   integer expect_size[0:EXPECT_MAX-1];
   reg [63:0] expect_data[0:EXPECT_MAX-1];
   reg expect_any_data[0:EXPECT_MAX-1];
+  reg [1:0] expect_resp[0:EXPECT_MAX-1];
   reg expect_used[0:EXPECT_MAX-1];
+  reg [31:0] expect_status;
   reg per_address;
   integer expect_count;
   integer seen_count;
@@ -225,13 +232,17 @@ module tb_top;
     end
   endfunction
 
+  function in_ram;
+    input [31:0] addr;
+    begin
+      in_ram = addr >= RAM_BASE && addr < RAM_BASE + 8 * RAM_WORDS;
+    end
+  endfunction
+
   // In per-address order the access is held against the first unused entry of its address,
   // otherwise against the next entry of the list.
-  task record;
-    input write;
+  task lookup;
     input [31:0] addr;
-    input [2:0] size;
-    input [63:0] value;
     begin
       entry = -1;
       if (per_address) begin
@@ -243,7 +254,23 @@ module tb_top;
       end else if (seen_count < expect_count) begin
         entry = seen_count;
       end
+    end
+  endtask
 
+  // response of the entry found by lookup, OKAY for an unexpected access
+  function [1:0] entry_resp;
+    input integer index;
+    begin
+      entry_resp = index < 0 ? AXI_OKAY : expect_resp[index];
+    end
+  endfunction
+
+  task record;
+    input write;
+    input [31:0] addr;
+    input [2:0] size;
+    input [63:0] value;
+    begin
       if (entry < 0) begin
         $display("gate-top: unexpected access %s 0x%08x at cycle %0d", write ? "W" : "R", addr,
                  cycle);
@@ -280,9 +307,13 @@ module tb_top;
       if (write_addr_seen && write_data_seen && !axi_bvalid) begin
         write_addr_seen <= 1'b0;
         write_data_seen <= 1'b0;
+        lookup(write_addr);
         axi_bvalid <= 1'b1;
+        axi_bresp  <= entry_resp(entry);
         record(1'b1, write_addr, write_size, field(write_data, write_addr, write_size));
-        if (write_addr >= RAM_BASE && write_addr < RAM_BASE + 8 * RAM_WORDS) begin
+
+        // a write answered with an error leaves the memory as it was
+        if (in_ram(write_addr) && entry_resp(entry) == AXI_OKAY) begin
           for (lane = 0; lane < 8; lane = lane + 1) begin
             if (write_strb[lane]) begin
               ram[(write_addr-RAM_BASE)>>3][8*lane+:8] <= write_data[8*lane+:8];
@@ -296,16 +327,22 @@ module tb_top;
       if (axi_bvalid && axi_bready === 1'b1) begin
         axi_bvalid <= 1'b0;
       end
+
+      // A device read outside the memory returns the data of its entry, so that a program
+      // that reads back its own device writes finds them.
       if (axi_arvalid === 1'b1 && axi_arready && !axi_rvalid) begin
+        lookup(axi_araddr);
+        if (in_ram(axi_araddr)) begin
+          read_word = ram[(axi_araddr-RAM_BASE)>>3];
+        end else if (entry >= 0 && !expect_any_data[entry]) begin
+          read_word = expect_data[entry] << (8 * axi_araddr[2:0]);
+        end else begin
+          read_word = 64'd0;
+        end
         axi_rvalid <= 1'b1;
-        axi_rdata <= (axi_araddr >= RAM_BASE && axi_araddr < RAM_BASE + 8 * RAM_WORDS) ?
-            ram[(axi_araddr-RAM_BASE)>>3] : 64'd0;
-        record(1'b0, axi_araddr, axi_arsize, field(
-               (axi_araddr >= RAM_BASE && axi_araddr < RAM_BASE + 8 * RAM_WORDS) ?
-                     ram[(axi_araddr-RAM_BASE)>>3] : 64'd0,
-               axi_araddr,
-               axi_arsize
-               ));
+        axi_rdata  <= read_word;
+        axi_rresp  <= entry_resp(entry);
+        record(1'b0, axi_araddr, axi_arsize, field(read_word, axi_araddr, axi_arsize));
       end
       if (axi_rvalid && axi_rready === 1'b1) begin
         axi_rvalid <= 1'b0;
@@ -336,6 +373,8 @@ module tb_top;
   integer line_size;
   reg [63:0] line_data;
   reg line_any_data;
+  reg [1:0] line_resp;
+  integer copy;
 
   // first character of a token, which is held right-aligned
   function [7:0] first_char;
@@ -386,6 +425,9 @@ module tb_top;
     end_seen = 1'b0;
     write_addr_seen = 1'b0;
     write_data_seen = 1'b0;
+    for (word = 0; word < RAM_WORDS; word = word + 1) begin
+      ram[word] = 64'd0;
+    end
 
     if (!$value$plusargs("timeout=%d", timeout)) begin
       timeout = 200000;
@@ -481,16 +523,18 @@ module tb_top;
           parse_number(token[3], line_data);
         end
 
-        // every access of this testbench is answered OKAY, so another response cannot be met
-        if (tokens_read > 4 && token[4] != "OKAY") begin
-          if (token[4] == "SLVERR" || token[4] == "DECERR") begin
-            parse_fail("error response, which this testbench never gives");
-          end else begin
+        line_resp = AXI_OKAY;
+        if (tokens_read > 4) begin
+          if (token[4] == "SLVERR") begin
+            line_resp = AXI_SLVERR;
+          end else if (token[4] == "DECERR") begin
+            line_resp = AXI_DECERR;
+          end else if (token[4] != "OKAY") begin
             parse_fail("unknown response");
           end
         end
 
-        for (entry = 0; entry < repeat_count; entry = entry + 1) begin
+        for (copy = 0; copy < repeat_count; copy = copy + 1) begin
           if (expect_count >= EXPECT_MAX) begin
             parse_fail("more accesses than the testbench holds");
           end
@@ -499,6 +543,7 @@ module tb_top;
           expect_size[expect_count] = line_size;
           expect_data[expect_count] = line_data;
           expect_any_data[expect_count] = line_any_data;
+          expect_resp[expect_count] = line_resp;
           expect_used[expect_count] = 1'b0;
           expect_count = expect_count + 1;
         end
@@ -507,6 +552,14 @@ module tb_top;
     $fclose(file);
     $display("gate-top: %0d expected accesses%0s", expect_count,
              per_address ? ", per address" : "");
+
+    // an error response records BUS_ERROR and nothing else
+    expect_status = 32'd0;
+    for (copy = 0; copy < expect_count; copy = copy + 1) begin
+      if (expect_resp[copy] != AXI_OKAY) begin
+        expect_status[CW_FAULT_BUS_ERROR] = 1'b1;
+      end
+    end
 
     // x start, then both resets
     por_n = 1'bx;
@@ -619,8 +672,8 @@ module tb_top;
     end
     repeat (8) @(negedge clk);
     apb_transfer(1'b0, CW_APB_REGS_BASE + CW_REG_FAULT_STATUS, 32'd0, 4'd0);
-    if (apb_error !== 1'b0 || apb_data !== 32'd0) begin
-      $display("gate-top: FAULT_STATUS reads 0x%08x", apb_data);
+    if (apb_error !== 1'b0 || apb_data !== expect_status) begin
+      $display("gate-top: FAULT_STATUS reads 0x%08x, expected 0x%08x", apb_data, expect_status);
       errors = errors + 1;
     end
     if (used_count != expect_count || seen_count != expect_count) begin

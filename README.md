@@ -124,10 +124,10 @@ once, in coverage builds, and `make ci` ends with their coverage report.
 | `make synth` | ASAP7 synthesis and timing at 2,600 ps of the island (outside CI); `make synth TOP=cw_core` for the core alone |
 | `make pnr` | the OpenROAD flow to routing and final reports, unit by unit (`PNR_UNITS`, outside CI), checking routed nets, router DRC and setup and hold slack at both corners |
 | `make pnr-island` | the island assembled from hardened blocks (two core macros, the TCM pair, the recovery and the bus blocks), each block laid out first (outside CI) |
-| `make gate-xstart`, `make gate-top` | Icarus runs of the synthesized island netlist and of the laid-out units from X through reset, and the `smoke` program on the island netlist (outside CI) |
+| `make gate-xstart`, `make gate-top` | Icarus runs of the synthesized island netlist and of the laid-out units from X through reset, and one program on the island netlist, `smoke` unless `GATE_TEST` names another program of `dv/tests/cases` with its expected-access list (outside CI) |
 | `make coverage-report` | line, branch and cover-point figures of the data that the four suites left (`dv/coverage/run.sh`), failing when a suite left none |
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
-| `make rtl-xstart` | the smoke program on the RTL of each of the four builds in Icarus Verilog, started from X (outside CI) |
+| `make rtl-xstart` | the program of `make gate-top` on the RTL of each of the four builds in Icarus Verilog, started from X (outside CI) |
 
 The CPU time of `make ci` was measured target by target with two job slots on
 a shared machine with eight processors (user plus system seconds). Most of it
