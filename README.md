@@ -163,13 +163,13 @@ since the recovery proofs and the new mutant rows were added.
 | fault outcome | 20,000 flips on the current RTL: 7,005 masked, 12,995 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met). The three retire port flips that the previous campaign counted as escapes now end rolled back, because the testbench rebuilds the retire stream from compared events as the island does | `make campaign` |
 | recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted | `make recovery-time` |
 | checkpoint overhead | 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
-| island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement: worst setup slack +17.2 ps at the slow corner (APB window address into the checker's fetch address), worst hold slack +47.9 ps (slow) and -1.9 ps (fast). Synthesized before the rotated tap fold of the comparator and the sizing parameters of the recovery units | `make synth` |
+| island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement: 283,708 cells including 25 macros, 92,967 um2 of which the macros take 55,181 um2. Worst setup slack -6.1 ps at the slow corner (APB window address `u_bus.u_apb.win_req_addr[15]` into the main core's fetch address `next_addr_q[63]`) and +1,424.5 ps at the fast corner. Worst hold slack +47.9 ps (slow) and -1.9 ps (fast), both from the DTCM read data into the write data of the undo log RAM (see Known issues) | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench | `make test` |
 | unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC) and `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged | `make pnr` |
-| gate-level checks | the laid-out unit netlists and the island netlist of the synthesis above leave reset with every control output known and stay known for 200 cycles; the `smoke` program runs to its end code on that island netlist in Icarus (cycle 4,438, 20 minutes) | `make gate-xstart`, `make gate-top` |
+| gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 32 minutes of simulation). `rb_slverr_handler` takes SLVERR on its device load, runs its handler and ends with code 0, with every expected access seen and `FAULT_STATUS` reading `BUS_ERROR` alone (cycle 3,038, 13 minutes). The netlist leaves reset with every control output known and stays known for 200 cycles. The unit netlists of the seven laid-out units left reset with every control output known and stayed known for 200 cycles in an earlier run. On the RTL of each of the four builds, the same testbench passes `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic` | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
 | formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 18 properties proved unbounded; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing: the `sequence` and `target` tasks proved unbounded, escalation checked to 100 cycles and the cycle limit to 40, every cover point of those tasks reached. The `bounded`, `data` and `cover_replay` tasks have not finished (see Known issues) | `make formal`, `make formal-deep` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16). M01 to M46 and M57 to M68 were run row by row, M47 to M50, M52, M53 and M56 by their proof tasks, M51 by the rollback controller unit test, M54 and M55 by the replay log unit test. The whole table has not been run in one `make mutants` on the final tree | `make mutants` |
@@ -185,8 +185,9 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | item | reason |
 |---|---|
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
-| fast-corner hold -1.9 ps before placement | flop-to-macro data pins of the undo log RAM in the island synthesis; the laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out |
-| layout incomplete | `make pnr` has laid out seven units (see Measured results). The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep); the ports are now timed against a virtual clock with 400 ps source latency for the TCM, and the second attempt has not been run. `cw_regs` and `cw_ckpt` have not been laid out. The core's first layout as a hard macro (101,019 cells after hold buffering) passed clock tree synthesis and global routing with setup and hold met and no routing overflow, in at most 2.7 GB, and had not finished detailed routing 3 hours 40 minutes after it started. The island assembly from hardened blocks (`make pnr-island`) has not been run. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
+| fast-corner hold -1.9 ps before placement | the DTCM read data flops into the write data pins of the undo log RAM in the island synthesis, on the current RTL as before; the laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out |
+| slow-corner setup -6.1 ps before placement | the APB window address into the main core's fetch address misses by 6.1 ps in the island synthesis. The path holds an AND5x1 with an output slew of 1.8 ns, which synthesis does not buffer. No layout of the island has shown whether buffering at placement closes it, and the RTL has not been changed |
+| layout incomplete | `make pnr` has laid out seven units (see Measured results). The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep). In the second attempt, with the ports timed against a virtual clock with 400 ps source latency, hold was met after clock tree synthesis (+0.03 ps, 1,396 hold buffers) and after global routing (818 more buffers, no overflow). Its detailed routing was stopped after 64 minutes, in its first pass at 4,942 violations and 14.2 GB, because the machine ran out of memory beside the core layout. `cw_regs` (4,851 cells) met setup and hold after clock tree synthesis (+4.7 ps, 2 hold buffers) and after global routing (no overflow), and its detailed routing was stopped for the same reason in its second pass, at 650 violations. `cw_ckpt` has not been laid out. The core's layout as a hard macro was run twice. The first had not finished detailed routing 3 hours 40 minutes after it started. The second passed clock tree synthesis (4,069 hold buffers) and global routing with setup and hold met and no routing overflow, in at most 2.8 GB up to that step. Its detailed routing had run for 35 minutes and grown to 19.5 GB when this table was written. The island assembly from hardened blocks (`make pnr-island`) has not been run. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
 | CI time | `make ci` held to two processors had not finished after 60 minutes, against a limit of 60 minutes for such a machine. Most of the time goes to Verilator model builds, to mutant rows that rebuild every model of their unit's test, and to the recovery proofs |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
@@ -197,5 +198,4 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | gate record presence bit | the record's present flag carries no check bits, so a flip of it loses the record and the first device access after a resume is issued to the device a second time (found by reading the RTL, not tested) |
 | escalation during the unwind | the undo log goes on writing old data into the DTCM after an escalation in mid-unwind, and the replay log can start in the escalation cycle; both cores stay halted (found in the rollback proof and by reading the RTL, no test) |
 | design review DR-18 | no test flips a restore word after the decoder of one core |
-| gate-level testbench | `dv/gate/tb_top.v` answers every access OKAY, so it fails at parse time on expected-access lists with SLVERR or DECERR (`dev_traffic`, `rb_slverr_handler`) |
 | Verible lint | `make lint-style` reports 64 lines over 100 columns in the RTL, so it is not part of `make ci` |
