@@ -6,6 +6,8 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$root"
+. dv/unit/select.sh
+select_init default no_split
 
 status=0
 
@@ -13,6 +15,7 @@ status=0
 for define in "" "+define+CW_NO_SPLIT"; do
   name=default
   [ -n "$define" ] && name=no_split
+  selected $name || continue
   echo "axi: build $name"
   if ! verilator --cc --exe --build -j 2 -O2 --assert --public-flat-rw \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $define \

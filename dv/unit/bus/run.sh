@@ -5,6 +5,8 @@ root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
 build="$(realpath -m "${1:-$root/build/bus}")"
 mkdir -p "$build"
 cd "$root"
+. dv/unit/select.sh
+select_init tb_gate tb_axi tb_regs tb_fault iv_fault
 
 sva="dv/sva/cw_gate_chk.sv dv/sva/cw_axi_chk.sv dv/sva/cw_apb_chk.sv dv/sva/cw_fault_chk.sv dv/sva/cw_wdg_chk.sv dv/sva/cw_bus_bind.sv"
 secded="rtl/common/cw_secded_enc.v rtl/common/cw_secded_dec.v"
@@ -22,6 +24,7 @@ passed=0
 failed=0
 for bench in "${benches[@]}"; do
   read -r name top sources <<<"$bench"
+  selected "$name" || continue
   if ! verilator --cc --exe --build -j 2 --assert --public-flat-rw \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
@@ -54,7 +57,9 @@ for bench in "${benches[@]}"; do
 done
 # icarus is event driven, so it also shows a block that nothing wakes
 name=iv_fault
-if ! iverilog -g2005 -Irtl/include -o "$build/$name.vvp" rtl/bus/*.v $secded \
+if ! selected $name; then
+  :
+elif ! iverilog -g2005 -Irtl/include -o "$build/$name.vvp" rtl/bus/*.v $secded \
   dv/unit/bus/cw_fault_iv_tb.v >"$build/$name.log" 2>&1; then
   echo "$name: build failed, see $build/$name.log"
   status=1

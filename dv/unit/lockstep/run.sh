@@ -12,24 +12,20 @@ out=$(mkdir -p "$1" && cd "$1" && pwd)
 here=dv/unit/lockstep
 cd "$root"
 
-# CW_BENCHES, when set, names the unit benches to build and run, so a mutant of one unit is run
-# without building the others
-benches="skew fold rst cmp cmp_no_periodic"
-for bench in ${CW_BENCHES:-}; do
-  if [[ " $benches " != *" $bench "* ]]; then
-    echo "unknown bench $bench in CW_BENCHES, known: $benches" >&2
-    exit 2
-  fi
+. dv/unit/select.sh
+declare -A build_value=([default]=7 [no_split]=6 [no_rollback]=5 [no_periodic_selftest]=3)
+smoke_tests=()
+for build in "${!build_value[@]}"; do
+  smoke_tests+=("smoke_$build")
 done
+select_init skew fold rst cmp cmp_seed2 cmp_no_periodic "${smoke_tests[@]}"
 
-wanted() {
-  [ -z "${CW_BENCHES:-}" ] || [[ " $CW_BENCHES " == *" $1 "* ]]
-}
-
+# the build and the tests that use it
 verilate() {
   local name=$1
-  shift
-  wanted "$name" || return 0
+  local tests=$2
+  shift 2
+  selected $tests || return 0
   rm -f "$out/$name.built"
   verilator --cc --exe --build -j 2 -Wall -Wno-fatal --assert -CFLAGS -O1 -Mdir "$out/$name" "$@" \
     >"$out/$name.log" 2>&1 || { echo "build of $name failed, see $out/$name.log"; return 1; }
@@ -40,23 +36,22 @@ harness=(-Irtl/include --public-flat-rw --top-module cw_lockstep_harness $here/c
   rtl/lockstep/cw_skew.v rtl/lockstep/cw_cmp_lane.v rtl/lockstep/cw_cmp_selftest.v rtl/lockstep/cw_cmp.v
   dv/sva/cw_lockstep_chk.sv $here/tb_cmp.cpp -o tb_cmp)
 
-declare -A build_value=([default]=7 [no_split]=6 [no_rollback]=5 [no_periodic_selftest]=3)
-
 # one build at a time, each on two compile jobs
 status=0
-verilate skew -Irtl/include -GWIDTH=100 rtl/lockstep/cw_skew.v $here/tb_skew.cpp -o tb_skew || status=1
-verilate fold -Irtl/include rtl/lockstep/cw_tap_fold.v $here/tb_fold.cpp -o tb_fold || status=1
-verilate rst rtl/common/cw_rst_sync.v rtl/common/cw_sync.v $here/tb_rst.cpp -o tb_rst || status=1
-verilate cmp "${harness[@]}" || status=1
-verilate cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST "${harness[@]}" || status=1
+verilate skew skew -Irtl/include -GWIDTH=100 rtl/lockstep/cw_skew.v $here/tb_skew.cpp -o tb_skew || status=1
+verilate fold fold -Irtl/include rtl/lockstep/cw_tap_fold.v $here/tb_fold.cpp -o tb_fold || status=1
+verilate rst rst rtl/common/cw_rst_sync.v rtl/common/cw_sync.v $here/tb_rst.cpp -o tb_rst || status=1
+verilate cmp "cmp cmp_seed2" "${harness[@]}" || status=1
+verilate cmp_no_periodic cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST \
+  "${harness[@]}" || status=1
 # CW_UNIT_ONLY leaves out the top-level smoke builds, for quick reruns of the unit benches
 smoke_builds=("${!build_value[@]}")
-if [ -n "${CW_UNIT_ONLY:-}" ] || [ -n "${CW_BENCHES:-}" ]; then
+if [ -n "${CW_UNIT_ONLY:-}" ]; then
   smoke_builds=()
 fi
 for build in "${smoke_builds[@]}"; do
-  verilate "smoke_$build" -f rtl/cw_$build.f -f dv/sva/cw_sva.f $here/smoke.vlt --top-module cw_dcls_top \
-    $here/tb_smoke.cpp -o tb_smoke || status=1
+  verilate "smoke_$build" "smoke_$build" -f rtl/cw_$build.f -f dv/sva/cw_sva.f $here/smoke.vlt \
+    --top-module cw_dcls_top $here/tb_smoke.cpp -o tb_smoke || status=1
 done
 
 # a test whose build failed is reported as failing, never run from an older binary
@@ -64,7 +59,7 @@ run() {
   local name=$1
   local build=$2
   shift 2
-  wanted "$build" || return 0
+  selected "$name" || return 0
   if [ ! -e "$out/$build.built" ]; then
     echo "FAIL $name, not built"
     status=1

@@ -11,13 +11,15 @@ root=$(cd "$(dirname "$0")/../../../.." && pwd)
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 here=dv/unit/recovery/rb
 cd "$root"
+. dv/unit/select.sh
+select_init lint tb_rb tb_recovery
 
 status=0
 passed=0
 failed=0
 
 # lint of the controller on its own
-if ! verilator --lint-only -Wall -Irtl/include --top-module cw_rb_ctl rtl/common/cw_secded_dec.v \
+if selected lint && ! verilator --lint-only -Wall -Irtl/include --top-module cw_rb_ctl rtl/common/cw_secded_dec.v \
   rtl/recovery/cw_rb_ctl.v >"$out/lint.log" 2>&1; then
   echo "lint of cw_rb_ctl failed, see $out/lint.log"
   status=1
@@ -34,6 +36,7 @@ benches=(
 
 for bench in "${benches[@]}"; do
   read -r name top sources <<<"$(echo $bench)"
+  selected "$name" || continue
   if ! verilator --cc --exe --build -j 2 --assert --public-flat-rw \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -Irtl/include --top-module "$top" \
