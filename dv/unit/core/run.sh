@@ -15,12 +15,6 @@ SPIKE_MEM=-m0x80000000:0x20000,0x40000000:0x10000
 
 mkdir -p "$BUILD/prog"
 
-verilator --cc --exe --build -j 2 -O2 --assert --public-flat-rw -Wno-fatal \
-  -Mdir "$BUILD/obj" -f rtl/core.f dv/sva/cw_core_chk.sv --top-module cw_core \
-  -CFLAGS "-O2" dv/unit/core/tb_core.cpp >"$BUILD/verilator.log" 2>&1 ||
-  { cat "$BUILD/verilator.log"; exit 1; }
-SIM=$BUILD/obj/Vcw_core
-
 # program name, then extra testbench arguments
 TESTS=(
   "alu"
@@ -58,9 +52,20 @@ TESTS=(
   "alu +flip"
 )
 
+# the tests are named by their program
+. dv/unit/select.sh
+select_init $(printf '%s\n' "${TESTS[@]}" | cut -d' ' -f1 | sort -u)
+
+verilator --cc --exe --build -j 2 -O2 --assert --public-flat-rw -Wno-fatal \
+  -Mdir "$BUILD/obj" -f rtl/core.f dv/sva/cw_core_chk.sv --top-module cw_core \
+  -CFLAGS "-O1" dv/unit/core/tb_core.cpp >"$BUILD/verilator.log" 2>&1 ||
+  { cat "$BUILD/verilator.log"; exit 1; }
+SIM=$BUILD/obj/Vcw_core
+
 failed=0
 for entry in "${TESTS[@]}"; do
   read -r name args <<<"$entry"
+  selected "$name" || continue
   [ -f "$CASES/$name.S" ] || { echo "$name: FAIL (missing program)"; failed=1; continue; }
   elf=$BUILD/prog/$name.elf
   $CC $ARCH -I"$CASES" -T "$CASES/link.ld" "$CASES/crt.S" "$CASES/$name.S" -o "$elf"
@@ -68,8 +73,10 @@ for entry in "${TESTS[@]}"; do
   tohost=$(riscv64-unknown-elf-nm "$elf" | awk '$3 == "tohost" { print $1 }')
   spike_end=$(riscv64-unknown-elf-nm "$elf" | awk '$3 == "spike_end" { print $1 }')
   log=$BUILD/prog/$name.spike
+  # A program that waits for an interrupt never ends in spike, so its run stops after 200,000
+  # instructions, far past any program's end or first asynchronous event.
   if [ ! -f "$log" ] || [ "$elf" -nt "$log" ]; then
-    timeout 60 "$SPIKE" -l --log-commits --isa=$SPIKE_ISA --priv=MU --pmpregions=8 $SPIKE_MEM \
+    timeout 60 "$SPIKE" --instructions=200000 -l --log-commits --isa=$SPIKE_ISA --priv=MU --pmpregions=8 $SPIKE_MEM \
       --pc=0x80000000 "$elf" 2>"$log" >/dev/null || true
   fi
   tag=$name${args:+_$(echo "$args" | tr -c 'a-z0-9\n' '_')}
