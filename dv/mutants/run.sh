@@ -77,10 +77,31 @@ PY
     survived=$((survived + 1))
     continue
   fi
+  # A unit row names the unit and optionally its tests (unit-bus:tb_gate,tb_regs). It builds in the
+  # folder that make unit uses, so that ccache finds the unit's objects under the same relative paths.
+  command=$test
+  if [[ "$test" =~ ^unit-([a-z/]+)(:([a-z0-9_,]+))?$ ]]; then
+    unit=${BASH_REMATCH[1]}
+    tests=${BASH_REMATCH[3]//,/ }
+    script=dv/unit/$unit/run.sh
+    if [ ! -f "$copy/$script" ]; then
+      echo "$id has no unit $unit"
+      survived=$((survived + 1))
+      continue
+    fi
+    if [ -n "$tests" ] && ! (cd "$copy" && grep -q select_init "$script" &&
+      CW_TESTS="$tests" CW_TESTS_CHECK=1 bash "$script" "build/unit/$unit" >/dev/null 2>&1 < /dev/null); then
+      echo "$id names a test that $script does not know: $tests"
+      survived=$((survived + 1))
+      continue
+    fi
+    command="CW_TESTS='$tests' bash $script build/unit/$unit"
+  fi
   # the limit only stops a hang, and a machine with two processors running the rest of make ci
   # beside the mutant needs several times the few minutes that the longest test takes alone
-  (cd "$copy" && timeout "${MUTANT_WALL:-3600}" bash -c "$test" > mutant_test.log 2>&1 < /dev/null)
+  (cd "$copy" && timeout "${MUTANT_WALL:-3600}" bash -c "$command" > mutant_test.log 2>&1 < /dev/null)
   status=$?
+  cp "$copy/mutant_test.log" "$build/$id.test.log"
   if [ "$status" -eq 0 ]; then
     echo "$id survived: $file:$line '$old' -> '$new' ($test)"
     survived=$((survived + 1))
