@@ -6,7 +6,7 @@ SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
 export SPIKE
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test unit top top-builds safety split elab formal synth model mutants clean \
+.PHONY: all ci lint test unit sim-models top top-builds safety split elab formal synth model mutants clean \
   campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage coverage-report formal-deep pnr pnr-island \
   gate-xstart gate-top rtl-xstart
 
@@ -23,12 +23,15 @@ ifneq ($(shell command -v ccache 2>/dev/null),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD)/ccache)
 export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
 endif
 
-# the suites run once, in their coverage builds, and the report follows them
+# The suites run once, in their coverage builds, and the report follows them. The longest targets
+# are named first, so that make starts them first and no long one is left alone at the end.
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget lint elab test formal mutants || status=1; \
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget formal safety top unit-lockstep lint elab test mutants || \
+	  status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
@@ -85,6 +88,18 @@ $(UNIT_TARGETS): unit-%:
 # Every suite runs in a coverage build and leaves one data file per test in its own folder of
 # COVERAGE_DATA, which it clears first.
 COVERAGE_DATA := $(BUILD)/coverage/data
+
+# The models of top, built ahead of the suites in a run that makes several of them. The safety and
+# split benches verilate the same default model with the same flags, so their compiles come from the
+# cache that this build fills. A failed build here does not hold back the suites, which build again
+# and report it.
+sim-models:
+	-python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --coverage $(COVERAGE_DATA)/top --build-only
+
+SUITE_GOALS := $(filter test top top-builds safety split,$(MAKECMDGOALS))
+ifneq ($(filter test,$(SUITE_GOALS))$(word 2,$(SUITE_GOALS)),)
+top top-builds safety split: | sim-models
+endif
 
 top:
 	rm -rf $(COVERAGE_DATA)/top
@@ -151,6 +166,15 @@ $(MUTANT_TARGETS): mutant-%:
 	@bash dv/mutants/run.sh $(BUILD)/mutants $* >$(BUILD)/mutants/$*.out 2>&1; \
 	echo $$? >$(BUILD)/mutants/$*.verdict; \
 	cat $(BUILD)/mutants/$*.out
+
+# When the unit tests run in the same make, a row waits for the target that builds its models, so
+# that it takes most of its objects from the cache instead of racing that target for them. A row
+# whose unit fails is then not run, and the summary counts it as not killed.
+ifneq ($(filter ci test unit,$(MAKECMDGOALS)),)
+MUTANT_ORDER := $(shell awk -F'\t' 'NR > 1 && $$8 ~ /^unit-/ { sub(/:.*/, "", $$8); print "mutant-" $$1 "=" $$8 } \
+  NR > 1 && $$8 ~ /run_tests.py/ { print "mutant-" $$1 "=sim-models" }' dv/mutants/mutants.tsv)
+$(foreach row,$(MUTANT_ORDER),$(eval $(word 1,$(subst =, ,$(row))): | $(word 2,$(subst =, ,$(row)))))
+endif
 
 mutants: $(MUTANT_TARGETS)
 	@bash dv/mutants/run.sh --summary $(BUILD)/mutants $(MUTANT_IDS)

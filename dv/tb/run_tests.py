@@ -154,8 +154,8 @@ def spike_data():
 def build_harness(build_dir, filelist, with_sva, coverage, slots):
     obj = build_dir / "tb" / ("obj_" + Path(filelist).stem)
     sources = sorted(TB_DIR.glob("*.cpp"))
-    command = ["verilator", "--cc", "--exe", "--build", "--assert", "--x-initial", "unique", "--vpi",
-               "--public-flat-rw", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "--top-module",
+    command = ["verilator", "--cc", "--exe", "--build", "--assert", "--x-assign", "unique", "--x-initial", "unique",
+               "--vpi", "--public-flat-rw", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "--top-module",
                "cw_dcls_top", "-f", str(filelist)]
     if coverage:
         command += ["--coverage-line", "--coverage-user"]
@@ -166,7 +166,9 @@ def build_harness(build_dir, filelist, with_sva, coverage, slots):
     # libriscv in the wheel is built with the old libstdc++ string ABI, so the whole testbench is too
     data = spike_data()
     # the symbol tables that --public-flat-rw generates are large and run once, so they build without optimization
-    command += ["-CFLAGS", f"-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 -I{TB_DIR} -I{data / 'include'}",
+    # the safety and split benches of the default island use the same flags, to share its objects
+    command += ["-CFLAGS", f"-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 -I{TB_DIR} -I{TB_DIR / 'safety'} "
+                           f"-I{ROOT / 'dv' / 'tlm'} -I{data / 'include'}",
                 "-LDFLAGS", f"-L{data / 'lib'} -lriscv -Wl,-rpath,{data / 'lib'}",
                 "-MAKEFLAGS", "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1", "--output-split", "20000",
                 "--Mdir", str(obj), "-o", "Vcw_dcls_top"]
@@ -440,6 +442,7 @@ def main():
     parser.add_argument("--spike", default=None)
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")
     parser.add_argument("--coverage", default=None, help="build with line and cover-point coverage, data to this folder")
+    parser.add_argument("--build-only", action="store_true", help="build the testbenches of the selected tests and stop")
     parser.add_argument("only", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
@@ -494,6 +497,8 @@ def main():
                                         coverage is not None, slots)
                   for filelist in filelists}
         binaries = {filelist: build.result() for filelist, build in builds.items()}
+    if args.build_only:
+        return 0 if all(binaries.values()) else 1
 
     failed_builds = {}
     for program, build in sorted({(test["program"], test["build"]) for test in tests}):

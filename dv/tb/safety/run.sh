@@ -73,12 +73,16 @@ fi
 slots_init "${SAFETY_JOBS:-$(nproc)}"
 threads=(-j 2)
 [ -n "$slots_fd" ] && threads=()
-bench="$build/obj/cw_safety"
+# The three benches of the default island compile with the same flags, in model folders at the same
+# depth, so that ccache serves the model objects of the first build to the others. The top-level bench
+# sets them, because it links the old string abi of libriscv.
+spike_include=$(ls -d "$root"/build/venv/lib/python*/site-packages/riscv/data/include 2>/dev/null | head -n 1)
+bench="$build/tb/obj/cw_safety"
 if ! verilator --cc --exe --build "${threads[@]}" --assert --x-assign unique --x-initial unique --vpi --public-flat-rw \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top \
   -f rtl/cw_default.f "${sva[@]}" "${coverage[@]}" \
-  -CFLAGS "-std=c++17 $optimize -I$root/dv/tb -I$root/dv/tb/safety -I$root/dv/tlm" \
-  --Mdir "$build/obj" -o cw_safety \
+  -CFLAGS "-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 $optimize -I$root/dv/tb -I$root/dv/tb/safety -I$root/dv/tlm \
+  -I$spike_include" --Mdir "$build/tb/obj" -o cw_safety \
   dv/tb/safety/*.cpp dv/tb/tb_apb.cpp dv/tb/tb_axi.cpp dv/tb/tb_vpi.cpp dv/tb/tb_elf.cpp dv/tlm/cw_tlm.cpp \
   >"$build/log/bench.build" 2>&1 || [ ! -x "$bench" ]; then
   report safety_bench 0 "testbench did not build, see $build/log/bench.build"

@@ -34,14 +34,16 @@ slots_init "${SPLIT_JOBS:-$(nproc)}"
 threads=(-j 2)
 [ -n "$slots_fd" ] && threads=()
 
+# same flags and model folder depth as the top-level bench, whose model objects ccache then serves
 echo "split: build"
-if ! verilator --cc --exe --build "${threads[@]}" --assert --x-initial unique --vpi --public-flat-rw \
+if ! verilator --cc --exe --build "${threads[@]}" --assert --x-assign unique --x-initial unique --vpi --public-flat-rw \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include --top-module cw_dcls_top "${coverage[@]}" \
   -f rtl/cw_default.f -f dv/sva/cw_sva.f dv/tb/split/split_bench.cpp dv/tb/tb_elf.cpp dv/tb/tb_cosim.cpp \
-  -CFLAGS "-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 -I$root/dv/tb -I$spike_data/include" \
+  -CFLAGS "-std=c++20 -D_GLIBCXX_USE_CXX11_ABI=0 -I$root/dv/tb -I$root/dv/tb/safety -I$root/dv/tlm \
+  -I$spike_data/include" \
   -LDFLAGS "-L$spike_data/lib -lriscv -Wl,-rpath,$spike_data/lib" \
   -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" --output-split 20000 \
-  -Mdir "$build/obj" -o split_bench > "$build/build.log" 2>&1; then
+  -Mdir "$build/tb/obj" -o split_bench > "$build/build.log" 2>&1; then
   echo "split: build failed, see $build/build.log"
   exit 1
 fi
@@ -128,7 +130,7 @@ run_one() {
     data=(+verilator+coverage+file+"$COVERAGE/split_$name.dat")
   fi
   # shellcheck disable=SC2086
-  timeout 1200 "$build/obj/split_bench" "${arguments[@]}" $options "${data[@]}" >"$out/sim.log" 2>&1
+  timeout 1200 "$build/tb/obj/split_bench" "${arguments[@]}" $options "${data[@]}" >"$out/sim.log" 2>&1
   if [ -n "${COVERAGE:-}" ] && [ ! -f "$COVERAGE/split_$name.dat" ] && grep -q "^TEST PASSED" "$out/sim.log"; then
     echo "FAIL  $name: no coverage data" >"$out/result"
   elif grep -q "^TEST PASSED" "$out/sim.log"; then
