@@ -30,7 +30,7 @@ endif
 # are named first, so that make starts them first and no long one is left alone at the end.
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget formal safety top unit-lockstep lint elab test mutants || \
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget formal safety top measure unit-lockstep lint elab test mutants || \
 	  status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
