@@ -5,7 +5,7 @@ root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
 build="$(realpath -m "${1:-$root/build/safety}")"
 seed=1
 wall=1800
-mkdir -p "$build/log"
+mkdir -p "$build/log" "$build/tb"
 cd "$root"
 
 known=dv/tests/safety_known_issues.txt

@@ -5,7 +5,7 @@ build=${1:?usage: run.sh <build dir> [test...]}
 shift
 only=" $* "
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-mkdir -p "$build"
+mkdir -p "$build/tb"
 build=$(cd "$build" && pwd)
 cd "$root"
 
