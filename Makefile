@@ -26,8 +26,9 @@ export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 endif
 
-# The suites run once, in their coverage builds, and the report follows them. The longest targets
-# are named first, so that make starts them first and no long one is left alone at the end.
+# The suites run once, in their coverage builds, and the report follows them. The proofs, the
+# top-level models and the campaign sample are long, so they are named first for make to start them
+# first. The suites that share the top-level models start once those are built.
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(CI_JOBS) -Otarget formal safety top measure unit-lockstep lint elab test mutants || \
