@@ -149,7 +149,9 @@ system). The table gives the CPU seconds of each target in that run, taken
 from make's recipes, beside the figures before the changes above. Those were
 measured target by target, `make unit` with two job slots and `make formal`
 with one on the same tree, and the others with two job slots on an earlier
-tree. `.ci/run` has not been timed on eight processors since these changes.
+tree. That run was made before the safety tests of the record presence, the
+restore flip and the escalation in mid-unwind were added, and it has not been
+repeated since.
 
 | target | before | timed run |
 |---|---|---|
@@ -167,18 +169,18 @@ tree. `.ci/run` has not been timed on eight processors since these changes.
 
 | result | figure | measured by |
 |---|---|---|
-| detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,995 of 12,995 alarms of the 20,000-flip campaign, and every alarm of the 200-flip sample and of the three retire port flips that CI runs | `make campaign`, `make campaign-ci` |
-| fault outcome | 20,000 flips on the current RTL: 7,005 masked, 12,995 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met). The three retire port flips that the previous campaign counted as escapes now end rolled back, because the testbench rebuilds the retire stream from compared events as the island does | `make campaign` |
+| detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,995 of 12,995 alarms of the 20,000-flip campaign (same RTL as the fault outcome below), and every alarm of the 200-flip sample and of the three retire port flips that CI runs | `make campaign`, `make campaign-ci` |
+| fault outcome | 20,000 flips, on the RTL before the record presence, unwind stop, restore size parameters and style changes (not run again since): 7,005 masked, 12,995 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met). The three retire port flips that the previous campaign counted as escapes now end rolled back, because the testbench rebuilds the retire stream from compared events as the island does | `make campaign` |
 | recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted | `make recovery-time` |
 | checkpoint overhead | 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
-| island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement: 283,708 cells including 25 macros, 92,967 um2 of which the macros take 55,181 um2. Worst setup slack -6.1 ps at the slow corner (APB window address `u_bus.u_apb.win_req_addr[15]` into the main core's fetch address `next_addr_q[63]`) and +1,424.5 ps at the fast corner. Worst hold slack +47.9 ps (slow) and -1.9 ps (fast), both from the DTCM read data into the write data of the undo log RAM (see Known issues) | `make synth` |
+| island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement, on the RTL before the record presence, unwind stop, restore size parameters and style changes (the new stop path of the rollback controller is not timed yet): 283,708 cells including 25 macros, 92,967 um2 of which the macros take 55,181 um2. Worst setup slack -6.1 ps at the slow corner (APB window address `u_bus.u_apb.win_req_addr[15]` into the main core's fetch address `next_addr_q[63]`) and +1,424.5 ps at the fast corner. Worst hold slack +47.9 ps (slow) and -1.9 ps (fast), both from the DTCM read data into the write data of the undo log RAM (see Known issues) | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench | `make test` |
 | unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC) and `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged | `make pnr` |
-| gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 32 minutes of simulation). `rb_slverr_handler` takes SLVERR on its device load, runs its handler and ends with code 0, with every expected access seen and `FAULT_STATUS` reading `BUS_ERROR` alone (cycle 3,038, 13 minutes). The netlist leaves reset with every control output known and stays known for 200 cycles. The unit netlists of the seven laid-out units left reset with every control output known and stayed known for 200 cycles in an earlier run. On the RTL of each of the four builds, the same testbench passes `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic` | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
-| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction except `a_replay_kept`, which fails at step 38 (see Known issues), and every cover point reached; the rollback sequencing tasks take 341 s of processor time together, the longest (cover_replay) 96 s | `make formal` |
+| gate-level checks | On the island netlist of the synthesis above (same RTL), in Icarus from X, `smoke` runs to its end code (cycle 4,438, 32 minutes of simulation). `rb_slverr_handler` takes SLVERR on its device load, runs its handler and ends with code 0, with every expected access seen and `FAULT_STATUS` reading `BUS_ERROR` alone (cycle 3,038, 13 minutes). The netlist leaves reset with every control output known and stays known for 200 cycles. The unit netlists of the seven laid-out units left reset with every control output known and stayed known for 200 cycles in an earlier run. On the RTL of each of the four builds, the same testbench passes `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic` | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
+| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction except `a_replay_kept`, which fails at step 38 (see Known issues), and every cover point reached; the rollback sequencing tasks take 341 s of processor time together, the longest (cover_replay) 96 s. The whole of `make formal` took 384 s with 637 s of processor time on an otherwise busy eight-processor machine | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16). M01 to M46 and M57 to M68 were run row by row, M47 to M50, M52, M53 and M56 by their proof tasks, M51 by the rollback controller unit test, M54 and M55 by the replay log unit test. The whole table has not been run in one `make mutants` on the final tree | `make mutants` |
 | code coverage | 98.8% of the RTL's line points (684 of 692) and 98.3% of its branch points (940 of 956), target 90% each, met; all 71 cover points hit, 16 points excluded by 2 rules (`dv/coverage/exclusions.tsv`) | `make coverage-report` at the end of `make ci` |
@@ -195,8 +197,7 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold -1.9 ps before placement | the DTCM read data flops into the write data pins of the undo log RAM in the island synthesis, on the current RTL as before; the laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out |
 | slow-corner setup -6.1 ps before placement | the APB window address into the main core's fetch address misses by 6.1 ps in the island synthesis. The path holds an AND5x1 with an output slew of 1.8 ns, which synthesis does not buffer. No layout of the island has shown whether buffering at placement closes it, and the RTL has not been changed |
-| layout incomplete | `make pnr` has laid out seven units (see Measured results). The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep). In the second attempt, with the ports timed against a virtual clock with 400 ps source latency, hold was met after clock tree synthesis (+0.03 ps, 1,396 hold buffers) and after global routing (818 more buffers, no overflow). Its detailed routing was stopped after 64 minutes, in its first pass at 4,942 violations and 14.2 GB, because the machine ran out of memory beside the core layout. `cw_regs` (4,851 cells) met setup and hold after clock tree synthesis (+4.7 ps, 2 hold buffers) and after global routing (no overflow), and its detailed routing was stopped for the same reason in its second pass, at 650 violations. `cw_ckpt` has not been laid out. The core's layout as a hard macro was run twice. The first had not finished detailed routing 3 hours 40 minutes after it started. The second passed clock tree synthesis (4,069 hold buffers) and global routing with setup and hold met and no routing overflow, in at most 2.8 GB up to that step. Its detailed routing had run for 35 minutes and grown to 19.5 GB when this table was written. The island assembly from hardened blocks (`make pnr-island`) has not been run. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
-| CI time | `make ci` held to two processors had not finished after 60 minutes, against a limit of 60 minutes for such a machine. Most of the time goes to Verilator model builds and to mutant rows that rebuild every model of their unit's test |
+| layout incomplete | `make pnr` has laid out seven units (see Measured results). The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep). In the second attempt, with the ports timed against a virtual clock with 400 ps source latency, hold was met after clock tree synthesis (+0.03 ps, 1,396 hold buffers) and after global routing (818 more buffers, no overflow). Its detailed routing was stopped after 64 minutes, in its first pass at 4,942 violations and 14.2 GB, because the machine ran out of memory beside the core layout. `cw_regs` (4,851 cells) met setup and hold after clock tree synthesis (+4.7 ps, 2 hold buffers) and after global routing (no overflow), and its detailed routing was stopped for the same reason in its second pass, at 650 violations. `cw_ckpt` has not been laid out. The core's layout as a hard macro was run twice. The first had not finished detailed routing 3 hours 40 minutes after it started. The second, with eight router threads, passed clock tree synthesis (4,069 hold buffers) and global routing with setup and hold met and no routing overflow, in at most 2.8 GB up to that step. Its detailed routing reached 40% of its first pass with 7,393 violations after 18 minutes, then made no further progress at 20.8 GB of the machine's 23 GB, and it was stopped 40 minutes after it started, because it left too little memory for any other run. After these two attempts the whole core is listed as not laid out; laying it out unit by unit, as the requirements allow past 40,000 cells, has not been started. The island assembly from hardened blocks (`make pnr-island`) has not been run. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
