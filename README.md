@@ -182,7 +182,7 @@ repeated since.
 | gate-level checks | On the island netlist of the synthesis above (same RTL), in Icarus from X, `smoke` runs to its end code (cycle 4,438, 32 minutes of simulation). `rb_slverr_handler` takes SLVERR on its device load, runs its handler and ends with code 0, with every expected access seen and `FAULT_STATUS` reading `BUS_ERROR` alone (cycle 3,038, 13 minutes). The netlist leaves reset with every control output known and stays known for 200 cycles. The unit netlists of the seven laid-out units left reset with every control output known and stayed known for 200 cycles in an earlier run. On the RTL of each of the four builds, the same testbench passes `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic` | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
 | formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction except `a_replay_kept`, which fails at step 38 (see Known issues), and every cover point reached; the rollback sequencing tasks take 341 s of processor time together, the longest (cover_replay) 96 s. The whole of `make formal` took 384 s with 637 s of processor time on an otherwise busy eight-processor machine | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
-| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16). M01 to M46 and M57 to M68 were run row by row, M47 to M50, M52, M53 and M56 by their proof tasks, M51 by the rollback controller unit test, M54 and M55 by the replay log unit test. The whole table has not been run in one `make mutants` on the final tree | `make mutants` |
+| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16), in one `make ci` held to two processors on the tree of the timed run above. Each row runs only the named tests that kill it. M13 has since been moved to the top-level test `rb_record_irq_holdoff`, because its earlier test did not compile against it, and was killed there on its own (`make mutant-M13`) | `make mutants` |
 | code coverage | 98.8% of the RTL's line points (684 of 692) and 98.3% of its branch points (940 of 956), target 90% each, met; all 71 cover points hit, 16 points excluded by 2 rules (`dv/coverage/exclusions.tsv`) | `make coverage-report` at the end of `make ci` |
 
 Synthesis times every path except those through the unbuffered reset nets
