@@ -7,7 +7,8 @@ under the plan as it stood. The plan was changed for every finding before the
 units were designed, except where the table gives the reason for no change. A
 second review of the plan found six more cases, listed after the first. A
 review of the RTL against the specification found eleven more, which were
-fixed in the RTL and are listed last. Serious findings lose data, let an
+fixed in the RTL and are listed last, followed by two from a later reading of
+the gate record and the rollback controller. Serious findings lose data, let an
 uncompared access out, issue an I/O access twice, break a stated target or
 turn a recoverable fault into a fatal one. Minor findings break a corner case
 or a budget and have a local fix.
@@ -385,3 +386,31 @@ Review of the RTL
      - minor
      - ``apb_prdata`` is zero for every write and every error.
      - Top-level test ``apb_prdata``.
+   * - DR-38
+     - The gate record's presence was a flop outside the record's code. A
+       flip from 1 to 0 lost the record, so the first device access after a
+       resume was issued to the device a second time. A flip from 0 to 1
+       brought a retired record back.
+     - serious
+     - Presence is the valid bit of the coded request word. The retirement
+       writes an empty coded word, and an uncorrectable request word at the
+       arm escalates.
+     - Safety tests ``rb_record_presence_load``,
+       ``rb_record_presence_store``, ``rb_record_presence_register``,
+       ``rb_record_presence_retired_load``,
+       ``rb_record_presence_retired_store`` and
+       ``rb_record_request_double``, the ``request_word_single`` and
+       ``request_word_double`` cases of ``tb_gate``, and the gate record
+       proof.
+   * - DR-39
+     - After an escalation in mid-unwind the undo log went on writing old
+       data into the DTCM, and a replay start in the escalation cycle still
+       set the replay log active.
+     - serious
+     - The unwind stops at an entry boundary, and replay never starts in or
+       after the escalation cycle.
+     - Safety tests ``rb_esc_undo_mid``, ``rb_esc_window``,
+       ``rb_esc_limit`` and ``rb_esc_reset_status``, the ``undo stop`` and
+       ``replay stop_start`` cases of the log unit test, and the properties
+       ``a_unwind_stopped`` and ``a_replay_stopped`` of the rollback
+       sequencing proof.
