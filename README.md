@@ -171,8 +171,8 @@ repeated since.
 |---|---|---|
 | detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,995 of 12,995 alarms of the 20,000-flip campaign (same RTL as the fault outcome below), and every alarm of the 200-flip sample and of the three retire port flips that CI runs | `make campaign`, `make campaign-ci` |
 | fault outcome | 20,000 flips, on the RTL before the record presence, unwind stop, restore size parameters and style changes (not run again since): 7,005 masked, 12,995 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met). The three retire port flips that the previous campaign counted as escapes now end rolled back, because the testbench rebuilds the retire stream from compared events as the island does | `make campaign` |
-| recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted | `make recovery-time` |
-| checkpoint overhead | 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
+| recovery time | on the current RTL, 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted | `make recovery-time` |
+| checkpoint overhead | on the current RTL, 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
 | island timing | `cw_dcls_top` with the TCM and log arrays on fakeram macros, after synthesis, before placement, on the RTL before the record presence, unwind stop, restore size parameters and style changes (the new stop path of the rollback controller is not timed yet): 283,708 cells including 25 macros, 92,967 um2 of which the macros take 55,181 um2. Worst setup slack -6.1 ps at the slow corner (APB window address `u_bus.u_apb.win_req_addr[15]` into the main core's fetch address `next_addr_q[63]`) and +1,424.5 ps at the fast corner. Worst hold slack +47.9 ps (slow) and -1.9 ps (fast), both from the DTCM read data into the write data of the undo log RAM (see Known issues) | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
@@ -182,8 +182,8 @@ repeated since.
 | gate-level checks | On the island netlist of the synthesis above (same RTL), in Icarus from X, `smoke` runs to its end code (cycle 4,438, 32 minutes of simulation). `rb_slverr_handler` takes SLVERR on its device load, runs its handler and ends with code 0, with every expected access seen and `FAULT_STATUS` reading `BUS_ERROR` alone (cycle 3,038, 13 minutes). The netlist leaves reset with every control output known and stays known for 200 cycles. The unit netlists of the seven laid-out units left reset with every control output known and stayed known for 200 cycles in an earlier run. On the RTL of each of the four builds, the same testbench passes `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic` | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
 | formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction except `a_replay_kept`, which fails at step 38 (see Known issues), and every cover point reached; the rollback sequencing tasks take 341 s of processor time together, the longest (cover_replay) 96 s. The whole of `make formal` took 384 s with 637 s of processor time on an otherwise busy eight-processor machine | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
-| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16), in one `make ci` held to two processors on the tree of the timed run above. Each row runs only the named tests that kill it. M13 has since been moved to the top-level test `rb_record_irq_holdoff`, because its earlier test did not compile against it, and was killed there on its own (`make mutant-M13`) | `make mutants` |
-| code coverage | 98.8% of the RTL's line points (684 of 692) and 98.3% of its branch points (940 of 956), target 90% each, met; all 71 cover points hit, 16 points excluded by 2 rules (`dv/coverage/exclusions.tsv`) | `make coverage-report` at the end of `make ci` |
+| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16). In the last `.ci/run` 63 were killed and M42 survived, because its line number had drifted onto the reset of another register when lines were added above it; with the line corrected it was killed on its own (`make mutant-M42`). M13 runs the top-level test `rb_record_irq_holdoff`, because the gate bench does not compile against it. Each row runs only the named tests that kill it | `make mutants` |
+| code coverage | 98.6% of the RTL's line points and 98.4% of its branch points, target 90% each, met; all 71 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
 
 Synthesis times every path except those through the unbuffered reset nets
 (`func_rst_n`, the checker's reset, `por_rst_n`), which it lists in
