@@ -151,7 +151,10 @@ measured target by target, `make unit` with two job slots and `make formal`
 with one on the same tree, and the others with two job slots on an earlier
 tree. That run was made before the safety tests of the record presence, the
 restore flip and the escalation in mid-unwind were added, and it has not been
-repeated since.
+repeated since. On the final tree, `.ci/run` from a clean clone with an empty
+HOME, with all eight processors, passed in 19 minutes (1,125 s): 84 top-level
+tests, 72 runs on the reduced builds, 99 safety tests and model unit tests,
+every formal task, and 64 mutants killed with 2 waived.
 
 | target | before | timed run |
 |---|---|---|
