@@ -386,7 +386,7 @@ Clocks and resets
 The island has one clock, ``clk``, and two reset inputs. ``por_n`` resets
 everything. ``rst_n`` resets only the functional domain, and the power-on
 domain keeps running through it. The functional domain is in reset whenever
-either input is low.
+either input is low, so the power-on domain is never reset alone.
 
 .. list-table::
    :header-rows: 1
@@ -884,7 +884,25 @@ Register fields
 Bits not listed read as zero and ignore writes. A register without a field
 table holds one 32-bit value.
 
-``ID`` holds the constant 0x4357_0100.
+``ID`` is a constant that names the block and its version. It reads
+0x4357_0100 in this release, which is version 1.0.
+
+.. list-table:: ``ID``
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:16
+     - ``PART``
+     - 0x4357, the letters ``CW`` in ASCII.
+   * - 15:8
+     - ``MAJOR``
+     - Major version, 1 in this release.
+   * - 7:0
+     - ``MINOR``
+     - Minor version, 0 in this release.
 
 .. list-table:: ``BUILD``
    :header-rows: 1
@@ -1166,10 +1184,17 @@ core takes as a load or store access fault. A failing write has no effect.
      - Read and write (see `TCM window`_).
 
 Writes to ``LOCK``, ``WDG_KICK``, ``FAULT_STATUS``, ``FAULT_ACK`` and
-``SAFE_REQ`` never fail, whatever the value. Reads of the write-only
-registers return zero without error. A new ``CKPT_INTERVAL`` applies from the
-next comparison of the interval counter, and a new ``BUS_TIMEOUT`` to accesses
-issued after the write.
+``SAFE_REQ`` with all four strobes set never fail, whatever the value. Reads
+of the write-only registers return zero without error.
+
+A new ``CKPT_INTERVAL`` applies from the next comparison of the interval
+counter, a new ``BUS_TIMEOUT`` to accesses issued after the write, and a new
+``REACT_TIMEOUT`` from the next start of the reaction timer. ``WDG_MIN``,
+``WDG_MAX``, ``SCRUB_INTERVAL``, ``SELFTEST_PERIOD`` and ``ERRPIN_PERIOD`` are
+compared with their running counts in every cycle, so a new value applies to
+the interval in progress. A value at or below the count already reached
+makes the event due in the cycle after the write takes effect. For
+``WDG_MAX`` that event is a watchdog timeout.
 
 Lock
 ~~~~
@@ -1185,8 +1210,10 @@ The lock is set by two register writes in a row, from either port:
 
 1. A write of ``CW_LOCK_KEY1`` to ``LOCK`` arms the sequence.
 2. If the next register write, to any register, is ``CW_LOCK_KEY2`` to
-   ``LOCK``, ``LOCK.LOCKED`` is set. Any other write, including one that
-   fails, disarms the sequence.
+   ``LOCK``, ``LOCK.LOCKED`` is set. Any other register write, including
+   one that fails, disarms the sequence. TCM window writes and APB writes
+   to the unmapped range 0x2_1000 and above do not reach the register block
+   and leave the sequence armed.
 
 Once set, ``LOCK.LOCKED`` is cleared only by ``por_n``, and further writes to
 ``LOCK`` are ignored. The armed sequence is held in the power-on domain, so a
@@ -2069,8 +2096,8 @@ Error pin
 clear. From the cycle in which ``CTRL.RUN`` becomes set it changes level every
 ``ERRPIN_PERIOD`` cycles (every cycle for zero and one), so an external monitor
 sees a square wave with a period of twice ``ERRPIN_PERIOD``. The count restarts
-whenever ``CTRL.RUN`` is clear, and a new ``ERRPIN_PERIOD`` applies to the
-running count. From the cycle after ``safe_state`` is asserted by the fault
+whenever ``CTRL.RUN`` is clear (see `Access rules`_ for a change of
+``ERRPIN_PERIOD``). From the cycle after ``safe_state`` is asserted by the fault
 aggregator, ``err_pin`` is held low.
 
 First fault
@@ -2294,6 +2321,9 @@ the outcome is as follows.
        holds all of them.
    * - A ``FAULT_ACK`` acknowledge and a new recovered fault
      - The reaction timer restarts from the full time.
+   * - A valid watchdog kick and the watchdog timeout
+     - The kick wins. A kick with w + 1 − s equal to ``WDG_MAX`` is valid
+       and restarts the count.
    * - Unwind, merge write, core data, core fetch, window and scrubber on one
        TCM bank
      - The bank goes to the first in the order of `Bank arbitration`_, and
