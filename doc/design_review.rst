@@ -13,9 +13,11 @@ uncompared access out, issue an I/O access twice, break a stated target or
 turn a recoverable fault into a fatal one. Minor findings break a corner case
 or a budget and have a local fix.
 
-Unit tests run under ``make unit``, top-level tests under ``make top`` and
-safety tests under ``make safety``. Formal properties are proved by ``make
-formal``. The bound checkers of ``dv/sva/cw_sva.f``, which hold the named
+Unit tests run under ``make unit``, top-level tests under ``make top``,
+safety tests under ``make safety`` and the campaign sample and measured
+targets under ``make measure``. Formal properties are proved by ``make
+formal``. All of these are part of ``make ci``. ``make model``, ``make
+campaign`` and ``make synth`` run outside it. The bound checkers of ``dv/sva/cw_sva.f``, which hold the named
 assertions, are compiled into the top-level, safety, split-mode and lockstep
 smoke runs.
 
@@ -87,7 +89,8 @@ Review of the architecture
      - The CSRs are copied through a one-cycle state tap and verified through
        the state signature. The freeze is the drain plus one cycle, and the
        overhead counter counts each held cycle once.
-     - ``make ckpt-overhead`` (``CKPT_HOLD`` over ``RUN_CYCLES`` at a
+     - The checkpoint overhead step of ``make measure``, also run alone as
+       ``make ckpt-overhead`` (``CKPT_HOLD`` over ``RUN_CYCLES`` at a
        1,024-instruction interval on the team's programs).
    * - DR-6
      - A flipped GPR or CSR that is never read again and not overwritten
@@ -97,7 +100,11 @@ Review of the architecture
      - Each core drives a 64-bit signature of all architectural state on a
        compared output every cycle.
      - The ``alu +flip`` run of the core unit tests (every architectural
-       state bit must move the signature).
+       state bit must move the signature), the top-level tests
+       ``rb_unused_reg_main`` and ``rb_unused_reg_checker`` (a register
+       that the program's loop never touches, flipped in each core and
+       rolled back), and
+       the 200-flip campaign sample of ``make measure``.
    * - DR-7
      - An alarm while a committed device access waits for a slow device makes
        the rollback wait for the device, and the rollback cycle limit then
@@ -129,7 +136,9 @@ Review of the architecture
      - During the checked cycle of a step the alarm comes from the covering
        comparator alone and the pair check is suspended.
      - The ``test_periodic`` case of the comparator unit test ``cmp`` (real
-       mismatches in the checked cycle of a step).
+       mismatches in the checked cycle of a step), and the top-level tests
+       ``rb_during_selftest_4`` and ``rb_during_selftest_5`` (a fault in
+       either core with a step every 4 or 5 cycles ends in a rollback).
    * - DR-10
      - ``rst_n`` in the middle of a rollback clears the alarm and the half
        unwound undo log. The DTCM keeps uncompared stores and nothing records
@@ -215,7 +224,7 @@ Review of the architecture
      - Correction before the bypass, PMP in the memory stage, and the merge
        write two cycles after the read.
      - ``make synth TOP=cw_core`` and ``make synth`` on the island (figures in
-       the README).
+       the README), outside ``make ci``.
    * - DR-20
      - A program that stores absolute time values ends with a different final
        state after any rollback, whatever the design does.
@@ -223,8 +232,10 @@ Review of the architecture
      - None in the design. The fault campaign compares the final state only
        for programs whose results do not depend on absolute time, and its
        report says so.
-     - ``make campaign`` leaves out the programs whose results depend on
-       absolute time, and its README lists them.
+     - ``make campaign`` and the campaign sample of ``make measure`` take
+       their programs from ``dv/campaign/programs.txt``, which leaves out
+       those whose results depend on absolute time. The campaign README
+       lists them.
 
 Second review of the plan
 -------------------------
