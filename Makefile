@@ -42,6 +42,7 @@ FORMAT_SOURCES = $(RTL_SOURCES) $(sort $(wildcard dv/sva/*.sv dv/formal/*.sv))
 
 lint:
 	python3 dv/tests/check_regs_header.py
+	bash dv/mutants/run.sh --check
 	@echo "lint: verible-verilog-format"
 	@command -v verible-verilog-format >/dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
 	@test -n "$(RTL_SOURCES)" || { echo "lint: no rtl files found"; exit 1; }
@@ -181,7 +182,10 @@ $(foreach row,$(MUTANT_ORDER),$(eval $(word 1,$(subst =, ,$(row))): | $(word 2,$
 endif
 
 mutants: $(MUTANT_TARGETS)
-	@bash dv/mutants/run.sh --summary $(BUILD)/mutants $(MUTANT_IDS)
+	@status=0; \
+	bash dv/mutants/run.sh --check || status=1; \
+	bash dv/mutants/run.sh --summary $(BUILD)/mutants $(MUTANT_IDS) || status=1; \
+	exit $$status
 
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal

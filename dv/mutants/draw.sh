@@ -60,3 +60,6 @@ for kind in control data; do
     next_id=$((next_id + 1))
   done < <(pick "$kind" "$want" "$@")
 done
+
+# a drawn row holds the operator alone, which is often not unique in its file
+bash dv/mutants/run.sh --check || echo "draw: widen the old and new text of the rows above before committing them"

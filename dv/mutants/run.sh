@@ -1,7 +1,130 @@
 #!/usr/bin/env bash
-# usage: run.sh BUILD_DIR [ID...]
+# usage: run.sh BUILD_DIR [ID...] | run.sh --check [ID...] | run.sh --summary BUILD_DIR ID...
 # applies each mutant to a copy of the tree and runs its test; a mutant must be killed
 set -uo pipefail
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+
+# The old text of a row must occur exactly once in its file, and the row's line must be the one line
+# that the fault changes. A \n in the old and new text stands for a line break, so a row whose line
+# repeats elsewhere takes in a neighbouring line. Reads rows (id, file, line, old, new and, to apply
+# the fault, the file to write) on its input, and prints each row that breaks the rule.
+locate() {
+  python3 -c '
+import sys
+
+status = 0
+for row in sys.stdin.read().splitlines():
+    ident, path, line, old, new, *out = row.split("\t")
+    line = int(line)
+    old = old.replace("\\n", "\n")
+    new = new.replace("\\n", "\n")
+
+    def fail(reason):
+        global status
+        print(f"{ident} {path}:{line}: {reason}")
+        status = 1
+
+    try:
+        text = open(path).read()
+    except OSError:
+        fail("no such file")
+        continue
+
+    # every occurrence, overlapping ones included
+    starts = []
+    position = text.find(old) if old else -1
+    while position >= 0:
+        starts.append(position)
+        position = text.find(old, position + 1)
+    if not starts:
+        fail("old text not found")
+        continue
+    if len(starts) > 1:
+        lines = ", ".join(str(text.count("\n", 0, start) + 1) for start in starts[:8])
+        more = ", ..." if len(starts) > 8 else ""
+        fail(f"old text found {len(starts)} times, on lines {lines}{more}")
+        continue
+
+    start = starts[0]
+    mutated = text[:start] + new + text[start + len(old):]
+    before = text.split("\n")
+    after = mutated.split("\n")
+    if len(before) != len(after):
+        fail("old and new text differ in their number of lines")
+        continue
+    changed = ", ".join(str(n + 1) for n, pair in enumerate(zip(before, after)) if pair[0] != pair[1])
+    if changed != str(line):
+        fail(f"the fault falls on line {changed}, not on {line}" if changed else "the fault changes nothing")
+        continue
+    if out:
+        open(out[0], "w").write(mutated)
+sys.exit(status)
+'
+}
+
+# --check: every row against the rule above, and the table's form, without running a mutant
+if [ "${1:-}" = --check ]; then
+  shift
+  bad=0
+  checked=0
+  declare -A seen=()
+  placements=$(mktemp)
+  if [ ! -f "$table" ]; then
+    echo "mutants: no $table"
+    exit 1
+  fi
+  while IFS= read -r row; do
+    echo "mutants: row of $(awk -F'\t' '{ print NF }' <<<"$row") fields, not 8: $row"
+    bad=1
+  done < <(awk -F'\t' 'NF != 8' "$table")
+  while IFS=$'\t' read -r id unit file line kind old new test; do
+    [ "$id" = id ] && continue
+    if [ -n "${seen[$id]:-}" ]; then
+      echo "$id: row repeated"
+      bad=1
+    fi
+    seen[$id]=1
+    if [ $# -gt 0 ] && [[ " $* " != *" $id "* ]]; then
+      continue
+    fi
+    checked=$((checked + 1))
+    if [[ ! "$id" =~ ^M[0-9]+$ ]] || [[ ! "$line" =~ ^[1-9][0-9]*$ ]] ||
+      [[ ! "$kind" =~ ^(control|data)$ ]] || [ -z "$test" ]; then
+      echo "$id: malformed row"
+      bad=1
+      continue
+    fi
+    printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" >>"$placements"
+  done < <(cat "$table"; [ -n "$(tail -c1 "$table")" ] && echo)
+  locate <"$placements" || bad=1
+  rm -f "$placements"
+  for id in "$@"; do
+    if [ -z "${seen[$id]:-}" ]; then
+      echo "$id: no such row"
+      bad=1
+    fi
+  done
+  if [ -f "$waivers" ]; then
+    while read -r id _; do
+      if [ -z "${seen[$id]:-}" ]; then
+        echo "$id: waived, but not in the table"
+        bad=1
+      fi
+    done <"$waivers"
+    if [ "$(grep -c . "$waivers")" -gt 2 ]; then
+      echo "mutants: more than two rows waived"
+      bad=1
+    fi
+  fi
+  if [ "$bad" -ne 0 ]; then
+    echo "mutants: table check failed"
+    exit 1
+  fi
+  echo "mutants: $checked rows checked, each old text found once on its line"
+  exit 0
+fi
 
 # --summary: the verdicts that runs of single rows left in the build folder, every row named must have one
 if [ "${1:-}" = --summary ]; then
@@ -33,7 +156,6 @@ fi
 
 build=${1:-build/mutants}
 shift || true
-table=dv/mutants/mutants.tsv
 root=$(pwd)
 mkdir -p "$build"
 killed=0
@@ -44,7 +166,12 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
   if [ $# -gt 0 ] && [[ " $* " != *" $id "* ]]; then
     continue
   fi
-  if grep -qE "^$id\s" dv/mutants/waivers.tsv 2>/dev/null; then
+  # a row that cannot be placed fails, waived or not
+  if ! printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" | locate; then
+    survived=$((survived + 1))
+    continue
+  fi
+  if grep -qE "^$id\s" "$waivers" 2>/dev/null; then
     echo "$id waived"
     waived=$((waived + 1))
     continue
@@ -58,20 +185,7 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
     mkdir -p "$copy/build"
     ln -s "$root/build/venv" "$copy/build/venv"
   fi
-  original=$(sed -n "${line}p" "$copy/$file")
-  mutated=${original/"$old"/"$new"}
-  if [ "$original" = "$mutated" ]; then
-    echo "$id line gone: $file:$line"
-    survived=$((survived + 1))
-    continue
-  fi
-  python3 - "$copy/$file" "$line" "$mutated" <<'PY'
-import sys
-path, line, text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split('\n')
-lines[line - 1] = text
-open(path, 'w').write('\n'.join(lines))
-PY
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$copy/$file" "$line" "$old" "$new" "$copy/$file" | locate
   if ! (cd "$copy" && verilator --lint-only -Wno-fatal -f rtl/cw_default.f --top-module cw_dcls_top > mutant_lint.log 2>&1 < /dev/null); then
     echo "$id does not build: $file:$line"
     survived=$((survived + 1))
