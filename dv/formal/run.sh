@@ -40,8 +40,12 @@ for sby_file in *.sby; do
     continue
   fi
   prefix="$build/$job"
-  rm -rf "$prefix" "${prefix}"_*
   tasks="$(sby --dumptasks "$sby_file")"
+  # only this job's own folders, because one job's name can begin another's (cw_gate, cw_gate_record)
+  rm -rf "$prefix"
+  for task in $tasks; do
+    rm -rf "${prefix}_$task"
+  done
   if [ -n "$only_tasks" ]; then
     for task in $only_tasks; do
       if ! grep -qx "$task" <<<"$tasks"; then
