@@ -59,7 +59,7 @@ def prepare(args):
         sys.exit("FAIL flop list: the elaboration failed")
 
     obj = build / ("obj_" + Path(args.filelist).stem)
-    command = ["verilator", "--cc", "--exe", "--build", "-j", "2", "--x-initial", "unique", "--vpi",
+    command = ["verilator", "--cc", "--exe", "--build", "--x-initial", "unique", "--vpi",
                "--public-flat-rw", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "--top-module",
                "cw_dcls_top", "-f", args.filelist]
     command += [str(ROOT / "dv" / "tb" / name) for name in HARNESS] + [str(CAMPAIGN / name) for name in DRIVER]
@@ -72,6 +72,8 @@ def prepare(args):
     key = run_tests.digest(inputs, command)
     stamp = obj / "build.stamp"
     binary = obj / "Vcw_dcls_top"
+    # under make -j verilator leaves the job count out and its compile joins make's jobserver
+    command[4:4] = ["--build-jobs", str(args.jobs)]
     if not (binary.exists() and stamp.exists() and stamp.read_text() == key):
         obj.mkdir(parents=True, exist_ok=True)
         with open(obj / "build.log", "w") as log:
@@ -168,8 +170,9 @@ def run_plan(args, prepared, plan, run_dir):
 
     print(f"campaign: {len(plan)} flips in {len(jobs)} simulator processes, {args.jobs} at a time")
     failed_drivers = []
+    slots = run_tests.Slots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for stem, code in pool.map(execute, jobs):
+        for stem, code in pool.map(lambda job: slots.run(execute, job), jobs):
             if code != 0:
                 failed_drivers.append(stem)
 
@@ -344,8 +347,9 @@ def command_overhead(args):
             return test["name"], None, (lines or ["no counters reported"])[0]
         return test["name"], tuple(int(value) for value in counters.groups()) + (int(retired.group(1)),), None
 
+    slots = run_tests.Slots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(execute, tests))
+        results = list(pool.map(lambda test: slots.run(execute, test), tests))
     problems = 0
     held = cycles = 0
     shares = []
@@ -385,7 +389,8 @@ def main():
     parser.add_argument("--build-dir", default="build/campaign")
     parser.add_argument("--filelist", default="rtl/cw_default.f")
     parser.add_argument("--source", default=str(ROOT), help="tree that holds rtl/ and its file lists")
-    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--jobs", type=int, default=run_tests.processors(),
+                        help="simulators side by side; under make -j the jobserver limits them further")
     parser.add_argument("--flips", type=int, default=CAMPAIGN_FLIPS)
     parser.add_argument("--seed", type=int, default=CAMPAIGN_SEED)
     parser.add_argument("--chunk", type=int, default=150, help="flips per simulator process")

@@ -52,6 +52,11 @@ EXCEPTIONS = {
 }
 
 
+def processors():
+    """Processors this run may use, which taskset and cgroup limits narrow and os.cpu_count() ignores."""
+    return len(os.sched_getaffinity(0))
+
+
 class Slots:
     """Job slots shared with make -j through its jobserver, or a count of their own outside make.
 
@@ -437,7 +442,7 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--builds", default=None,
                         help="comma list of builds other than the default, each running the tests listed for it")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+    parser.add_argument("--jobs", type=int, default=processors(),
                         help="tests side by side; under make -j the jobserver limits them further")
     parser.add_argument("--spike", default=None)
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")

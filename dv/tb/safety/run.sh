@@ -68,11 +68,10 @@ if [ -n "${COVERAGE:-}" ]; then
   coverage=(--coverage-line --coverage-user -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" --output-split 20000)
   optimize=
 fi
-# under make -j the model's compile joins make's jobserver, otherwise it takes two threads
+# under make -j the model's compile joins make's jobserver, otherwise it takes every processor
 . dv/tb/slots.sh
 slots_init "${SAFETY_JOBS:-$(nproc)}"
-threads=(-j 2)
-[ -n "$slots_fd" ] && threads=()
+threads=(--build-jobs "$(nproc)")
 # The three benches of the default island compile with the same flags, in model folders at the same
 # depth, so that ccache serves the model objects of the first build to the others. The top-level bench
 # sets them, because it links the old string abi of libriscv.

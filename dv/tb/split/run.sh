@@ -28,11 +28,10 @@ if [ ! -f "$spike_data/lib/libriscv.so" ]; then
 fi
 spike_data=$root/$spike_data
 
-# under make -j the model's compile joins make's jobserver, otherwise it takes two threads
+# under make -j the model's compile joins make's jobserver, otherwise it takes every processor
 . dv/tb/slots.sh
 slots_init "${SPLIT_JOBS:-$(nproc)}"
-threads=(-j 2)
-[ -n "$slots_fd" ] && threads=()
+threads=(--build-jobs "$(nproc)")
 
 # same flags and model folder depth as the top-level bench, whose model objects ccache then serves
 echo "split: build"

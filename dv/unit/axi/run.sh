@@ -17,7 +17,7 @@ for define in "" "+define+CW_NO_SPLIT"; do
   [ -n "$define" ] && name=no_split
   selected $name || continue
   echo "axi: build $name"
-  if ! verilator --cc --exe --build -j 2 -O2 --assert --public-flat-rw \
+  if ! verilator --cc --exe --build --build-jobs "$(nproc)" -O2 --assert --public-flat-rw \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $define \
     -Irtl/include --top-module cw_axi_master rtl/bus/cw_axi_master.v \
     dv/sva/cw_axi_chk.sv dv/unit/axi/tb_axi_arb.cpp \

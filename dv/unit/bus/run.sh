@@ -25,7 +25,7 @@ failed=0
 for bench in "${benches[@]}"; do
   read -r name top sources <<<"$bench"
   selected "$name" || continue
-  if ! verilator --cc --exe --build -j 2 --assert --public-flat-rw \
+  if ! verilator --cc --exe --build --build-jobs "$(nproc)" --assert --public-flat-rw \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Irtl/include -Idv/unit/bus \

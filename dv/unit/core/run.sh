@@ -56,7 +56,7 @@ TESTS=(
 . dv/unit/select.sh
 select_init $(printf '%s\n' "${TESTS[@]}" | cut -d' ' -f1 | sort -u)
 
-verilator --cc --exe --build -j 2 -O2 --assert --public-flat-rw -Wno-fatal \
+verilator --cc --exe --build --build-jobs "$(nproc)" -O2 --assert --public-flat-rw -Wno-fatal \
   -Mdir "$BUILD/obj" -f rtl/core.f dv/sva/cw_core_chk.sv --top-module cw_core \
   -CFLAGS "-O1" dv/unit/core/tb_core.cpp >"$BUILD/verilator.log" 2>&1 ||
   { cat "$BUILD/verilator.log"; exit 1; }

@@ -6,7 +6,7 @@ build="$(realpath -m "${1:-$root/build/leaf}")"
 mkdir -p "$build"
 cd "$root"
 
-verilator --cc --exe --build -j 2 --assert \
+verilator --cc --exe --build --build-jobs "$(nproc)" --assert \
   --x-assign unique --x-initial unique \
   -Irtl/include -Idv/unit/leaf \
   --top-module cw_core_leaf_tb \

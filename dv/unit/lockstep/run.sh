@@ -27,7 +27,8 @@ verilate() {
   shift 2
   selected $tests || return 0
   rm -f "$out/$name.built"
-  verilator --cc --exe --build -j 2 -Wall -Wno-fatal --assert -CFLAGS -O1 -Mdir "$out/$name" "$@" \
+  verilator --cc --exe --build --build-jobs "$(nproc)" -Wall -Wno-fatal --assert -CFLAGS -O1 \
+    -Mdir "$out/$name" "$@" \
     >"$out/$name.log" 2>&1 || { echo "build of $name failed, see $out/$name.log"; return 1; }
   touch "$out/$name.built"
 }
@@ -36,7 +37,7 @@ harness=(-Irtl/include --public-flat-rw --top-module cw_lockstep_harness $here/c
   rtl/lockstep/cw_skew.v rtl/lockstep/cw_cmp_lane.v rtl/lockstep/cw_cmp_selftest.v rtl/lockstep/cw_cmp.v
   dv/sva/cw_lockstep_chk.sv $here/tb_cmp.cpp -o tb_cmp)
 
-# one build at a time, each on two compile jobs
+# one build at a time, compiled in make's job slots or, outside make, on every processor
 status=0
 verilate skew skew -Irtl/include -GWIDTH=100 rtl/lockstep/cw_skew.v $here/tb_skew.cpp -o tb_skew || status=1
 verilate fold fold -Irtl/include rtl/lockstep/cw_tap_fold.v $here/tb_fold.cpp -o tb_fold || status=1

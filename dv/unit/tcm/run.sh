@@ -26,7 +26,7 @@ fi
 for id in 0 1; do
   selected tcm$id || continue
   echo "tcm: build tcm$id"
-  verilator --cc --exe --build -j 2 -O2 --assert --public-flat-rw \
+  verilator --cc --exe --build --build-jobs "$(nproc)" -O2 --assert --public-flat-rw \
     --x-assign unique --x-initial unique -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
     -f rtl/tcm.f dv/sva/cw_tcm_chk.sv --top-module cw_tcm -GTCM_ID=$id \
     -CFLAGS "-O1 -std=c++17 -DTB_TCM_ID=$id" \
@@ -49,8 +49,8 @@ done
 # every address difference through the encoder and decoder
 if selected fold; then
   echo "tcm: build fold"
-  if verilator --cc --exe --build -j 2 -Wall -Wno-UNUSEDPARAM -Irtl/include --top-module cw_fold_harness \
-    dv/unit/tcm/cw_fold_harness.v rtl/common/cw_secded_enc.v rtl/common/cw_secded_dec.v dv/unit/tcm/tb_fold.cpp \
+  if verilator --cc --exe --build --build-jobs "$(nproc)" -Wall -Wno-UNUSEDPARAM -Irtl/include \
+    --top-module cw_fold_harness dv/unit/tcm/cw_fold_harness.v rtl/common/cw_secded_enc.v rtl/common/cw_secded_dec.v dv/unit/tcm/tb_fold.cpp \
     -Mdir "$build/fold" -o tb_fold > "$build/fold.build.log" 2>&1; then
     "$build/fold/tb_fold" > "$build/fold.log" 2>&1 || status=1
     grep -E "^(ERROR|address|fold)" "$build/fold.log"

@@ -27,7 +27,7 @@ verilator --lint-only -Wall -Irtl/include --top-module cw_ckpt "${rtl[@]}" dv/sv
 # testbench with the bound checker
 echo "ckpt: build"
 rm -f "$out/tb.built"
-if verilator --cc --exe --build -j 2 -Wall --assert -Irtl/include --top-module cw_ckpt \
+if verilator --cc --exe --build --build-jobs "$(nproc)" -Wall --assert -Irtl/include --top-module cw_ckpt \
   "${rtl[@]}" dv/sva/cw_ckpt_chk.sv $here/tb_ckpt.cpp -CFLAGS "-O2 -std=c++17 -I$root/$here" \
   -Mdir "$out/tb" -o tb_ckpt >"$out/build.log" 2>&1; then
   touch "$out/tb.built"

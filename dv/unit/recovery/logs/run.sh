@@ -27,7 +27,7 @@ verilate() {
   local name=$1
   shift
   rm -f "$out/$name.built"
-  verilator --cc --exe --build -j 2 -Wall -Wno-SYNCASYNCNET --assert --public-flat-rw \
+  verilator --cc --exe --build --build-jobs "$(nproc)" -Wall -Wno-SYNCASYNCNET --assert --public-flat-rw \
     --x-assign unique --x-initial unique -Irtl/include -CFLAGS "-O1 -std=c++17 -I$root/$here" \
     -Mdir "$out/$name" "$@" >"$out/$name.log" 2>&1 || {
     echo "build of $name failed, see $out/$name.log"

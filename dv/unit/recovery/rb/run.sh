@@ -37,7 +37,7 @@ benches=(
 for bench in "${benches[@]}"; do
   read -r name top sources <<<"$(echo $bench)"
   selected "$name" || continue
-  if ! verilator --cc --exe --build -j 2 --assert --public-flat-rw \
+  if ! verilator --cc --exe --build --build-jobs "$(nproc)" --assert --public-flat-rw \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -Irtl/include --top-module "$top" \
     -CFLAGS "-O1 -std=c++17 -I$root/dv/unit/bus -I$root/dv/unit/tcm" \
