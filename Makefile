@@ -174,10 +174,13 @@ $(MUTANT_TARGETS): mutant-%:
 
 # When the unit tests run in the same make, a row waits for the target that builds its models, so
 # that it takes most of its objects from the cache instead of racing that target for them. A row
-# whose unit fails is then not run, and the summary counts it as not killed.
+# whose unit fails is then not run, and the summary counts it as not killed. A top-level row on a
+# build without an option waits for top-builds, which builds that model, when make runs it too.
 ifneq ($(filter ci test unit,$(MAKECMDGOALS)),)
+REDUCED_MODELS := $(if $(filter ci test top-builds,$(MAKECMDGOALS)),top-builds,sim-models)
 MUTANT_ORDER := $(shell awk -F'\t' 'NR > 1 && $$8 ~ /^unit-/ { sub(/:.*/, "", $$8); print "mutant-" $$1 "=" $$8 } \
-  NR > 1 && $$8 ~ /run_tests.py/ { print "mutant-" $$1 "=sim-models" }' dv/mutants/mutants.tsv)
+  NR > 1 && $$8 ~ /run_tests.py/ { print "mutant-" $$1 "=" ($$8 ~ /--filelist rtl\/cw_no_/ ? \
+  "$(REDUCED_MODELS)" : "sim-models") }' dv/mutants/mutants.tsv)
 $(foreach row,$(MUTANT_ORDER),$(eval $(word 1,$(subst =, ,$(row))): | $(word 2,$(subst =, ,$(row)))))
 endif
 

@@ -123,7 +123,7 @@ name stops it.
 
 | target | what it runs |
 |---|---|
-| `make lint` | register header check, Verible format check of the RTL and checker files, `verible-verilog-lint` on the RTL with the rules of `.rules.verible_lint`, Verilator `-Wall` and slang on each of the four builds |
+| `make lint` | register header check, the mutant table check (`dv/mutants/run.sh --check`), Verible format check of the RTL and checker files, `verible-verilog-lint` on the RTL with the rules of `.rules.verible_lint`, Verilator `-Wall` and slang on each of the four builds |
 | `make lint-style` | `verible-verilog-lint` alone |
 | `make elab` | Yosys elaboration of each build, failing on any latch, loop, undriven or multiply driven net |
 | `make sim-models` | the island models of the top-level suite, without running a test; `make ci` builds them ahead of the suites that share their objects |
