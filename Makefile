@@ -42,6 +42,7 @@ FORMAT_SOURCES = $(RTL_SOURCES) $(sort $(wildcard dv/sva/*.sv dv/formal/*.sv))
 
 lint:
 	python3 dv/tests/check_regs_header.py
+	bash dv/mutants/run.sh --check
 	@echo "lint: verible-verilog-format"
 	@command -v verible-verilog-format >/dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
 	@test -n "$(RTL_SOURCES)" || { echo "lint: no rtl files found"; exit 1; }
@@ -173,15 +174,21 @@ $(MUTANT_TARGETS): mutant-%:
 
 # When the unit tests run in the same make, a row waits for the target that builds its models, so
 # that it takes most of its objects from the cache instead of racing that target for them. A row
-# whose unit fails is then not run, and the summary counts it as not killed.
+# whose unit fails is then not run, and the summary counts it as not killed. A top-level row on a
+# build without an option waits for top-builds, which builds that model, when make runs it too.
 ifneq ($(filter ci test unit,$(MAKECMDGOALS)),)
+REDUCED_MODELS := $(if $(filter ci test top-builds,$(MAKECMDGOALS)),top-builds,sim-models)
 MUTANT_ORDER := $(shell awk -F'\t' 'NR > 1 && $$8 ~ /^unit-/ { sub(/:.*/, "", $$8); print "mutant-" $$1 "=" $$8 } \
-  NR > 1 && $$8 ~ /run_tests.py/ { print "mutant-" $$1 "=sim-models" }' dv/mutants/mutants.tsv)
+  NR > 1 && $$8 ~ /run_tests.py/ { print "mutant-" $$1 "=" ($$8 ~ /--filelist rtl\/cw_no_/ ? \
+  "$(REDUCED_MODELS)" : "sim-models") }' dv/mutants/mutants.tsv)
 $(foreach row,$(MUTANT_ORDER),$(eval $(word 1,$(subst =, ,$(row))): | $(word 2,$(subst =, ,$(row)))))
 endif
 
 mutants: $(MUTANT_TARGETS)
-	@bash dv/mutants/run.sh --summary $(BUILD)/mutants $(MUTANT_IDS)
+	@status=0; \
+	bash dv/mutants/run.sh --check || status=1; \
+	bash dv/mutants/run.sh --summary $(BUILD)/mutants $(MUTANT_IDS) || status=1; \
+	exit $$status
 
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
