@@ -284,8 +284,11 @@ that read still retires in the drain. The hold starts one entry short of the
 depth because an input read that has sampled its value in writeback and an
 interrupt already taken in the memory stage can still retire, one after the
 other, after the count was read. The hold does not apply while replay is active, because the
-recorder is then off and a replayed event takes no new entry. An event that
-retires after the alarm reserves no entry.
+recorder is then off and a replayed event takes no new entry. It applies again
+in the cycle in which the last event before the horizon appears on the retire
+port, because the input read behind that event can already be in writeback
+and would otherwise retire into a full log. An event that retires after the
+alarm reserves no entry.
 
 Replay
 ~~~~~~

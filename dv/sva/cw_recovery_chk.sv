@@ -11,6 +11,9 @@ module cw_recovery_chk (
     input wire rb_input_hold,
     input wire rb_irq_holdoff,
     input wire replay_full,
+    input wire replay_last,
+    input wire replay_end,
+    input wire main_ret_valid,
     input wire gate_replay_armed,
     input wire gate_rsp_wait,
     input wire gate_ckpt_wait,
@@ -72,10 +75,18 @@ module cw_recovery_chk (
   // core holds
   a_input_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rb_input_hold == (replay_full && !rb_replay_active));
+      rb_input_hold == (replay_full && (!rb_replay_active || (replay_last && main_ret_valid))));
   a_irq_holdoff :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rb_irq_holdoff == (gate_replay_armed || (replay_full && !rb_replay_active)));
+      rb_irq_holdoff == (gate_replay_armed || rb_input_hold));
+
+  // a full log holds the core already in the cycle of the last replayed retirement
+  a_hold_at_replay_end :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_end && $past(
+      replay_full
+  ) |-> $past(
+      rb_input_hold
+  ));
   a_replay_status :
   assert property (@(posedge clk) disable iff (!rst_n) stat_replay == rb_replay_active);
 
@@ -109,6 +120,9 @@ bind cw_recovery cw_recovery_chk u_recovery_chk (
     .rb_input_hold(rb_input_hold),
     .rb_irq_holdoff(rb_irq_holdoff),
     .replay_full(replay_full),
+    .replay_last(replay_last),
+    .replay_end(replay_end),
+    .main_ret_valid(main_ret_valid),
     .gate_replay_armed(gate_replay_armed),
     .gate_rsp_wait(gate_rsp_wait),
     .gate_ckpt_wait(gate_ckpt_wait),

@@ -242,6 +242,8 @@ module cw_recovery (
   wire undo_high;
   wire replay_high;
   wire replay_full;
+  wire replay_last;
+  wire replay_hold;
   wire [UNDO_POS_W-1:0] undo_head;
   wire [REPLAY_POS_W-1:0] replay_vpos;
   wire valid_pulse;
@@ -432,6 +434,7 @@ module cw_recovery (
       .replay_step   (replay_step),
       .replay_horizon(replay_horizon),
       .replay_active (rb_replay_active),
+      .replay_last   (replay_last),
       .event_valid   (rb_replay_event_valid),
       .event_step    (rb_replay_event_step),
       .event_kind    (rb_replay_event_kind),
@@ -521,9 +524,11 @@ module cw_recovery (
   );
 
   // core holds, a validation retires the gate record
-  // replayed events take no new entry, so a full log holds nothing during replay
-  assign rb_input_hold = replay_full && !rb_replay_active;
-  assign rb_irq_holdoff = gate_replay_armed || (replay_full && !rb_replay_active);
+  // replayed events take no new entry, so a full log holds nothing during replay except in the
+  // cycle of its last retirement, when the instruction behind it can already be in writeback
+  assign replay_hold = replay_full && (!rb_replay_active || (replay_last && main_ret_valid));
+  assign rb_input_hold = replay_hold;
+  assign rb_irq_holdoff = gate_replay_armed || replay_hold;
   assign stat_replay = rb_replay_active;
   assign gate_rec_retire = valid_pulse;
 

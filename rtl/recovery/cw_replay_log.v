@@ -26,6 +26,7 @@ module cw_replay_log (
     replay_step,
     replay_horizon,
     replay_active,
+    replay_last,
     event_valid,
     event_step,
     event_kind,
@@ -127,6 +128,7 @@ module cw_replay_log (
 
   // to the main core
   output wire replay_active;
+  output wire replay_last;
   output wire event_valid;
   output wire [CW_STEP_W-1:0] event_step;
   output wire [CW_REPLAY_KIND_W-1:0] event_kind;
@@ -160,6 +162,7 @@ module cw_replay_log (
   reg start_lost_q;
   reg lost_q;
   reg [CW_STEP_W-1:0] horizon_last_q;
+  reg last_q;
   reg [POS_W-1:0] remain_q;
   reg [POS_W-1:0] fetch_q;
   reg fetch_pending_q;
@@ -450,6 +453,7 @@ module cw_replay_log (
       start_lost_q <= 1'b0;
       lost_q <= 1'b0;
       horizon_last_q <= {CW_STEP_W{1'b0}};
+      last_q <= 1'b0;
       remain_q <= {POS_W{1'b0}};
       fetch_q <= {POS_W{1'b0}};
       fetch_pending_q <= 1'b0;
@@ -471,8 +475,14 @@ module cw_replay_log (
         active_q <= !start_at_horizon && !lost_q;
         start_check_q <= start_at_horizon;
         horizon_last_q <= replay_horizon - STEP_ONE;
+        last_q <= replay_step == replay_horizon - STEP_ONE;
         remain_q <= end_q - replay_from;
       end else begin
+        // whether the next retirement reaches the horizon is kept a cycle ahead, which keeps
+        // the step compare off the hold path into the core
+        if (ret_valid) begin
+          last_q <= ret_step + STEP_ONE == horizon_last_q;
+        end
         start_check_q <= 1'b0;
         remain_q <= remain_after;
         if (stop) begin
@@ -557,6 +567,7 @@ module cw_replay_log (
 
   assign vpos = vpos_q;
   assign replay_active = active_q;
+  assign replay_last = active_q && last_q;
   assign event_valid = event_valid_q;
   assign event_step = event_step_q;
   assign event_kind = event_kind_q;
