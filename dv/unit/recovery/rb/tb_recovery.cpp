@@ -4,6 +4,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -19,6 +20,12 @@ namespace {
 const int kGprs = 32;
 const int kTapWords = 27;
 const uint32_t kBootAddr = 0x80000000u;
+const int kReplayDepth = 64;
+const unsigned kTrapInterrupt = 2;
+const unsigned kCauseTimer = 7;
+// an input read waits in writeback, so the hold of the cycle before its retire port cycle holds
+// it, and an interrupt is taken in memory two cycles before; input reads are three cycles apart
+const uint64_t kReadSpacing = 3;
 
 tcm::Secded secded;
 
@@ -42,6 +49,9 @@ struct RetireEvent {
   uint64_t step = 0;
   int rd = 0;
   uint64_t data = 0;
+  bool input_read = false;
+  unsigned trap_kind = 0;
+  unsigned trap_cause = 0;
 };
 
 struct UndoEntry {
@@ -82,6 +92,16 @@ class Bench {
   bool alarm = false;
   bool safe = false;
   bool quiesce = false;
+
+  // asynchronous events of the program by step, and the core's view of the replay log hold
+  std::set<uint64_t> read_steps;
+  std::set<uint64_t> irq_steps;
+  bool ignore_ckpt_req = false;
+  bool hold_d1 = false;
+  bool hold_d2 = false;
+  bool read_seen = false;
+  uint64_t last_read_cycle = 0;
+  bool lost_seen = false;
 
   // tcm stand-in: with a period the unwind port is ready one cycle in that many, and never inside
   // the hold window
@@ -183,17 +203,26 @@ class Bench {
       store = store_every || (store_period > 0 && arch.step % store_period == 0);
       if (store && !dut->undo_ready) can_run = false;
     }
+    bool read = read_steps.count(arch.step) != 0;
+    bool irq = irq_steps.count(arch.step) != 0;
+    if (can_run && read) {
+      can_run = !hold_d1 && (!read_seen || cycle >= last_read_cycle + kReadSpacing);
+    }
+    if (can_run && irq) can_run = !hold_d2;
     if (can_run) {
       event.valid = true;
       event.step = arch.step;
-      event.rd = int(arch.step % 31) + 1;
-      event.data = mix(arch.step + 7);
+      event.rd = irq ? 0 : int(arch.step % 31) + 1;
+      event.data = irq ? 0 : mix(arch.step + 7);
+      event.input_read = read;
+      event.trap_kind = irq ? kTrapInterrupt : 0;
+      event.trap_cause = irq ? kCauseTimer : 0;
     }
     dut->main_ret_valid = event.valid;
     dut->main_ret_step = event.step;
-    dut->main_ret_input_read = 0;
-    dut->main_ret_trap_kind = 0;
-    dut->main_ret_trap_cause = 0;
+    dut->main_ret_input_read = event.input_read;
+    dut->main_ret_trap_kind = event.trap_kind;
+    dut->main_ret_trap_cause = event.trap_cause;
     dut->main_stat_idle = halted && halted_for > 2;
     dut->main_stat_wfi = hold_now && !hold_rsp;
     dut->main_ckpt_hold = freeze > 0 || tap_now;
@@ -204,14 +233,14 @@ class Bench {
     }
     const RetireEvent& late = delay.front();
     dut->cmp_ret_valid = late.valid;
-    dut->cmp_ret_insn = late.valid ? 0x00000013 : 0;
+    dut->cmp_ret_insn = late.valid && late.trap_kind == 0 ? 0x00000013 : 0;
     dut->cmp_ret_step = late.step;
     dut->cmp_ret_rd = late.rd;
-    dut->cmp_ret_rd_we = late.valid;
+    dut->cmp_ret_rd_we = late.valid && late.trap_kind == 0;
     dut->cmp_ret_rd_data = late.data;
-    dut->cmp_ret_input_read = 0;
-    dut->cmp_ret_trap_kind = 0;
-    dut->cmp_ret_trap_cause = 0;
+    dut->cmp_ret_input_read = late.input_read;
+    dut->cmp_ret_trap_kind = late.trap_kind;
+    dut->cmp_ret_trap_cause = late.trap_cause;
     dut->restore_uncorr_main = 0;
     dut->restore_uncorr_check = 0;
     dut->gate_ckpt_req = gate_req;
@@ -236,6 +265,9 @@ class Bench {
 
   void after_eval() {
     if (dut->rb_ckpt_req) ckpt_reqs++;
+    hold_d2 = hold_d1;
+    hold_d1 = dut->rb_input_hold;
+    if (dut->rootp->cw_recovery__DOT__u_replay__DOT__lost_q) lost_seen = true;
     if (dut->unwind_valid && dut->unwind_ready) {
       unwound.push_back({true, uint32_t(dut->unwind_addr), uint64_t(dut->unwind_data)});
       unwound_at.push_back(cycle);
@@ -292,7 +324,11 @@ class Bench {
     if (hold_now) hold_left--;
     if (pending_event.valid) {
       retired_at[pending_event.step] = cycle;
-      arch.gpr[pending_event.rd] = pending_event.data;
+      if (pending_event.trap_kind == 0) arch.gpr[pending_event.rd] = pending_event.data;
+      if (pending_event.input_read) {
+        read_seen = true;
+        last_read_cycle = cycle;
+      }
       arch.step++;
       if (resumed && first_retire == 0) first_retire = cycle;
     }
@@ -306,7 +342,7 @@ class Bench {
       freeze--;
       if (freeze == 0) tap_now = true;
     }
-    if (dut->rb_ckpt_req && !halt) freeze = 2;
+    if (dut->rb_ckpt_req && !halt && !ignore_ckpt_req) freeze = 2;
     if (dut->stat_ckpt_valid) {
       validated = taps[last_tap_step];
     }
@@ -770,6 +806,71 @@ void test_limit_at_replay_start(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+// A replay of a full replay log ends, and the input read behind its last event is already in
+// writeback. The read must wait for the post-replay checkpoint instead of retiring into the full
+// log, so that a later rollback to that checkpoint replays it.
+void test_replay_full_hold(TestLog& log, uint32_t seed) {
+  log.begin("recovery_replay_full_hold");
+  Bench b(&log, seed);
+  b.unwind_stalls = false;
+  b.reset();
+  settle_on_checkpoint(b);
+  b.interval = 4096;
+
+  // 63 reads fill the log to its hold level, an interrupt taken in the first hold cycle fills the
+  // last entry, and the read two instructions later waits on the hold
+  const int kReads = kReplayDepth - 1;
+  uint64_t first = b.arch.step + 2;
+  for (int i = 0; i < kReads; i++) b.read_steps.insert(first + 3 * uint64_t(i));
+  uint64_t irq_step = first + 3 * uint64_t(kReads - 1) + 1;
+  uint64_t waiting = irq_step + 3;
+  b.irq_steps.insert(irq_step);
+  b.read_steps.insert(waiting);
+
+  // the core reaches no boundary while the log fills, so the high-water checkpoint waits
+  b.ignore_ckpt_req = true;
+  for (int i = 0; i < 2000 && b.arch.step < waiting; i++) b.tick();
+  b.run(20);
+  log.check(b.arch.step == waiting, "core at step %lu, expected to wait at %lu", b.arch.step,
+            waiting);
+  ArchState target = b.validated;
+  log.check(target.step < first, "target step %lu after the first read %lu", target.step, first);
+  log.check(!b.lost_seen, "replay entry lost while filling the log");
+  b.ignore_ckpt_req = false;
+
+  // the first rollback replays every entry, then the waiting read must not retire into the full log
+  clear_observations(b);
+  b.raise_alarm();
+  uint64_t horizon = b.horizon_at_alarm;
+  log.check(horizon == waiting, "horizon %lu expected %lu", horizon, waiting);
+  for (int i = 0; i < 2000 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(20);
+  check_rollback(log, b, target, horizon);
+  for (int i = 0; i < 2000 && b.retired_at.count(waiting) == 0; i++) b.tick();
+  b.run(20);
+  log.check(b.retired_at.count(waiting) != 0, "read at step %lu never retired", waiting);
+  log.check(!b.lost_seen, "the read after the replay was dropped by the full log");
+  ArchState second = b.validated;
+  log.check(second.step == waiting, "checkpoint after the replay at step %lu, expected %lu",
+            second.step, waiting);
+
+  // a second rollback to that checkpoint replays the read and recovers
+  b.run(30);
+  clear_observations(b);
+  b.raise_alarm();
+  uint64_t second_horizon = b.horizon_at_alarm;
+  for (int i = 0; i < 2000 && !b.recovered && !b.escalated; i++) b.tick();
+  b.run(20);
+  log.check(b.validated.step >= second.step, "validated step %lu", b.validated.step);
+  check_rollback(log, b, second, second_horizon);
+  log.check(!b.lost_seen, "replay entry lost");
+  std::printf("  full replay log: read at step %lu kept, second rollback from step %lu\n", waiting,
+              second.step);
+  b.run(600);
+  log.check(b.escalated == 0, "escalation after the rollback");
+  log.end();
+}
+
 void test_split(TestLog& log, uint32_t seed) {
   log.begin("recovery_split_idle");
   Bench b(&log, seed);
@@ -813,6 +914,7 @@ int main(int argc, char** argv) {
   test_undo_uncorrectable(log, seed);
   test_limit_in_unwind(log, seed);
   test_limit_at_replay_start(log, seed);
+  test_replay_full_hold(log, seed);
   test_split(log, seed);
   return log.finish("tb_recovery");
 }
