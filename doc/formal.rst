@@ -806,8 +806,8 @@ with ``rb_halt`` low again.
      - After an escalation or the safe state the replay log is not active,
        so replay never starts in or after the escalation cycle.
    * - ``a_replay_kept``
-     - No recorded event is lost for a full replay log. This property fails
-       (see `Known failure`_).
+     - No event is dropped by a full replay log, also when a replay of a
+       full log ends and the hold rises again.
    * - ``a_window_bit``, ``a_uncorr_bit``, ``a_mismatch_bit``
      - An alarm in the recovery window, an uncorrectable undo entry, replay
        entry, restore word or armed record word, and a replay or record
@@ -866,8 +866,8 @@ Tasks and results
 
 Each task was run alone with ``sby`` on the shared machine while other work
 loaded it. The time is wall-clock, with the processor time (user and
-system) in parentheses. All recovery tasks together took 468 s, or
-341 s of processor time.
+system) in parentheses. All recovery tasks together took 476 s, or
+447 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -917,8 +917,8 @@ system) in parentheses. All recovery tasks together took 468 s, or
    * - ``replay_kept``
      - ``a_replay_kept`` (1), 40 cycles.
      - ``abc bmc3``
-     - Fails at step 38 (see `Known failure`_).
-     - 83 s (56 s)
+     - Passed to depth 40.
+     - 65 s (58 s)
    * - ``progress``
      - ``a_alarm_taken``, ``a_halt_bound`` (2).
      - ``smtbmc yices``, k-induction
@@ -959,22 +959,6 @@ this proof alone. A run stopped by ``FORMAL_TIME_LIMIT`` exits with 124
 unless a property failed, so the mutant script reports it as a time-out and
 not as a kill.
 
-Known failure
-~~~~~~~~~~~~~
-
-``a_replay_kept`` fails. In the trace found at step 38 the replay log
-holds its full depth of entries while a replay runs, because the interval
-that is replayed filled it. ``rb_input_hold`` is ``replay_full`` gated by
-``rb_replay_active``, so the hold rises only in the cycle after the replay
-ends, and an event may retire in that first cycle of the hold
-(``u_replay_hold``). It takes a reservation, finds the log full when it is
-verified four cycles later, and is dropped. The log then marks itself short
-until the next validation, so a later rollback to that checkpoint escalates
-at the replay start instead of replaying a wrong stream. The same sequence
-exists at the full depth of 64. The failing task, ``replay_kept``, stays in
-``make formal`` and is listed in ``dv/formal/known_issues.txt``, so the
-script reports it and does not fail on it. The RTL has not been changed.
-
 Not covered
 ~~~~~~~~~~~
 
@@ -994,4 +978,5 @@ Not covered
   goes out (``a_flush_tcm_idle`` in ``dv/sva/cw_top_chk.sv``). It needs the
   core and the TCM, which this bench does not have, and is checked in
   simulation only.
-* ``a_replay_kept``, which fails (see `Known failure`_).
+* ``a_replay_kept`` beyond 40 cycles, which is checked by bounded model
+  checking only.
