@@ -470,12 +470,15 @@ void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
   if (rule >= 7) report(cycle, kFaultRbMismatch);
   replay_ = false;
 
-  // The unwind stops where it stands. An alarm in the window comes after the resume, when the
-  // unwind is over, and rule 3 sets its own count when the bad entry is read.
-  if (in_rollback() && rule != 1 && !rollbacks_.empty()) {
+  // The unwind stops where it stands, and the entry presented in the escalation cycle is still
+  // written. An alarm in the window comes after the resume, when the unwind is over, and rule 3
+  // keeps the count that the alarm set.
+  if (in_rollback() && rule != 1 && rule != 3 && !rollbacks_.empty()) {
     RollbackResult &rollback = rollbacks_.back();
+    uint64_t start = phase_ == kRestoring ? unwind_start(rollback) : ~0ull;
+    uint64_t presented = cycle >= start ? cycle - start + 1 : 0;
     rollback.applied_min = 0;
-    rollback.applied_max = std::min<size_t>(rollback.unwound.size(), cycle - rollback.alarm_cycle);
+    rollback.applied_max = std::min<uint64_t>(rollback.unwound.size(), presented);
   }
   phase_ = kFailed;
 }
@@ -881,18 +884,16 @@ void Recovery::alarm(uint64_t cycle) {
   result.horizon = std::max(verified_next_, target.step);
   for (size_t i = undo_.size(); i > target.undo_position; i--) result.unwound.push_back(undo_[i - 1]);
   undo_.resize(target.undo_position);
+  undo_mark_ = undo_.size();
   for (size_t i = target.replay_position; i < replay_log_.size(); i++) result.to_replay.push_back(replay_log_[i]);
 
-  // the unwind reads one entry a cycle from T+1, the restore reads the target buffer
+  // the unwind stops short of an uncorrectable entry, which it reads only after the flush
   result.applied_min = result.applied_max = result.unwound.size();
-  for (size_t i = 0; i < result.unwound.size(); i++) {
-    if (result.unwound[i].flipped == 1) report(cycle + 1 + i, kFaultLogCorr);
+  for (size_t i = 0; i < result.unwound.size(); i++)
     if (result.unwound[i].flipped >= 2) {
-      escalate(cycle + 1 + i, 3, "uncorrectable undo entry read by the unwind");
       result.applied_min = result.applied_max = i;
       break;
     }
-  }
   if (target.flipped == 1) report(cycle + 1, kFaultLogCorr);
   if (target.flipped >= 2) escalate(cycle + 1, 6, "uncorrectable checkpoint buffer word read by the restore");
 
@@ -915,11 +916,8 @@ void Recovery::alarm(uint64_t cycle) {
   if (record_.request_flipped >= 2) escalate(cycle + 1, 5, "uncorrectable gate record request word at the arm");
   result.record_armed = record_armed_;
 
-  // the restore or the record arm escalates in the first cycles of the unwind
-  if (!escalations_.empty() && escalations_[0].rule != 3) {
-    result.applied_min = 0;
-    result.applied_max = std::min<size_t>(result.unwound.size(), escalations_[0].cycle - cycle);
-  }
+  // the restore or the record arm escalates before the unwind has started
+  if (!escalations_.empty()) result.applied_min = result.applied_max = 0;
   answered_ = false;
   outside_wait_ = 0;
   wfi_cycle_ = ~0ull;
@@ -940,7 +938,31 @@ void Recovery::flush(uint64_t cycle) {
   if (phase_ != kHalting) return;
   phase_ = kRestoring;
   held_ = false;
-  rollbacks_.back().flush_cycle = cycle;
+  RollbackResult &rollback = rollbacks_.back();
+  rollback.flush_cycle = cycle;
+
+  // the halted core can still perform a store before the flush, and its entry is unwound first
+  size_t late = undo_.size() - undo_mark_;
+  if (late) {
+    size_t bad = rollback.applied_max;
+    for (size_t i = undo_mark_; i < undo_.size(); i++) rollback.unwound.insert(rollback.unwound.begin(), undo_[i]);
+    rollback.applied_min = rollback.applied_max = bad + late;
+    for (size_t i = 0; i < late; i++)
+      if (rollback.unwound[i].flipped >= 2) {
+        rollback.applied_min = rollback.applied_max = i;
+        break;
+      }
+    undo_.resize(undo_mark_);
+  }
+
+  // the unwind presents one entry a cycle, and an uncorrectable one escalates in its own cycle
+  uint64_t start = unwind_start(rollback);
+  for (size_t i = 0; i < rollback.applied_max && i < rollback.unwound.size(); i++)
+    if (rollback.unwound[i].flipped == 1) report(start + i, kFaultLogCorr);
+  if (rollback.applied_max < rollback.unwound.size()) {
+    escalate(start + rollback.applied_max, 3, "uncorrectable undo entry read by the unwind");
+    return;
+  }
 
   // the past-horizon cause is raised when there is nothing to replay
   if (!replay_) raise(cycle, kCauseHorizon);

@@ -337,6 +337,11 @@ class Recovery {
   // the rollback controller's cycle count moved forward by a write to its state
   void skip_counted_cycles(uint64_t cycles);
 
+  // The unwind presents its first entry once the TCM has delivered the old data of every store
+  // accepted before the flush, and one entry a cycle after that.
+  static constexpr uint64_t kUnwindDelay = 5;
+  static uint64_t unwind_start(const RollbackResult &rollback) { return rollback.flush_cycle + kUnwindDelay; }
+
   // DTCM after the first applied entries of a rollback have been written back
   static Dtcm unwind(const Dtcm &before, const std::vector<UndoEntry> &unwound, size_t applied);
   // every count in the rollback's range that turns before into after
@@ -375,6 +380,7 @@ class Recovery {
   uint64_t last_validation() const { return last_validation_; }
   uint64_t commit_cycle() const { return commit_cycle_; }
   size_t undo_live() const { return undo_.size() - undo_freed_; }
+  size_t undo_appended() const { return undo_.size(); }
   size_t replay_reserved() const { return reserved_; }
   size_t replay_log_size() const { return replay_log_.size() - replay_freed_; }
   size_t replay_appended() const { return replay_log_.size(); }
@@ -451,6 +457,7 @@ class Recovery {
 
   std::vector<UndoEntry> undo_;
   size_t undo_freed_ = 0;
+  size_t undo_mark_ = 0;
   bool performed_stores_ = false;
 
   std::vector<ReplayEntry> replay_log_;

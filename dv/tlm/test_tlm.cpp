@@ -847,7 +847,7 @@ void rb_storage_errors() {
     c.corrupt(rig);
     rig.flip();
     rig.resume();
-    rig.retire(3);
+    rig.retire(6);
     bool ok = !rig.model().escalations().empty() && rig.model().escalations()[0].rule == c.rule;
     ok = ok && rig.bits(bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultLogUncorr)) && rig.island.safe_state();
     if (!ok) problems.push_back(std::string("uncorrectable ") + c.name + " word");
@@ -967,6 +967,7 @@ void rb_unwind_stop() {
   expect(rollback.unwound.size() == 3 && rollback.unwound[0].old_data == 30 && rollback.unwound[2].old_data == 10,
          "entries not unwound newest first");
   expect(rollback.applied_min == 1 && rollback.applied_max == 1, "uncorrectable entry does not stop the unwind at it");
+  p.model.flush(p.cycle);
   expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 3, "rule 3 for the uncorrectable entry");
   expect(Recovery::unwind(before, rollback.unwound, 1) == before, "first entry restores the word it overwrote");
   Recovery::Dtcm all = Recovery::unwind(before, rollback.unwound, 3);
@@ -992,13 +993,16 @@ void rb_unwind_stop() {
   }
   q.flip(0);
   uint64_t alarm = q.model.rollbacks().at(0).alarm_cycle;
-  q.idle(10 - int(q.cycle - alarm));
+  q.idle(2 - int(q.cycle - alarm));
+  q.model.flush(q.cycle);
+  uint64_t start = q.cycle + 5;
+  q.idle(20);
   q.model.skip_counted_cycles(400);
   q.idle();
   const auto &limited = q.model.rollbacks().at(0);
   expect(!q.model.escalations().empty() && q.model.escalations()[0].rule == 2, "rule 2 after a skip of the count");
-  expect(limited.applied_min == 0 && limited.applied_max == q.model.escalations()[0].cycle - alarm,
-         "limit in mid-unwind bounds the count by the entries read");
+  expect(limited.applied_min == 0 && limited.applied_max == q.model.escalations()[0].cycle - start + 1,
+         "limit in mid-unwind bounds the count by the entries presented");
 
   // stores from the retire stream are not entries when the performed stores are given
   Rig rig;
@@ -1007,6 +1011,88 @@ void rb_unwind_stop() {
   rig.checkpoint();
   rig.retire(5, true);
   expect(rig.model().undo_live() == 0, "retired store taken as an entry with the performed stores given");
+}
+
+// The unwind presents its first entry five cycles after the flush, one entry a cycle, whenever
+// the flush comes after the alarm.
+void rb_unwind_timing() {
+  for (int halted : {1, 4, 7}) {
+    for (size_t bad : {size_t(0), size_t(9)}) {
+      Rig rig;
+      rig.model().set_performed_stores(true);
+      rig.retire(10);
+      rig.checkpoint();
+      for (uint32_t i = 0; i < 12; i++) {
+        rig.model().store(rig.cycle(), 0x80010000u + 8 * i, i);
+        rig.retire();
+      }
+      rig.model().flip_undo(2, 1);
+      rig.model().flip_undo(bad, 2);
+      uint64_t alarm = rig.flip();
+      const auto &rollback = rig.model().rollbacks().at(0);
+      rig.tick(int(alarm + halted - rig.cycle()));
+      uint64_t flush = rig.cycle();
+      rig.model().flush(flush);
+      std::string label = "halted " + std::to_string(halted) + ", entry " + std::to_string(bad) + ": ";
+
+      // the reports of the unwind show one cycle after the entry that raised them
+      bool seen_corrected = false;
+      while (rig.cycle() <= flush + 5 + bad) {
+        bool corrected = rig.island.fault_status() & bit(kFaultLogCorr);
+        if (corrected != (bad > 2 && rig.cycle() > flush + 7))
+          problems.push_back(label + "LOG_CORR not in the cycle after the corrected entry is read");
+        seen_corrected |= corrected;
+        if (rig.island.safe_state()) problems.push_back(label + "safe_state before the uncorrectable entry is read");
+        rig.tick();
+      }
+      if (bad > 2 && !seen_corrected) problems.push_back(label + "no LOG_CORR for the corrected entry");
+      bool ok = !rig.model().escalations().empty() && rig.model().escalations()[0].rule == 3 &&
+                rig.model().escalations()[0].cycle == flush + 5 + bad;
+      expect(ok, "rule 3 not in the cycle of the entry, five cycles after the flush plus its age");
+      expect(rollback.applied_min == bad && rollback.applied_max == bad, "unwind count other than the newer entries");
+      uint32_t wanted = bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultLogUncorr) |
+                        (bad > 2 ? bit(kFaultLogCorr) : 0);
+      if (!rig.bits(wanted) || !rig.island.safe_state() || rig.island.safe_state_cycle() != flush + 6 + bad)
+        problems.push_back(label + "fault status or safe_state not in the cycle after the escalation");
+    }
+  }
+
+  // a store performed by the halted core before the flush is unwound first
+  Rig late;
+  late.model().set_performed_stores(true);
+  late.retire(10);
+  late.checkpoint();
+  for (uint32_t i = 0; i < 4; i++) {
+    late.model().store(late.cycle(), 0x80010000u + 8 * i, i);
+    late.retire();
+  }
+  late.model().flip_undo(1, 2);
+  late.flip();
+  late.model().store(late.cycle(), 0x80010040u, 7);
+  late.tick();
+  uint64_t flushed = late.cycle();
+  late.model().flush(flushed);
+  late.tick(12);
+  const auto &grown = late.model().rollbacks().at(0);
+  expect(grown.unwound.size() == 5 && grown.unwound[0].address == 0x80010040u && grown.applied_max == 2,
+         "store before the flush not unwound first");
+  expect(!late.model().escalations().empty() && late.model().escalations()[0].cycle == flushed + 7,
+         "rule 3 not moved by the store before the flush");
+
+  // the cycle limit before the flush stops the unwind before its first entry
+  Rig early;
+  early.model().set_performed_stores(true);
+  early.retire(10);
+  early.checkpoint();
+  early.model().store(early.cycle(), 0x80010000u, 1);
+  early.retire();
+  early.flip();
+  early.model().skip_counted_cycles(400);
+  early.tick(2);
+  const auto &stopped = early.model().rollbacks().at(0);
+  expect(!early.model().escalations().empty() && early.model().escalations()[0].rule == 2 &&
+             stopped.applied_min == 0 && stopped.applied_max == 0,
+         "limit before the flush leaves entries written");
 }
 
 void rb_mismatch() {
@@ -1270,6 +1356,7 @@ int main() {
       {"rb_storage_errors", rb_storage_errors},
       {"rb_record_presence", rb_record_presence},
       {"rb_unwind_stop", rb_unwind_stop},
+      {"rb_unwind_timing", rb_unwind_timing},
       {"rb_mismatch", rb_mismatch},
       {"rb_interrupted", rb_interrupted},
       {"ckpt_counters", ckpt_counters},
