@@ -36,11 +36,8 @@ module cw_apb_slave (
     win_rsp_err
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_regmap.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam WIN_ADDR_LSB = 2;
 

@@ -63,10 +63,7 @@ module cw_axi_master (
     axi_rready
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam PORTS = 2;
   localparam [CW_AXI_BURST_W-1:0] BURST_INCR = 2'b01;
@@ -239,7 +236,7 @@ module cw_axi_master (
 
   // byte lanes from right-aligned data
   assign wr_mask = (wr_size == CW_SIZE_B) ? 8'h01 : (wr_size == CW_SIZE_H) ? 8'h03 :
-      (wr_size == CW_SIZE_W32) ? 8'h0F : 8'hFF;
+      (wr_size == CW_SIZE_W32) ? 8'h0f : 8'hff;
   assign wr_lanes = wr_wdata << {wr_addr[2:0], 3'b000};
 
   always @(posedge clk or negedge rst_n) begin

@@ -25,12 +25,9 @@ module cw_fault (
     safe_state
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_regmap.vh"
   `include "cw_fault.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire por_n;

@@ -68,15 +68,12 @@ module cw_regs (
     cfg_ecc_inject
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_regmap.vh"
   `include "cw_recovery.vh"
   `include "cw_fault.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
-  localparam [CW_APB_STRB_W-1:0] STRB_FULL = 4'hF;
+  localparam [CW_APB_STRB_W-1:0] STRB_FULL = 4'hf;
 
   input wire clk;
   input wire por_n;
@@ -203,24 +200,22 @@ module cw_regs (
   // functional registers refuse every access while their domain is in reset
   assign acc_func = rst_n;
 
-  assign build_value = {
-    {(CW_REG_DATA_W - 3) {1'b0}},
-    (CW_HAS_PERIODIC_SELFTEST != 0),
-    (CW_HAS_ROLLBACK != 0),
-    (CW_HAS_SPLIT != 0)
-  };
+  assign build_value[CW_BUILD_SPLIT] = (CW_HAS_SPLIT != 0);
+  assign build_value[CW_BUILD_ROLLBACK] = (CW_HAS_ROLLBACK != 0);
+  assign build_value[CW_BUILD_PERIODIC_SELFTEST] = (CW_HAS_PERIODIC_SELFTEST != 0);
+  assign build_value[CW_REG_DATA_W-1:CW_BUILD_PERIODIC_SELFTEST+1] =
+      {(CW_REG_DATA_W - CW_BUILD_PERIODIC_SELFTEST - 1) {1'b0}};
 
-  assign status_value = {
-    {(CW_REG_DATA_W - 8) {1'b0}},
-    cfg_locked,
-    stat_selftest_busy,
-    stat_safe_state,
-    stat_replay,
-    stat_rollback,
-    cfg_split,
-    cfg_run,
-    stat_init_done
-  };
+  assign status_value[CW_STATUS_INIT_DONE] = stat_init_done;
+  assign status_value[CW_STATUS_RUN] = cfg_run;
+  assign status_value[CW_STATUS_SPLIT] = cfg_split;
+  assign status_value[CW_STATUS_ROLLBACK] = stat_rollback;
+  assign status_value[CW_STATUS_REPLAY] = stat_replay;
+  assign status_value[CW_STATUS_SAFE_STATE] = stat_safe_state;
+  assign status_value[CW_STATUS_SELFTEST_BUSY] = stat_selftest_busy;
+  assign status_value[CW_STATUS_LOCKED] = cfg_locked;
+  assign status_value[CW_REG_DATA_W-1:CW_STATUS_LOCKED+1] =
+      {(CW_REG_DATA_W - CW_STATUS_LOCKED - 1) {1'b0}};
 
   // read data and refusal
   always @(*) begin

@@ -10,11 +10,8 @@ module cw_wdg (
     wdg_safe
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_regmap.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire por_n;
