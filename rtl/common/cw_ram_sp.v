@@ -32,19 +32,15 @@ module cw_ram_sp #(
   localparam ADDR_W = clog2(DEPTH);
 
   // macro shape per depth, the narrowest one that needs no more columns
-  localparam MACRO_W = (DEPTH == 2048) ? 39 : (DEPTH == 256) ? ((columns(
-      WIDTH, 32
-  ) == columns(
-      WIDTH, 34
-  )) ? 32 : 34) : (DEPTH == 128) ? 64 : (DEPTH == 64) ? ((columns(
-      WIDTH, 21
-  ) == columns(
-      WIDTH, 28
-  )) ? 21 : (columns(
-      WIDTH, 25
-  ) == columns(
-      WIDTH, 28
-  )) ? 25 : 28) : WIDTH;
+  localparam COLS_256X32 = columns(WIDTH, 32);
+  localparam COLS_256X34 = columns(WIDTH, 34);
+  localparam COLS_64X21 = columns(WIDTH, 21);
+  localparam COLS_64X25 = columns(WIDTH, 25);
+  localparam COLS_64X28 = columns(WIDTH, 28);
+  localparam MACRO_W_256 = (COLS_256X32 == COLS_256X34) ? 32 : 34;
+  localparam MACRO_W_64 = (COLS_64X21 == COLS_64X28) ? 21 : (COLS_64X25 == COLS_64X28) ? 25 : 28;
+  localparam MACRO_W = (DEPTH == 2048) ? 39 : (DEPTH == 256) ? MACRO_W_256 :
+      (DEPTH == 128) ? 64 : (DEPTH == 64) ? MACRO_W_64 : WIDTH;
   localparam MACRO_COLS = columns(WIDTH, MACRO_W);
   localparam PAD_W = MACRO_COLS * MACRO_W;
 `ifdef CW_FAKERAM
