@@ -70,11 +70,9 @@ module cw_core (
     stat_idle
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -350,7 +348,6 @@ module cw_core (
   reg [CW_XLEN-1:0] e_md_result_q;
 
   // fetch
-
   wire fd_valid;
   wire [CW_XLEN-1:0] fd_pc;
   wire [CW_INSN_W-1:0] fd_insn;
@@ -387,7 +384,6 @@ module cw_core (
   );
 
   // decode
-
   wire [CW_REG_IDX_W-1:0] dec_rd;
   wire dec_rd_we;
   wire [CW_REG_IDX_W-1:0] dec_rs1;
@@ -517,7 +513,6 @@ module cw_core (
   wire de_late = de_load || de_lr || de_sc || de_csr || (de_amo_op != CW_AMO_NONE);
 
   // execute
-
   wire [CW_XLEN-1:0] ex_rs1;
   wire [CW_XLEN-1:0] ex_rs2;
   wire [CW_XLEN-1:0] ex_alu_result;
@@ -579,12 +574,17 @@ module cw_core (
   wire e_mem_store_class = de_store || de_amo || de_sc;
   wire e_exc = de_exc || ex_misaligned || ex_access_fault;
   reg [CW_CAUSE_W-1:0] e_exc_cause;
+
   always @(*) begin
-    if (de_exc) e_exc_cause = de_exc_cause;
-    else if (ex_misaligned)
+    if (de_exc) begin
+      e_exc_cause = de_exc_cause;
+    end else if (ex_misaligned) begin
       e_exc_cause = e_mem_store_class ? CW_EXC_STORE_MISALIGNED : CW_EXC_LOAD_MISALIGNED;
-    else e_exc_cause = e_mem_store_class ? CW_EXC_STORE_ACCESS : CW_EXC_LOAD_ACCESS;
+    end else begin
+      e_exc_cause = e_mem_store_class ? CW_EXC_STORE_ACCESS : CW_EXC_LOAD_ACCESS;
+    end
   end
+
   wire [CW_XLEN-1:0] e_exc_tval = de_exc ? de_exc_tval : ex_agen;
 
   // multiply and divide hold the instruction in execute
@@ -636,7 +636,6 @@ module cw_core (
       (de_csr_imm ? {{(CW_XLEN - CW_REG_IDX_W) {1'b0}}, de_rs1} : ex_rs1) : e_result;
 
   // pipeline control and hazards
-
   cw_core_ctrl u_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -731,7 +730,6 @@ module cw_core (
   );
 
   // memory
-
   cw_core_mem u_mem (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -854,7 +852,6 @@ module cw_core (
   );
 
   // writeback and retire
-
   cw_core_wb u_wb (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -1036,7 +1033,6 @@ module cw_core (
   );
 
   // checkpoint tap and signature
-
   cw_core_ckpt u_ckpt (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -1111,7 +1107,7 @@ module cw_core (
       clear_decode_stage;
     end else if (ctl_flush) begin
       clear_decode_stage;
-    end else if (((flush_w || m_convert || redirect_q || e_move) && !d_move)) begin
+    end else if ((flush_w || m_convert || redirect_q || e_move) && !d_move) begin
       de_valid <= 1'b0;
     end else if (d_move) begin
       de_valid <= 1'b1;

@@ -6,10 +6,8 @@ module cw_core_alu (
     alu_result
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam SHAMT_W = 6;
 

@@ -11,10 +11,8 @@ module cw_core_ckpt (
     sig_value
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] CKPT_IDLE = 2'd0;

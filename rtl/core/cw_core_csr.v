@@ -56,18 +56,12 @@ module cw_core_csr (
     csr_arch_words
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam CSR_WORDS = CW_ARCH_WORDS - CW_ARCH_MODE;
-  localparam [CW_PMP_CFG_W-1:0] PMP_CFG_MASK = 8'h9F;
-  localparam PMP_R_BIT = 0;
-  localparam PMP_W_BIT = 1;
-  localparam PMP_A_LSB = 3;
-  localparam PMP_L_BIT = 7;
+  localparam [CW_PMP_CFG_W-1:0] PMP_CFG_MASK = 8'h9f;
   localparam PMP_GROUP_W = CW_CSR_ADDR_W - CW_PMP_IDX_W;
   localparam [PMP_GROUP_W-1:0] PMPADDR_GROUP = CW_CSR_PMPADDR0[CW_CSR_ADDR_W-1:CW_PMP_IDX_W];
   localparam [CW_XLEN-1:0] PC_ALIGN_MASK = ~64'd1;
@@ -277,18 +271,20 @@ module cw_core_csr (
 
   always @(*) begin
     for (e = 0; e < CW_PMP_ENTRIES; e = e + 1) begin
-      if (pmpcfg_q[e*CW_PMP_CFG_W+PMP_L_BIT]) begin
+      if (pmpcfg_q[e*CW_PMP_CFG_W+CW_PMP_L_BIT]) begin
         pmpcfg_written[e*CW_PMP_CFG_W+:CW_PMP_CFG_W] = pmpcfg_q[e*CW_PMP_CFG_W+:CW_PMP_CFG_W];
       end else begin
         pmpcfg_written[e*CW_PMP_CFG_W+:CW_PMP_CFG_W] =
             csr_wr_data[e*CW_PMP_CFG_W+:CW_PMP_CFG_W] & PMP_CFG_MASK;
         // write without read is reserved and reads back as no access
-        if (!csr_wr_data[e*CW_PMP_CFG_W+PMP_R_BIT]) pmpcfg_written[e*CW_PMP_CFG_W+PMP_W_BIT] = 1'b0;
+        if (!csr_wr_data[e*CW_PMP_CFG_W+CW_PMP_R_BIT]) begin
+          pmpcfg_written[e*CW_PMP_CFG_W+CW_PMP_W_BIT] = 1'b0;
+        end
       end
-      pmpaddr_locked[e] = pmpcfg_q[e*CW_PMP_CFG_W+PMP_L_BIT];
+      pmpaddr_locked[e] = pmpcfg_q[e*CW_PMP_CFG_W+CW_PMP_L_BIT];
       if (e + 1 < CW_PMP_ENTRIES) begin
-        if (pmpcfg_q[(e+1)*CW_PMP_CFG_W+PMP_L_BIT] &&
-            pmpcfg_q[(e+1)*CW_PMP_CFG_W+PMP_A_LSB+:CW_PMP_A_W] == CW_PMP_A_TOR) begin
+        if (pmpcfg_q[(e+1)*CW_PMP_CFG_W+CW_PMP_L_BIT] &&
+            pmpcfg_q[(e+1)*CW_PMP_CFG_W+CW_PMP_A_LSB+:CW_PMP_A_W] == CW_PMP_A_TOR) begin
           pmpaddr_locked[e] = 1'b1;
         end
       end

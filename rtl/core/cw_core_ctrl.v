@@ -91,11 +91,9 @@ module cw_core_ctrl (
     stat_idle
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -239,8 +237,9 @@ module cw_core_ctrl (
   assign e_live = de_valid && !redirect_q;
 
   // a late result may still be in writeback when its consumer leaves decode, and execute then
-  // waits for it. these terms stay expressions rather than functions, because a continuous
-  // assignment that calls a function is not re-evaluated when a signal read inside it changes
+  // waits for it
+  // keep these terms as expressions rather than functions, because a continuous assignment that
+  // calls a function is not re-evaluated when a signal read inside it changes
   wire e_late_rd = e_live && de_rd_we && de_late;
   wire m_late_rd = em_valid && em_rd_we && em_late;
   wire m_early_rd = em_valid && em_rd_we && !em_late;

@@ -50,11 +50,9 @@ module cw_core_decode (
     dec_exc_tval_insn
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam FUNCT5_W = 5;
   localparam FUNCT6_W = 6;

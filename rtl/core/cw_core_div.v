@@ -12,10 +12,7 @@ module cw_core_div (
     div_result
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam DIV_OP_W = 2;
   localparam [DIV_OP_W-1:0] DIV_OP_DIV = 2'd0;

@@ -42,10 +42,8 @@ module cw_core_exec (
     ex_access_fault
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam TCM_PAGE_LSB = 17;
   localparam [CW_XLEN-1:TCM_PAGE_LSB] TCM_PAGE = {

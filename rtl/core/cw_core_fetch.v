@@ -25,11 +25,9 @@ module cw_core_fetch (
     fetch_busy
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam HALF_W = 16;
   localparam SLOT_W = 2;
@@ -37,8 +35,9 @@ module cw_core_fetch (
   localparam COUNT_W = 3;
   localparam [COUNT_W-1:0] ISSUE_LIMIT = 3'd3;
   localparam [CW_XLEN-1:0] WORD_BYTES = 64'd8;
-  localparam [CW_XLEN-1:16] ITCM_PAGE = {
-    {(CW_XLEN - CW_ADDR_W) {1'b0}}, CW_ITCM_BASE[CW_ADDR_W-1:16]
+  localparam ITCM_PAGE_LSB = CW_TCM_OFFSET_W;
+  localparam [CW_XLEN-1:ITCM_PAGE_LSB] ITCM_PAGE = {
+    {(CW_XLEN - CW_ADDR_W) {1'b0}}, CW_ITCM_BASE[CW_ADDR_W-1:ITCM_PAGE_LSB]
   };
 
   input wire clk;
@@ -132,7 +131,7 @@ module cw_core_fetch (
       {2'd0, req_valid_q && req_live_q};
   wire [CW_XLEN-1:0] issue_addr = fetch_redirect ? {fetch_redirect_pc[CW_XLEN-1:3], 3'b000} :
       next_addr_q;
-  wire out_of_range = (issue_addr[CW_XLEN-1:16] != ITCM_PAGE);
+  wire out_of_range = (issue_addr[CW_XLEN-1:ITCM_PAGE_LSB] != ITCM_PAGE);
   wire can_issue = fetch_enable && (fetch_redirect || (!stop_q && slots_used <= ISSUE_LIMIT));
   wire issue_real = can_issue && req_free && !out_of_range;
   // a fetch outside the itcm sends no request and enters a faulting word in order

@@ -41,9 +41,7 @@ module cw_core_lsu (
     lsu_busy
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

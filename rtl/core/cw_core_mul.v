@@ -11,10 +11,7 @@ module cw_core_mul (
     mul_result
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam MUL_OP_W = 2;
   localparam [MUL_OP_W-1:0] MUL_OP_MUL = 2'd0;

@@ -11,25 +11,15 @@ module cw_core_pmp (
     chk_fault
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
-  /* verilator lint_on UNUSEDPARAM */
+  `include "cw_core_defs.vh"
 
-  localparam CFG_W = 8;
-  localparam CFG_R_BIT = 0;
-  localparam CFG_W_BIT = 1;
-  localparam CFG_X_BIT = 2;
-  localparam CFG_A_LSB = 3;
-  localparam CFG_A_W = 2;
-  localparam CFG_L_BIT = 7;
 
   localparam PHYS_ADDR_W = CW_PMP_ADDR_W + 2;
   localparam PAIR_ADDR_W = CW_PMP_ADDR_W - 1;
-  localparam PRIV_W = 2;
 
-  input wire [CW_PMP_ENTRIES*CFG_W-1:0] pmp_cfg;
+  input wire [CW_PMP_ENTRIES*CW_PMP_CFG_W-1:0] pmp_cfg;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] pmp_addr;
   input wire [CW_PMP_ENTRIES*CW_PMP_ADDR_W-1:0] pmp_mask;
   // accesses are naturally aligned, so the byte offset never changes a match
@@ -40,7 +30,7 @@ module cw_core_pmp (
   input wire chk_read;
   input wire chk_write;
   input wire chk_exec;
-  input wire [PRIV_W-1:0] chk_priv;
+  input wire [CW_PRIV_W-1:0] chk_priv;
 
   output wire chk_fault;
 
@@ -64,7 +54,7 @@ module cw_core_pmp (
   generate
     for (i = 0; i < CW_PMP_ENTRIES; i = i + 1) begin : g_entry
       wire [CW_PMP_ADDR_W-1:0] pmp_bound = pmp_addr[i*CW_PMP_ADDR_W+:CW_PMP_ADDR_W];
-      wire [CFG_A_W-1:0] pmp_mode = pmp_cfg[i*CFG_W+CFG_A_LSB+:CFG_A_W];
+      wire [CW_PMP_A_W-1:0] pmp_mode = pmp_cfg[i*CW_PMP_CFG_W+CW_PMP_A_LSB+:CW_PMP_A_W];
       wire pmp_pair_gt = (chk_pair > pmp_bound[CW_PMP_ADDR_W-1:1]);
       wire pmp_pair_eq = (chk_pair == pmp_bound[CW_PMP_ADDR_W-1:1]);
       wire pmp_first_eq = pmp_pair_eq && (chk_first_bit == pmp_bound[0]);
@@ -122,28 +112,28 @@ module cw_core_pmp (
   // lowest matching entry decides
   reg pmp_hit;
   reg pmp_hit_all;
-  reg [CFG_W-1:0] pmp_hit_cfg;
+  reg [CW_PMP_CFG_W-1:0] pmp_hit_cfg;
   integer k;
 
   always @(*) begin
     pmp_hit = 1'b0;
     pmp_hit_all = 1'b0;
-    pmp_hit_cfg = {CFG_W{1'b0}};
+    pmp_hit_cfg = {CW_PMP_CFG_W{1'b0}};
     for (k = CW_PMP_ENTRIES - 1; k >= 0; k = k - 1) begin
       if (pmp_match_any[k]) begin
         pmp_hit = 1'b1;
         pmp_hit_all = pmp_match_all[k];
-        pmp_hit_cfg = pmp_cfg[k*CFG_W+:CFG_W];
+        pmp_hit_cfg = pmp_cfg[k*CW_PMP_CFG_W+:CW_PMP_CFG_W];
       end
     end
   end
 
   wire chk_machine = (chk_priv == CW_PRIV_M);
   wire chk_access = chk_read || chk_write || chk_exec;
-  wire pmp_enforced = !chk_machine || pmp_hit_cfg[CFG_L_BIT];
-  wire pmp_denied = (chk_read && !pmp_hit_cfg[CFG_R_BIT]) ||
-      (chk_write && !pmp_hit_cfg[CFG_W_BIT]) ||
-      (chk_exec && !pmp_hit_cfg[CFG_X_BIT]);
+  wire pmp_enforced = !chk_machine || pmp_hit_cfg[CW_PMP_L_BIT];
+  wire pmp_denied = (chk_read && !pmp_hit_cfg[CW_PMP_R_BIT]) ||
+      (chk_write && !pmp_hit_cfg[CW_PMP_W_BIT]) ||
+      (chk_exec && !pmp_hit_cfg[CW_PMP_X_BIT]);
 
   assign chk_fault = chk_access &&
       (pmp_hit ? (!pmp_hit_all || (pmp_enforced && pmp_denied)) : !chk_machine);

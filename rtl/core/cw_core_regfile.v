@@ -14,9 +14,7 @@ module cw_core_regfile (
     rf_flat
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

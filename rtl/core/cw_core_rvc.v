@@ -4,11 +4,8 @@ module cw_core_rvc (
     rvc_illegal
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam HALF_W = 16;
   localparam REG_W = CW_REG_IDX_W;

@@ -103,11 +103,9 @@ module cw_core_wb (
     ret_trap_tval
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_core_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -324,7 +322,7 @@ module cw_core_wb (
       clear_writeback_stage;
     end else if (ctl_flush) begin
       clear_writeback_stage;
-    end else if (((flush_w || w_done) && !m_into_w)) begin
+    end else if ((flush_w || w_done) && !m_into_w) begin
       mw_valid <= 1'b0;
     end else if (m_into_w) begin
       mw_valid <= 1'b1;
@@ -375,7 +373,6 @@ module cw_core_wb (
   end
 
   // writeback
-
   assign w_wait_rsp = mw_valid && (mw_load_tcm || (mw_amo && mw_amo_accepted)) && !mw_got;
   assign rsp_to_w = lsu_rsp_live && w_wait_rsp;
   assign dev_rsp_to_w = mw_valid && mw_dev && dev_rsp_valid;
@@ -456,11 +453,15 @@ module cw_core_wb (
   // result selection
   reg [CW_XLEN-1:0] w_value_sel;
   always @(*) begin
-    if (mw_load_tcm || mw_amo || mw_dev)
+    if (mw_load_tcm || mw_amo || mw_dev) begin
       w_value_sel = load_extend(w_rsp_data, mw_addr[2:0], mw_size, mw_unsigned);
-    else if (mw_sc) w_value_sel = {{(CW_XLEN - 1) {1'b0}}, !mw_sc_ok};
-    else if (mw_csr) w_value_sel = csr_value;
-    else w_value_sel = mw_result;
+    end else if (mw_sc) begin
+      w_value_sel = {{(CW_XLEN - 1) {1'b0}}, !mw_sc_ok};
+    end else if (mw_csr) begin
+      w_value_sel = csr_value;
+    end else begin
+      w_value_sel = mw_result;
+    end
   end
 
   assign w_value = w_value_sel;
@@ -469,7 +470,6 @@ module cw_core_wb (
       (mw_mret ? csr_mepc : (mw_dret ? csr_dpc : mw_next_pc));
 
   // retire port
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_valid <= 1'b0;

@@ -94,4 +94,11 @@ localparam CW_COUNTER_W = 3;
 // pmp csr geometry
 localparam CW_PMP_CFG_W = 8;
 localparam CW_PMP_CFG_ALL_W = 64;
+
+// pmpcfg fields, the address mode at CW_PMP_A_LSB
+localparam CW_PMP_R_BIT = 0;
+localparam CW_PMP_W_BIT = 1;
+localparam CW_PMP_X_BIT = 2;
+localparam CW_PMP_A_LSB = 3;
+localparam CW_PMP_L_BIT = 7;
 // verilator lint_on UNUSEDPARAM
