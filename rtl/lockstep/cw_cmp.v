@@ -29,11 +29,8 @@ module cw_cmp (
     cmp_selftest_status
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_regmap.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter FETCH_W = 33;
   parameter DATA_W = 104;
@@ -207,8 +204,9 @@ module cw_cmp (
           .lane_mismatch_q(cmp_lane_q[side*LANES+LANE_STATUS])
       );
 
-      // rail of this comparator, cleared while the mask is high. B keeps the inverted
-      // value in its flop, so a fault common to both flops shows as an invalid pair
+      // rail of this comparator, cleared while the mask is high
+      // B keeps the inverted value in its flop, so a fault common to both flops shows as an
+      // invalid pair
       assign cmp_rail_d = cmp_armed_lane_q & ~cmp_mask & (|cmp_lane_q[side*LANES+:LANES]);
 
       always @(posedge clk or negedge rst_n) begin

@@ -17,11 +17,8 @@ module cw_cmp_selftest (
     st_status
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_regmap.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter LANES = 7;
 

@@ -5,10 +5,7 @@ module cw_skew (
     skew_out
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter WIDTH = 1;
   parameter DEPTH = CW_SKEW_CYCLES;

@@ -3,11 +3,8 @@ module cw_tap_fold (
     fold_value
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire [CW_TAP_W-1:0] fold_tap;
   output reg [CW_XLEN-1:0] fold_value;
