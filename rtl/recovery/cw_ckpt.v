@@ -39,13 +39,10 @@ module cw_ckpt (
     stat_ckpt_hold
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter UNDO_POS_W = CW_UNDO_POS_W;
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
@@ -187,10 +184,10 @@ module cw_ckpt (
       (gate_live || (undo_high && !undo_high_q) || (replay_high && !replay_high_q) || horizon_req ||
        interval_due);
 
-  // a cause that meets an outstanding request, up to its tap cycle, is served
-  // by that boundary. otherwise it waits until no tap awaits validation. the
-  // pulse may go out in the validation cycle itself, because the next tap then
-  // lands after the buffers have swapped.
+  // a cause that meets an outstanding request, up to its tap cycle, is served by that boundary,
+  // and any other cause waits until no tap awaits validation
+  // the request may go out in the validation cycle itself, because its tap then lands after the
+  // buffers have swapped
   assign want = req_held_q || cause;
   assign send = want && !rb_start && !rb_active_q && !req_sent_q && (!await_q || validate);
   assign core_ckpt_req = send;
@@ -223,7 +220,7 @@ module cw_ckpt (
         req_sent_q <= 1'b1;
       end
 
-      // awaiting validation, an alarm in any cycle up to b+4 drops the tap
+      // awaiting validation, an alarm up to the validation cycle drops the tap
       if (rb_start) begin
         await_q <= 1'b0;
       end else if (tap_new) begin
@@ -284,9 +281,8 @@ module cw_ckpt (
       (validate && (gate_state_q == GATE_VALIDATION))) : gate_ckpt_req;
   assign gate_ckpt_tag = validate ? tap_serial_q : target_serial_q;
 
-  // every tap loads the inactive buffer with its step and undo position. a
-  // reuse or a dropped tap never makes that buffer the newest, which keeps the
-  // step compare out of the load enable.
+  // every tap loads the inactive buffer with its step and undo position, and the step compare is
+  // left out of the load enable because a reuse or a dropped tap never makes that buffer the newest
   assign tap_write = core_tap_valid && !await_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -10,13 +10,10 @@ module cw_ckpt_csr (
     rd_code
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter WORDS = CW_ARCH_WORDS;
   parameter DATA_W = CW_XLEN;
@@ -80,8 +77,7 @@ module cw_ckpt_csr (
     end
   endgenerate
 
-  // plain data flops loaded in the tap cycle. buffer 0 reads as the reset
-  // image until its first load, so the flops need no reset.
+  // buffer 0 reads as the reset image until its first load, so these data flops have no reset
   genvar buffer;
   generate
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_buffer

@@ -10,20 +10,16 @@ module cw_ckpt_shadow (
     rd_code
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter WORDS = CW_ARCH_WORDS;
   parameter DATA_W = CW_XLEN;
 
   // smaller sizes keep the registers below index WORDS, each with its low DATA_W bits
-  localparam SLOTS = 1 << CW_REG_IDX_W;
-  localparam REGS = (WORDS < SLOTS) ? WORDS : SLOTS;
+  localparam KEPT_REGS = (WORDS < CW_REGS) ? WORDS : CW_REGS;
   localparam INDEX_PAD_W = CW_ARCH_IDX_W - CW_REG_IDX_W;
   localparam KEPT_W = CW_TCM_CHECK_W + DATA_W;
   localparam [CW_XLEN-1:0] KEPT_MASK = {CW_XLEN{1'b1}} >> (CW_XLEN - DATA_W);
@@ -46,8 +42,8 @@ module cw_ckpt_shadow (
 
   wire [CW_TCM_CHECK_W-1:0] wr_check;
   wire [KEPT_W-1:0] wr_code;
-  wire [SLOTS*KEPT_W-1:0] ckpt_codes;
-  wire [SLOTS-1:0] ckpt_zero;
+  wire [CW_REGS*KEPT_W-1:0] ckpt_codes;
+  wire [CW_REGS-1:0] ckpt_zero;
   wire [CW_TCM_CHECK_W-1:0] zero_check;
   wire [KEPT_W-1:0] stored_code;
   wire [CW_XLEN-1:0] stored_data;
@@ -67,12 +63,11 @@ module cw_ckpt_shadow (
   assign ckpt_codes[KEPT_W-1:0] = {KEPT_W{1'b0}};
   assign ckpt_zero[0] = 1'b1;
 
-  // two codewords per register. view_sel_q names the one that holds the
-  // checkpoint view, and verified writes go to the other one, which is the
-  // current view while the register is dirty.
+  // two codewords per register, where view_sel_q names the one that holds the checkpoint view
+  // and verified writes go to the other one, the current view while the register is dirty
   genvar reg_index;
   generate
-    for (reg_index = 1; reg_index < REGS; reg_index = reg_index + 1) begin : g_reg
+    for (reg_index = 1; reg_index < KEPT_REGS; reg_index = reg_index + 1) begin : g_reg
       reg [KEPT_W-1:0] view0_q;
       reg [KEPT_W-1:0] view1_q;
       reg view_sel_q;
@@ -117,7 +112,7 @@ module cw_ckpt_shadow (
       assign ckpt_zero[reg_index] = reset_view_q;
     end
 
-    for (reg_index = REGS; reg_index < SLOTS; reg_index = reg_index + 1) begin : g_absent
+    for (reg_index = KEPT_REGS; reg_index < CW_REGS; reg_index = reg_index + 1) begin : g_absent
       assign ckpt_codes[reg_index*KEPT_W+:KEPT_W] = {KEPT_W{1'b0}};
       assign ckpt_zero[reg_index] = 1'b1;
     end

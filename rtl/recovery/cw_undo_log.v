@@ -23,12 +23,9 @@ module cw_undo_log (
     err_uncorr
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter DEPTH = CW_UNDO_DEPTH;
   parameter HIGH = CW_UNDO_HIGH;
@@ -207,9 +204,9 @@ module cw_undo_log (
   // an uncorrectable entry is not written back, because its address cannot be trusted
   wire queue_push = read_pending_q && !dec_uncorr;
 
-  // A stop ends the unwind at an entry boundary. The write presented to the tcm has been issued
-  // and stays until it is taken, while later entries are dropped. The log then stays busy with
-  // its head unchanged until reset.
+  // a stop ends the unwind at an entry boundary, where the write presented to the tcm stays until
+  // it is taken and later entries are dropped
+  // the log then stays busy with its head unchanged until reset
   wire stop_now = busy_q && !stopped_q && unwind_stop;
 
   // positions and occupancy, an append in the start cycle is unwound with the rest
