@@ -139,14 +139,14 @@ module cw_tcm_arb (
       | ({CW_TCM_BANKS{fetch1_valid}} & fetch1_route);
 
   // a merge write owns its bank in its slot, and unwind also waits for a read-modify-write in its
-  // read stage, which would overwrite the restored word one cycle later. an injected window write
-  // closes its bank for one cycle, because forwarding would hide the error from the next read
+  // read stage, which would overwrite the restored word one cycle later
+  // an injected window write closes its bank for one cycle, because forwarding would hide the
+  // error from the next read
   assign arb_bank_open = {CW_TCM_BANKS{arb_open}} & ~merge_valid & ~inject_busy;
   assign arb_unwind_free = arb_bank_open & ~rmw_busy;
   assign arb_take_unwind = arb_unwind_free & {CW_TCM_BANKS{unwind_valid}} & arb_unwind_hit;
 
   // priority chain per bank
-
   assign arb_promoted_free = arb_bank_open & ~arb_take_unwind;
   assign arb_take_win_promoted = arb_promoted_free & {CW_TCM_BANKS{arb_win_promoted & win_valid}} &
       arb_win_hit;
