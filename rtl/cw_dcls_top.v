@@ -59,15 +59,12 @@ module cw_dcls_top (
     safe_state
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_regmap.vh"
   `include "cw_fault.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire por_n;

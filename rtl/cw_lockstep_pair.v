@@ -112,13 +112,10 @@ module cw_lockstep_pair (
     core1_dev_rsp_err
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_regmap.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

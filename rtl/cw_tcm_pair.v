@@ -63,11 +63,8 @@ module cw_tcm_pair (
     err_addr
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_tcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORD_LSB = 3;
 
