@@ -1,9 +1,12 @@
 #include "safety_bench.h"
 
+#include <unistd.h>
+
+#include <algorithm>
 #include <cstdarg>
+#include <cstring>
 
 #include "recovery_watch.h"
-#include <cstring>
 
 namespace {
 
@@ -11,6 +14,48 @@ int failures = 0;
 uint64_t current_cycle = 0;
 std::string first_failure;
 std::vector<std::string> distinct;
+
+// Verilator names a failed assertion only in the line it prints, so stdout is passed through a
+// stream that keeps the hierarchical name from each such line.
+int console = -1;
+std::string pending_line;
+std::vector<std::string> failed_assertions;
+
+ssize_t pass_output(void *, const char *data, size_t size) {
+  for (size_t done = 0; done < size;) {
+    ssize_t written = write(console, data + done, size - done);
+    if (written <= 0) break;
+    done += size_t(written);
+  }
+  pending_line.append(data, size);
+  static const std::string marker = "Assertion failed in ";
+  for (size_t end = pending_line.find('\n'); end != std::string::npos; end = pending_line.find('\n')) {
+    size_t at = pending_line.find(marker);
+    if (at < end) {
+      size_t name = at + marker.size();
+      size_t stop = std::min(end, pending_line.find(':', name));
+      failed_assertions.push_back(pending_line.substr(name, stop - name));
+    }
+    pending_line.erase(0, end + 1);
+  }
+  return ssize_t(size);
+}
+
+void capture_output() {
+  if (console >= 0) return;
+  fflush(stdout);
+  console = dup(fileno(stdout));
+  cookie_io_functions_t functions = {nullptr, pass_output, nullptr, nullptr};
+  FILE *stream = console < 0 ? nullptr : fopencookie(nullptr, "w", functions);
+  if (!stream) return;
+  setvbuf(stream, nullptr, _IOLBF, 0);
+  stdout = stream;
+}
+
+bool name_matches(const std::string &name, const std::string &end) {
+  if (name.size() < end.size() || name.compare(name.size() - end.size(), end.size(), end) != 0) return false;
+  return name.size() == end.size() || name[name.size() - end.size() - 1] == '.';
+}
 
 }  // namespace
 
@@ -53,6 +98,7 @@ std::vector<TestCase> &test_registry() {
 
 Bench::Bench(VerilatedContext *context, uint64_t seed)
     : context_(context), top_(new Vcw_dcls_top(context)), model_(cw_tlm::BuildConfig()) {
+  capture_output();
   options_.seed = seed;
   options_.slow_latency = 400;
   axi_.reset(new AxiSlave(top_.get(), options_));
@@ -110,8 +156,56 @@ void Bench::rst_release() {
   rst_rise_ = cycle_;
 }
 
+void Bench::set_flipped(const std::vector<std::string> &broken, const char *reason) {
+  count_assertions();
+  std::string names;
+  for (const std::string &name : broken) {
+    if (std::find(broken_.begin(), broken_.end(), name) == broken_.end()) broken_.push_back(name);
+    if (std::find(announced_.begin(), announced_.end(), name) != announced_.end()) continue;
+    announced_.push_back(name);
+    names += " " + name;
+  }
+
+  // named once per test, although a campaign flips again after every power-on
+  if (!names.empty()) note("the flip is expected to break%s: %s", names.c_str(), reason ? reason : "");
+}
+
+// failures since the last call, sorted into the flip's expected ones and the rest
+void Bench::count_assertions() {
+  uint64_t errors = context_->errorCount();
+  if (errors == errors_seen_) return;
+  fflush(stdout);
+  uint64_t named = 0;
+  for (const std::string &name : failed_assertions) {
+    bool expected = false;
+    for (const std::string &end : broken_) expected |= name_matches(name, end);
+    (expected ? expected_ : unexpected_)[name]++;
+    if (!expected) assertion_failures_++;
+    named++;
+  }
+  failed_assertions.clear();
+
+  // an error without a named assertion line counts as well
+  if (errors - errors_seen_ > named) {
+    unexpected_["(unnamed error)"] += errors - errors_seen_ - named;
+    assertion_failures_ += errors - errors_seen_ - named;
+  }
+  errors_seen_ = errors;
+}
+
+void Bench::report_assertions() const {
+  for (const auto &item : expected_)
+    note("expected after the flip: %s, %lu failures", item.first.c_str(), item.second);
+  for (const std::string &end : announced_) {
+    bool seen = false;
+    for (const auto &item : expected_) seen |= name_matches(item.first, end);
+    if (!seen) note("expected after the flip: %s never failed", end.c_str());
+  }
+}
+
 void Bench::power_on(int low_cycles) {
-  flipped_ = false;
+  count_assertions();
+  broken_.clear();
   safe_state_seen_ = false;
   err_edges_.clear();
   valid_rises_.clear();
@@ -191,10 +285,7 @@ void Bench::tick() {
   t->eval();
   context_->timeInc(1);
 
-  // assertion failures count against the test, except in a core whose state was flipped
-  uint64_t errors = context_->errorCount();
-  if (errors > errors_seen_ && !flipped_) assertion_failures_ += errors - errors_seen_;
-  errors_seen_ = errors;
+  count_assertions();
   if (power_on_reset_) model_.power_on_reset();
   model_.tick();
   rst_history_ = (rst_history_ << 1) | (t->rst_n & 1);

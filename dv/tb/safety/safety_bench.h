@@ -37,9 +37,13 @@ class Bench {
   uint8_t irq_ext = 0;
   uint8_t debug_req = 0;
 
-  // assertion failures after a flip belong to the fault, not to the design
-  void set_flipped() { flipped_ = true; }
+  // From a test's own flip until the next power-on, failures of the assertions it names are only
+  // reported. A name matches the end of the hierarchical name (u_recovery_formal_chk.a_horizon).
+  // Every other assertion failure fails the test.
+  void set_flipped(const std::vector<std::string> &broken = {}, const char *reason = nullptr);
   uint64_t assertion_failures() const { return assertion_failures_; }
+  const std::map<std::string, uint64_t> &unexpected_assertions() const { return unexpected_; }
+  void report_assertions() const;
 
   // resets, with the model following the specified domain timing
   void power_on(int low_cycles = 8);
@@ -109,8 +113,10 @@ class Bench {
 
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_ = ~0ull;
-  bool flipped_ = false;
+  void count_assertions();
   uint64_t errors_seen_ = 0, assertion_failures_ = 0;
+  std::vector<std::string> broken_, announced_;
+  std::map<std::string, uint64_t> unexpected_, expected_;
   bool por_low_ = false, rst_low_ = false;
   uint64_t por_rise_ = 0, rst_fall_ = 0, rst_rise_ = 0;
   uint64_t rst_history_ = ~0ull;

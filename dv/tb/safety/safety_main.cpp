@@ -103,7 +103,13 @@ int main(int argc, char **argv) {
     bench.set_cycle_limit(test->cycle_limit);
     test->body(bench);
     printf("cycles: %lu\n", bench.cycle());
-    if (bench.assertion_failures()) fail("%lu assertion failures, see the log", bench.assertion_failures());
+    bench.report_assertions();
+    if (bench.assertion_failures()) {
+      std::string names;
+      for (const auto &item : bench.unexpected_assertions())
+        names += (names.empty() ? "" : ", ") + item.first.substr(item.first.rfind('.') + 1);
+      fail("%lu assertion failures (%s), see the log", bench.assertion_failures(), names.c_str());
+    }
 #if VM_COVERAGE
     context->coveragep()->write();
 #endif

@@ -15,6 +15,7 @@ struct Flip {
   size_t index = 0;
   int bit = 0;
   uint64_t offset = 0;  // cycles after RUN is set
+  bool drawn = false;   // anywhere in the core's state
 };
 
 struct Outcome {
@@ -58,13 +59,26 @@ std::string &last_flop() {
   return name;
 }
 
+// Assertions that a random flip in one core breaks by itself. A flipped flop behind one of the
+// core's ports drives fields that its own port checks require to be zero or consistent, and the
+// main core's delayed retire stream carries such fields on. A flipped valid flop sends the TCMs a
+// request at an address of neither. Once the cores' requests differ, the checker core is answered
+// with the main core's responses, so its own count of open TCM accesses is off at its flush.
+std::vector<std::string> broken_by_flip(Bench &bench, int core) {
+  std::vector<std::string> names = {"u_top_chk.a_flush_tcm_idle", "u_top_chk.a_itcm_address"};
+  for (const char *name : {"dmem_zero_a", "dev_zero_a", "ret_zero_a", "ret_fields_a"})
+    names.push_back(bench.probes().scope[core] + ".u_cw_core_chk." + name);
+  if (core == 0) names.push_back("u_recovery_chk.a_late_kind_quiet");
+  return names;
+}
+
 bool apply_flip(Bench &bench, const Flip &flip, Outcome &outcome) {
   std::vector<Probe> &state = bench.probes().state[flip.core];
   if (flip.index >= state.size()) return false;
   const Probe &probe = state[flip.index];
   std::vector<uint32_t> before, after;
   bench.probes().read_words(probe, before);
-  bench.set_flipped();
+  if (flip.drawn) bench.set_flipped(broken_by_flip(bench, flip.core), "port checks of a flipped core state");
   bench.probes().flip(flip.core, flip.index, flip.bit % probe.width);
   bench.top()->eval();
   bench.probes().read_words(probe, after);
@@ -223,6 +237,7 @@ Flip draw(Bench &bench, std::mt19937_64 &random, int core) {
   flip.index = state.empty() ? 0 : random() % state.size();
   flip.bit = state.empty() ? 0 : int(random() % std::max(1, state[flip.index].width));
   flip.offset = 20 + random() % 1500;
+  flip.drawn = true;
   return flip;
 }
 
@@ -403,7 +418,9 @@ void comparator_pair(Bench &bench) {
     return;
   }
   std::vector<uint32_t> before = state.read(rail);
-  bench.set_flipped();
+  bench.set_flipped({"u_lockstep_chk.a_rail_a_has_cause", "u_lockstep_chk.a_pair_valid",
+                     "u_lockstep_chk.a_alarm_has_cause"},
+                    "the set rail is the one they watch, with no difference behind it");
   state.flip(rail, 0);
   bench.top()->eval();
   if (state.read(rail) == before) {
@@ -428,7 +445,6 @@ void selftest_dead_lane(Bench &bench) {
     state.write(lane, clear);
     bench.top()->eval();
   });
-  bench.set_flipped();
   bench.power_on();
   bench.run(120);
   uint32_t status = bench.read(reg(kSelftestStatus));

@@ -541,6 +541,9 @@ void undo_mid_case(Bench &bench, bool reset_status) {
   age--;
   note("double error in %s[%zu], the entry %zu from the newest of %zu live", state.words[row].name.c_str(),
        state.words[row].row, age, run.model().undo_live());
+  bench.set_flipped({"u_recovery_formal_chk.a_unwind_steady"},
+                    "the entry is dropped, so the write after the one before it is missing until the "
+                    "escalation shows");
   state.flip(row, 0);
   state.flip(row, 1);
   bench.top()->eval();
@@ -739,7 +742,8 @@ void limit_in_unwind(Bench &bench) {
   // the count moved to the limit while the write of entry next waits
   std::vector<uint32_t> value = state.read(count_word);
   uint64_t skip = kRecoveryLimit > value[0] ? kRecoveryLimit - value[0] : 0;
-  bench.set_flipped();
+  bench.set_flipped({"u_rb_ctl_chk.a_halt_counted", "u_recovery_formal_chk.l_phase_count"},
+                    "they count the halted cycles themselves and see the written count jump");
   state.write(count_word, {kRecoveryLimit});
   bench.top()->eval();
   run.model().skip_counted_cycles(skip);

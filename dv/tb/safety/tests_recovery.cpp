@@ -447,6 +447,8 @@ void buffer_error(Bench &bench, int bits) {
   const StorageWord &word = run.state.words[picked[0]];
   note("%d bits flipped in %s[%zu] of %d bits, %zu candidates", bits, word.name.c_str(), word.row, word.width,
        picked.size());
+  bench.set_flipped({"u_recovery_formal_chk.a_restore_word"},
+                    "it compares the restored codeword with one coded from the checker's copy of the tap");
   for (int i = 0; i < bits; i++) run.state.flip(picked[0], i);
   run.model().flip_buffer(true, bits);
   if (!run.alarm()) return;
@@ -540,6 +542,9 @@ bool retarget_record_word(Run &run, size_t word, uint32_t from, uint32_t to) {
     data[bit / 32] ^= 1u << (bit % 32);
     code[0] ^= secded_column(bit);
   }
+  run.bench.set_flipped({"u_gate_formal_chk.a_rec_view", "u_gate_formal_chk.a_replay_mismatch"},
+                        "the checker keeps the committed request, so it sees the stored one differ and "
+                        "predicts no mismatch");
   run.state.write(word, data);
   run.state.write(check, code);
   run.bench.top()->eval();
@@ -1127,7 +1132,9 @@ void replay_short(Bench &bench) {
   uint64_t early = rollback.to_replay[rollback.to_replay.size() - 3].step;
   value[0] = uint32_t(early);
   if (value.size() > 1) value[1] = uint32_t(early >> 32);
-  bench.set_flipped();
+  bench.set_flipped({"u_recovery_formal_chk.a_horizon", "u_recovery_formal_chk.l_horizon",
+                     "u_recovery_formal_chk.l_replay_horizon"},
+                    "they compare the written horizon with the checker's own copy of the latched one");
   run.state.write(horizon, value);
   bench.top()->eval();
   note("horizon %lu set to %lu in cycle %lu, target step %lu, alarm in cycle %lu", latched, early, bench.cycle(),
@@ -1161,7 +1168,8 @@ void rollback_limit(Bench &bench) {
         return seen && !now;
       }, 400, "the end of the unwind"))
     return;
-  bench.set_flipped();
+  bench.set_flipped({"u_recovery_formal_chk.l_restore_phase"},
+                    "it ties the written unwind-busy flop to the unwind end that the checker has seen");
   run.state.write(busy, {1});
   bench.top()->eval();
   note("unwind busy set again in cycle %lu, alarm in cycle %lu", bench.cycle(), alarm);
