@@ -230,8 +230,12 @@ store waits only while a checkpoint is already under way.
 A rollback unwinds the log newest entry first, one entry per cycle, down to
 the target's undo position. Each old word is written back to the DTCM with
 fresh check bits. A single-bit error in an entry is corrected and reported as
-``LOG_CORR``. An uncorrectable entry escalates and is not written back,
-because its address cannot be trusted.
+``LOG_CORR``. An uncorrectable entry escalates by rule 3 and is not written
+back, because its address cannot be trusted. The newest entry is read five
+cycles after the flush, and each entry's check result is reported four cycles
+after its read, so an uncorrectable entry of age k (0 for the newest) sets
+``LOG_UNCORR`` and ``ESCALATED`` in cycle flush + 9 + k when the DTCM holds off
+no write.
 
 Replay log
 ----------
@@ -509,9 +513,9 @@ back before the escalation, applied newest first, and every other word keeps
 its value from before the rollback. An uncorrectable entry is never written
 back, so after rule 3 exactly the entries newer than it have been applied. The
 restore, the replay log and the record arm stop in the same cycle. Replay
-never starts in or after the escalation cycle. The cores stay halted until the
-functional reset that follows the safe state, and no unwind write follows that
-reset.
+never starts in or after the escalation cycle. The cores stay halted until
+``por_n``, as in every safe state (see the interface specification, Safe
+state), and no unwind write follows a functional reset.
 
 Recovery corner cases
 ---------------------

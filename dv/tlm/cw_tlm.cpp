@@ -955,12 +955,12 @@ void Recovery::flush(uint64_t cycle) {
     undo_.resize(undo_mark_);
   }
 
-  // the unwind presents one entry a cycle, and an uncorrectable one escalates in its own cycle
+  // the unwind reads one entry a cycle, and reports each entry's check result a fixed delay later
   uint64_t start = unwind_start(rollback);
   for (size_t i = 0; i < rollback.applied_max && i < rollback.unwound.size(); i++)
-    if (rollback.unwound[i].flipped == 1) report(start + i, kFaultLogCorr);
+    if (rollback.unwound[i].flipped == 1) report(start + i + kUndoCheckDelay, kFaultLogCorr);
   if (rollback.applied_max < rollback.unwound.size()) {
-    escalate(start + rollback.applied_max, 3, "uncorrectable undo entry read by the unwind");
+    escalate(start + rollback.applied_max + kUndoCheckDelay, 3, "uncorrectable undo entry read by the unwind");
     return;
   }
 

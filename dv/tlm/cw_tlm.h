@@ -340,6 +340,8 @@ class Recovery {
   // The unwind presents its first entry once the TCM has delivered the old data of every store
   // accepted before the flush, and one entry a cycle after that.
   static constexpr uint64_t kUnwindDelay = 5;
+  // an entry's check result is reported this many cycles after the unwind reads it
+  static constexpr uint64_t kUndoCheckDelay = 4;
   static uint64_t unwind_start(const RollbackResult &rollback) { return rollback.flush_cycle + kUnwindDelay; }
 
   // DTCM after the first applied entries of a rollback have been written back

@@ -847,7 +847,7 @@ void rb_storage_errors() {
     c.corrupt(rig);
     rig.flip();
     rig.resume();
-    rig.retire(6);
+    rig.retire(12);
     bool ok = !rig.model().escalations().empty() && rig.model().escalations()[0].rule == c.rule;
     ok = ok && rig.bits(bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultLogUncorr)) && rig.island.safe_state();
     if (!ok) problems.push_back(std::string("uncorrectable ") + c.name + " word");
@@ -1035,24 +1035,24 @@ void rb_unwind_timing() {
       rig.model().flush(flush);
       std::string label = "halted " + std::to_string(halted) + ", entry " + std::to_string(bad) + ": ";
 
-      // the reports of the unwind show one cycle after the entry that raised them
+      // the reports of the unwind show five cycles after the entry that raised them is read
       bool seen_corrected = false;
-      while (rig.cycle() <= flush + 5 + bad) {
+      while (rig.cycle() <= flush + 9 + bad) {
         bool corrected = rig.island.fault_status() & bit(kFaultLogCorr);
-        if (corrected != (bad > 2 && rig.cycle() > flush + 7))
-          problems.push_back(label + "LOG_CORR not in the cycle after the corrected entry is read");
+        if (corrected != (bad > 2 && rig.cycle() > flush + 11))
+          problems.push_back(label + "LOG_CORR not five cycles after the corrected entry is read");
         seen_corrected |= corrected;
         if (rig.island.safe_state()) problems.push_back(label + "safe_state before the uncorrectable entry is read");
         rig.tick();
       }
       if (bad > 2 && !seen_corrected) problems.push_back(label + "no LOG_CORR for the corrected entry");
       bool ok = !rig.model().escalations().empty() && rig.model().escalations()[0].rule == 3 &&
-                rig.model().escalations()[0].cycle == flush + 5 + bad;
-      expect(ok, "rule 3 not in the cycle of the entry, five cycles after the flush plus its age");
+                rig.model().escalations()[0].cycle == flush + 9 + bad;
+      expect(ok, "rule 3 not four cycles after the entry is read, five cycles after the flush plus its age");
       expect(rollback.applied_min == bad && rollback.applied_max == bad, "unwind count other than the newer entries");
       uint32_t wanted = bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultLogUncorr) |
                         (bad > 2 ? bit(kFaultLogCorr) : 0);
-      if (!rig.bits(wanted) || !rig.island.safe_state() || rig.island.safe_state_cycle() != flush + 6 + bad)
+      if (!rig.bits(wanted) || !rig.island.safe_state() || rig.island.safe_state_cycle() != flush + 10 + bad)
         problems.push_back(label + "fault status or safe_state not in the cycle after the escalation");
     }
   }
@@ -1076,7 +1076,7 @@ void rb_unwind_timing() {
   const auto &grown = late.model().rollbacks().at(0);
   expect(grown.unwound.size() == 5 && grown.unwound[0].address == 0x80010040u && grown.applied_max == 2,
          "store before the flush not unwound first");
-  expect(!late.model().escalations().empty() && late.model().escalations()[0].cycle == flushed + 7,
+  expect(!late.model().escalations().empty() && late.model().escalations()[0].cycle == flushed + 11,
          "rule 3 not moved by the store before the flush");
 
   // the cycle limit before the flush stops the unwind before its first entry

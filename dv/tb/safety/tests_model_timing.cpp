@@ -116,7 +116,9 @@ void undo_timing_case(Bench &bench, size_t newer, const char *what) {
   run.state.flip(row, 0);
   run.state.flip(row, 1);
   bench.top()->eval();
-  bench.set_flipped();
+  bench.set_flipped({"u_recovery_formal_chk.a_unwind_steady"},
+                    "the entry is dropped, so the write after the one before it is missing until the "
+                    "escalation shows");
   run.model().flip_undo(age, 2);
   if (!run.alarm()) return;
   if (run.model().rollbacks().empty()) {
