@@ -204,6 +204,15 @@ the first instruction after the resume.
      - not armed
      - A new access, which goes through the gate normally.
 
+An armed record is read from the arm until the re-executed access is
+answered. This includes the cycles after the access has been matched against
+the record, while it waits at the gate for a response that is still
+outstanding. An error found in a record word in that time is treated like one
+found at the arm. An uncorrectable word escalates by rule 5 and the access is
+not answered. A corrected word is reported as ``LOG_CORR`` in the first cycle
+in which it is read, and not again while it stays in error, and the access is
+answered with the corrected data.
+
 While the record is armed, the core takes no live interrupt and no debug
 entry. The hold-off ends when the recorded access retires or faults. A live
 interrupt that became pending while the access waited before the alarm is
@@ -467,8 +476,10 @@ as given in the table.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 5
      - An uncorrectable word of the gate record read to answer an access,
-       or an uncorrectable request word when a rollback arms the record (see
-       `Gate record`_). Test ``rb_record_uncorrectable``.
+       including the wait of the matched access for an outstanding
+       response, or an uncorrectable request word when a rollback arms the
+       record (see `Gate record`_). Tests ``rb_record_uncorrectable`` and
+       ``rb_record_uncorr_after_commit``.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 6
      - An uncorrectable word of the target CSR buffer or of the shadow's

@@ -969,10 +969,23 @@ void Recovery::flip_replay(size_t age, int bits) {
 void Recovery::flip_buffer(bool target, int bits) { buffers_[target ? newest_ : 1 - newest_].flipped = bits; }
 
 void Recovery::flip_record(int bits) {
-  if (record_.exists) record_.flipped = bits;
+  if (!record_.exists) return;
+  record_.flipped = bits;
+  read_armed_record(now_ + 1, bits);
 }
 
-void Recovery::flip_request(int bits) { record_.request_flipped = bits; }
+void Recovery::flip_request(int bits) {
+  record_.request_flipped = bits;
+  read_armed_record(now_ + 1, bits);
+}
+
+// An armed record is read until it answers the re-executed access, also while that access waits
+// for an outstanding response after its match. An error that arises before the alarm is seen at the arm.
+void Recovery::read_armed_record(uint64_t cycle, int bits) {
+  if (!in_rollback() || !record_armed_ || (answered_ && returned_)) return;
+  if (bits == 1) report(cycle, kFaultLogCorr);
+  if (bits >= 2) escalate(cycle, 5, "uncorrectable gate record word read to answer the armed access");
+}
 
 // the retirement writes the request word back with fresh check bits
 void Recovery::retire_record() {

@@ -418,6 +418,7 @@ class Recovery {
   void alarm(uint64_t cycle);
   void validate(uint64_t cycle);
   void retire_record();
+  void read_armed_record(uint64_t cycle, int bits);
   void verify(uint64_t cycle, const Pending &pending);
   void read_replay_entry(uint64_t cycle);
   void violation(uint64_t cycle, const std::string &text);

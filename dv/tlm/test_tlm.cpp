@@ -944,6 +944,45 @@ void rb_record_presence() {
   }
 }
 
+// The record is read until it answers the re-executed load, so an error that arises while the
+// matched load waits for the response of its first issue is seen then.
+void rb_record_uncorr_after_commit() {
+  for (int bits : {1, 2}) {
+    Player p;
+    p.retire(20);
+    p.model.present(p.cycle, kLoad);
+    p.model.hold(p.cycle + 1);
+    p.model.tap(p.cycle + 1, p.step);
+    p.cycle += 2;
+    while (!p.model.can_commit(p.cycle) && p.cycle < 100000) p.idle();
+    p.model.commit(p.cycle);
+    p.idle(10);
+    p.flip();
+    p.resume();
+    p.model.present(p.cycle, kLoad);
+    p.idle(20);
+    p.model.flip_request(bits);
+    p.idle(5);
+    if (bits == 2) {
+      expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 5,
+             "uncorrectable request word while the matched load waits");
+      expect(p.model.fault_status() & bit(kFaultLogUncorr), "no LOG_UNCORR for the waiting load");
+      expect(!(p.model.fault_status() & bit(kFaultRbMismatch)), "RB_MISMATCH for an uncorrectable record");
+      continue;
+    }
+    expect(p.model.fault_status() & bit(kFaultLogCorr), "no LOG_CORR while the matched load waits");
+    p.model.respond(p.cycle, {0x1234, false});
+    p.model.returned(++p.cycle);
+    Recovery::Event event;
+    event.step = p.step++;
+    event.device = true;
+    p.model.retire(++p.cycle, event);
+    p.retire(10);
+    expect(p.clean() && p.model.rollback_count() == 1, "corrected request word while the load waits");
+    expect(p.model.bus_transactions() == 1, "load not seen exactly once on AXI");
+  }
+}
+
 // DTCM after an escalation in mid-unwind: newest first, nothing past the stop
 void rb_unwind_stop() {
   const uint32_t a = 0x80010100u, b = 0x80010108u, c = 0x80010110u;
@@ -1269,6 +1308,7 @@ int main() {
       {"rb_window", rb_window},
       {"rb_storage_errors", rb_storage_errors},
       {"rb_record_presence", rb_record_presence},
+      {"rb_record_uncorr_after_commit", rb_record_uncorr_after_commit},
       {"rb_unwind_stop", rb_unwind_stop},
       {"rb_mismatch", rb_mismatch},
       {"rb_interrupted", rb_interrupted},
