@@ -641,7 +641,8 @@ module cw_recovery_formal (
   wire cause_window = live && cmp_alarm && !mask_q;
   wire cause_limit = seq_q && live && (halt_count_q >= COUNT_LIMIT - 1);
   reg arm_q;
-  wire record_uncorr = gate_rec_double && (gate_replay_armed || arm_q);
+  reg answer_q;
+  wire record_uncorr = gate_rec_double && (gate_replay_armed || arm_q || (answer_q && gate_rsp_wait));
   wire cause_uncorr = live && (undo_err_uncorr || replay_err_uncorr || restore_uncorr_main ||
       restore_uncorr_check || record_uncorr);
   wire cause_mismatch = live && (replay_mismatch || (gate_replay_mismatch && !record_uncorr) ||
@@ -655,6 +656,7 @@ module cw_recovery_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm_q <= 1'b0;
+      answer_q <= 1'b0;
       cause_window_q <= 1'b0;
       cause_uncorr_q <= 1'b0;
       cause_mismatch_q <= 1'b0;
@@ -663,6 +665,7 @@ module cw_recovery_formal (
     end else begin
       undo_uncorr_q <= undo_err_uncorr;
       arm_q <= gate_replay_arm;
+      answer_q <= !main_ret_valid && (answer_q || gate_replay_armed);
       cause_window_q <= cause_window;
       cause_uncorr_q <= cause_uncorr;
       cause_mismatch_q <= cause_mismatch;
@@ -1296,6 +1299,7 @@ module cw_recovery_formal (
 
       // record arm and stop lemmas
       l_arm : assert (arm_q == u_rec.u_rb_ctl.rec_armed_q);
+      l_answer : assert (answer_q == u_rec.u_rb_ctl.rec_answer_q);
       l_stop_restore : assert ((rb_state != RB_STOP) || !u_rec.u_rb_ctl.restore_busy_q);
     end
     if (rst_n && (PROOF == PROOF_UNWIND)) begin

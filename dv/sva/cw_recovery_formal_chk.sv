@@ -23,6 +23,7 @@ module cw_recovery_formal_chk (
     gate_replay_armed,
     gate_replay_mismatch,
     gate_rec_double,
+    gate_rsp_wait,
     undo_valid,
     undo_addr,
     undo_data,
@@ -151,6 +152,7 @@ module cw_recovery_formal_chk (
   input wire gate_replay_armed;
   input wire gate_replay_mismatch;
   input wire gate_rec_double;
+  input wire gate_rsp_wait;
   input wire undo_valid;
   input wire [CW_TCM_WORD_ADDR_W-1:0] undo_addr;
   input wire [CW_TCM_DATA_W-1:0] undo_data;
@@ -238,6 +240,7 @@ module cw_recovery_formal_chk (
   reg chk_safe_stop_q;
   reg chk_mask_q;
   reg chk_arm_q;
+  reg chk_answer_q;
   reg [COUNT_W-1:0] chk_halt_count_q;
   reg [CW_STEP_W-1:0] chk_horizon_live_q;
   reg [CW_STEP_W-1:0] chk_horizon_q;
@@ -263,6 +266,7 @@ module cw_recovery_formal_chk (
       chk_safe_stop_q <= 1'b0;
       chk_mask_q <= 1'b0;
       chk_arm_q <= 1'b0;
+      chk_answer_q <= 1'b0;
       chk_at_horizon_q <= 1'b0;
       chk_flat_q <= 2'b00;
       chk_halt_count_q <= '0;
@@ -273,6 +277,7 @@ module cw_recovery_formal_chk (
     end else begin
       chk_mask_q <= cmp_mask;
       chk_arm_q <= gate_replay_arm;
+      chk_answer_q <= !main_ret_valid && (chk_answer_q || gate_replay_armed);
       chk_at_horizon_q <= rb_replay_active && main_ret_valid && (main_ret_step + STEP_ONE == chk_horizon_q);
       chk_flat_q <= {chk_flat_q[0], replay_start && !rb_stop && (target_step >= chk_horizon_q)};
       if (rb_start) begin
@@ -484,7 +489,8 @@ module cw_recovery_formal_chk (
 
   // escalation causes, each in a cycle of a rollback that has not stopped
   wire chk_live = chk_busy && !chk_stopped_q && !chk_safe_stop_q && !flt_escalated;
-  wire chk_record_uncorr = gate_rec_double && (gate_replay_armed || chk_arm_q);
+  wire chk_record_uncorr = gate_rec_double && (gate_replay_armed || chk_arm_q ||
+      (chk_answer_q && gate_rsp_wait));
   wire chk_cause_window = chk_live && cmp_alarm && !chk_mask_q;
   wire chk_cause_uncorr = chk_live && (undo_err_uncorr || replay_err_uncorr ||
       restore_uncorr_main || restore_uncorr_check || chk_record_uncorr);
@@ -783,6 +789,7 @@ bind cw_recovery cw_recovery_formal_chk #(
     .gate_replay_armed   (gate_replay_armed),
     .gate_replay_mismatch(gate_replay_mismatch),
     .gate_rec_double     (gate_rec_double),
+    .gate_rsp_wait       (gate_rsp_wait),
     .undo_valid          (undo_valid),
     .undo_addr           (undo_addr),
     .undo_data           (undo_data),

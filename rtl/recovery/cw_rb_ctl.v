@@ -216,6 +216,8 @@ module cw_rb_ctl (
   reg [CW_ARCH_IDX_W-1:0] word_q;
   reg setup_first_q;
   reg rec_armed_q;
+  reg rec_answer_q;
+  reg rec_single_q;
   reg record_arm_q;
   reg open_q;
 
@@ -236,6 +238,7 @@ module cw_rb_ctl (
   wire esc_mismatch;
   wire escalate;
   wire complete;
+  wire rec_read;
   wire gate_rec_uncorr;
 
   // start and status
@@ -290,8 +293,12 @@ module cw_rb_ctl (
   assign gate_replay_tag = target_serial;
   assign window_close = valid_pulse && (valid_step >= horizon_q);
 
+  // The record is read from the arm until the armed access is answered. After its commit the gate
+  // no longer shows it armed, but the access can still wait there for an outstanding response.
+  assign rec_read = rec_armed_q || gate_replay_armed || (rec_answer_q && gate_rsp_wait);
+
   // escalation rules
-  assign gate_rec_uncorr = gate_rec_double && (rec_armed_q || gate_replay_armed);
+  assign gate_rec_uncorr = gate_rec_double && rec_read;
   assign esc_window = second_alarm;
   assign esc_limit = over_limit;
   assign esc_uncorr = busy && (rb_state_q != ST_STOP) && (undo_err_uncorr || replay_err_uncorr ||
@@ -322,6 +329,7 @@ module cw_rb_ctl (
       word_q <= CW_ARCH_PC;
       setup_first_q <= 1'b0;
       rec_armed_q <= 1'b0;
+      rec_answer_q <= 1'b0;
       record_arm_q <= 1'b0;
       rb_flush <= 1'b0;
       unwind_start <= 1'b0;
@@ -360,8 +368,10 @@ module cw_rb_ctl (
         unwind_busy_q <= 1'b0;
       end
 
-      // the cycle after the arm, when the gate shows its decision
-      rec_armed_q <= gate_replay_arm;
+      // the gate shows its arm decision in the cycle after the arm, and an armed record answers
+      // the first event after the resume
+      rec_armed_q  <= gate_replay_arm;
+      rec_answer_q <= !main_ret_valid && (rec_answer_q || gate_replay_armed);
 
       case (rb_state_q)
         ST_IDLE: begin
@@ -466,6 +476,7 @@ module cw_rb_ctl (
     if (!rst_n) begin
       stat_recovery_valid <= 1'b0;
       stat_recovery_cycles <= {REG_DATA_W{1'b0}};
+      rec_single_q <= 1'b0;
       flt_log_corr <= 1'b0;
       flt_log_uncorr <= 1'b0;
       flt_recovered <= 1'b0;
@@ -479,8 +490,11 @@ module cw_rb_ctl (
       if (complete) begin
         stat_recovery_cycles <= {{(REG_DATA_W - COUNT_W) {1'b0}}, count_q + 1'b1};
       end
+
+      // a corrected record word stays in error, so it is reported when first read
+      rec_single_q <= gate_rec_single;
       flt_log_corr <= undo_err_corr || replay_err_corr || (restore_valid && restore_single) ||
-          (rec_armed_q && gate_rec_single);
+          (gate_rec_single && rec_read && (rec_armed_q || !rec_single_q));
       flt_escalated <= escalate;
       flt_rb_window <= esc_window;
       flt_rb_limit <= esc_limit;

@@ -28,6 +28,7 @@ struct Setup {
   uint64_t verified_steps = 120;
   bool record_ours = false;
   int replay_wait = 0;
+  int commit_after = -1;
   int new_access_wait = 0;
   int wfi_wait = 0;
   bool wait_in_halt = false;
@@ -134,6 +135,9 @@ class Bench {
   bool unwind_done_next = false;
   uint32_t rst_index_q = 0;
   bool armed = false;
+  bool answering = false;
+  bool answer_double = false;
+  int commit_left = -1;
   int wait_left = 0;
   int new_access_left = 0;
   int wfi_left = 0;
@@ -208,7 +212,7 @@ class Bench {
     dut->replay_err_uncorr = inject_replay_uncorr;
     dut->gate_replay_armed = armed;
     dut->replay_active = replay_on;
-    dut->gate_replay_mismatch = inject_gate_mismatch;
+    dut->gate_replay_mismatch = inject_gate_mismatch || answer_double;
     dut->gate_rec_single = inject_rec_single;
     dut->gate_rec_double = inject_rec_double;
     dut->core_parked = setup.parked;
@@ -220,9 +224,10 @@ class Bench {
     bool running =
         trace.resumed && !halt && refill_count >= setup.refill && trace.retire_cycle == 0;
     bool halt_wait = setup.wait_in_halt && halt && model.phase == rb::Phase::kRollback;
-    dut->gate_rsp_wait = halt_wait || (running && ((armed && wait_left > 0) ||
-                                                   (!armed && new_access_left > 0)));
-    dut->main_stat_wfi = halt_wait || (running && !armed && new_access_left == 0 && wfi_left > 0);
+    bool record = armed || answering;
+    dut->gate_rsp_wait = halt_wait || (running && ((record && wait_left > 0) ||
+                                                   (!record && new_access_left > 0)));
+    dut->main_stat_wfi = halt_wait || (running && !record && new_access_left == 0 && wfi_left > 0);
   }
 
   void observe() {
@@ -327,7 +332,10 @@ class Bench {
     bool halt = dut->rb_halt;
 
     // main core: idle some cycles into the halt, then after the resume a refill, the wait of an
-    // armed device access for its response, and the first retirement
+    // armed device access for its response, and the first retirement. The gate drops the armed
+    // flag when it matches the access, and flags a mismatch for an uncorrectable record a cycle
+    // after it finds one while it answers.
+    answer_double = answering && inject_rec_double;
     halted_for = halt ? halted_for + 1 : 0;
     if (halt) refill_count = 0;
     core_idle = halt && halted_for > setup.idle_delay;
@@ -335,11 +343,17 @@ class Bench {
     if (trace.resumed && !halt && trace.retire_cycle == 0 && !setup.never_retire) {
       if (refill_count < setup.refill) {
         refill_count++;
-      } else if (armed) {
+      } else if (armed || answering) {
+        if (commit_left == 0) {
+          armed = false;
+          answering = true;
+        }
+        if (commit_left >= 0) commit_left--;
         if (wait_left > 0) {
           wait_left--;
         } else {
           armed = false;
+          answering = false;
         }
       } else if (new_access_left > 0) {
         new_access_left--;
@@ -372,6 +386,7 @@ class Bench {
     // gate record
     if (dut->gate_replay_arm) {
       armed = setup.record_ours && dut->gate_replay_tag == setup.target_serial;
+      commit_left = armed ? setup.commit_after : -1;
       wait_left = setup.replay_wait;
       new_access_left = setup.new_access_wait;
       wfi_left = setup.wfi_wait;
@@ -435,6 +450,9 @@ class Bench {
     unwind_left = -1;
     unwind_done_next = false;
     armed = false;
+    answering = false;
+    answer_double = false;
+    commit_left = -1;
     wait_left = 0;
     new_access_left = 0;
     wfi_left = 0;
@@ -662,16 +680,18 @@ void test_restore_words(TestLog& log, uint32_t seed) {
 enum class Fault {
   kUndoUncorr, kReplayUncorr, kRecordUncorr, kRestoreMain, kRestoreCheck,
   kReplayMismatch, kGateMismatch, kRetireArmed, kUndoCorr, kReplayCorr, kRecordCorr,
-  kRequestCorr, kRequestUncorr
+  kRequestCorr, kRequestUncorr, kCommittedCorr, kCommittedUncorr
 };
 
 void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name) {
   log.begin(std::string("escalation_") + name);
   Bench b(&log, seed);
   b.setup.undo_entries = 20;
+  bool committed = fault == Fault::kCommittedCorr || fault == Fault::kCommittedUncorr;
   b.setup.record_ours = fault == Fault::kRecordUncorr || fault == Fault::kRetireArmed ||
-                        fault == Fault::kRecordCorr || fault == Fault::kGateMismatch;
+                        fault == Fault::kRecordCorr || fault == Fault::kGateMismatch || committed;
   b.setup.replay_wait = 30;
+  if (committed) b.setup.commit_after = 5;
   b.reset();
   b.verify_until(120);
   b.alarm();
@@ -711,6 +731,14 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
           injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
           b.inject_rec_double = b.inject_gate_mismatch = injected;
           break;
+        // the matched access still waits at the gate for the response of its first issue
+        case Fault::kCommittedCorr:
+          b.inject_rec_single = b.answering;
+          injected = b.trace.corr > 0;
+          break;
+        case Fault::kCommittedUncorr:
+          injected = b.inject_rec_double = resumed && b.answering;
+          break;
       }
     }
     b.tick();
@@ -718,7 +746,8 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
   b.inject_rec_single = false;
   b.run(5);
   bool corrected = fault == Fault::kUndoCorr || fault == Fault::kReplayCorr ||
-                   fault == Fault::kRecordCorr || fault == Fault::kRequestCorr;
+                   fault == Fault::kRecordCorr || fault == Fault::kRequestCorr ||
+                   fault == Fault::kCommittedCorr;
   if (corrected) {
     b.run_rollback();
     log.check(b.trace.corr == 1 && b.trace.escalated == 0 && b.trace.recovered == 1,
@@ -727,7 +756,8 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
   } else {
     bool uncorr = fault == Fault::kUndoUncorr || fault == Fault::kReplayUncorr ||
                   fault == Fault::kRecordUncorr || fault == Fault::kRestoreMain ||
-                  fault == Fault::kRestoreCheck || fault == Fault::kRequestUncorr;
+                  fault == Fault::kRestoreCheck || fault == Fault::kRequestUncorr ||
+                  fault == Fault::kCommittedUncorr;
     log.check(injected, "fault never injected");
     log.check(b.trace.escalated == 1, "escalation reports %d", b.trace.escalated);
     log.check(b.trace.uncorr == (uncorr ? 1 : 0) && b.trace.mismatch == (uncorr ? 0 : 1),
@@ -987,6 +1017,8 @@ int main(int argc, char** argv) {
   test_escalation(log, seed, Fault::kRecordCorr, "record_corrected");
   test_escalation(log, seed, Fault::kRequestCorr, "request_word_corrected");
   test_escalation(log, seed, Fault::kRequestUncorr, "request_word_uncorrectable");
+  test_escalation(log, seed, Fault::kCommittedCorr, "record_corrected_after_commit");
+  test_escalation(log, seed, Fault::kCommittedUncorr, "record_uncorrectable_after_commit");
   test_second_alarm(log, seed, true);
   test_second_alarm(log, seed, false);
   test_limit(log, seed, false);
