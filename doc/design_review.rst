@@ -7,7 +7,7 @@ under the plan as it stood. The plan was changed for every finding before the
 units were designed, except where the table gives the reason for no change. A
 second review of the plan found six more cases, listed after the first. A
 review of the RTL against the specification found eleven more, which were
-fixed in the RTL and are listed last, followed by two from a later reading of
+fixed in the RTL and are listed last, followed by three from a later reading of
 the gate record and the rollback controller. Serious findings lose data, let an
 uncompared access out, issue an I/O access twice, break a stated target or
 turn a recoverable fault into a fatal one. Minor findings break a corner case
@@ -414,3 +414,21 @@ Review of the RTL
        ``replay stop_start`` cases of the log unit test, and the properties
        ``a_unwind_stopped`` and ``a_replay_stopped`` of the rollback
        sequencing proof.
+   * - DR-40
+     - After a rollback the re-executed device access was matched against
+       the armed record and then waited at the gate for the response of
+       its first issue. An uncorrectable record word found in that wait
+       escalated as a record mismatch (``RB_MISMATCH``) instead of by rule
+       5 (``LOG_UNCORR``), and a corrected word was not reported, because
+       the controller took the record as read only while the gate showed it
+       armed.
+     - minor
+     - The controller takes the record as read from the arm until the
+       access is answered, and reports a corrected word when it is first
+       read.
+     - Safety tests ``rb_record_uncorr_after_commit`` and
+       ``rb_record_corr_after_commit``, the
+       ``escalation_record_uncorrectable_after_commit`` and
+       ``escalation_record_corrected_after_commit`` cases of ``tb_rb``, the
+       model test ``tlm_rb_record_uncorr_after_commit``, and the
+       ``escalate`` task of the rollback sequencing proof.
