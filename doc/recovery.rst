@@ -214,7 +214,9 @@ in which it is read, and not again while it stays in error, and the access is
 answered with the corrected data.
 
 While the record is armed, the core takes no live interrupt and no debug
-entry. The hold-off ends when the recorded access retires or faults. A live
+entry. The hold-off ends when the re-executed access is matched against the
+record, and the core takes no interrupt while it presents a device access, so
+no interrupt is taken before the recorded access retires or faults. A live
 interrupt that became pending while the access waited before the alarm is
 therefore taken after the access, as it was the first time, and the
 interrupt handler's own device access can never meet the record of the

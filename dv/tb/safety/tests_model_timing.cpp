@@ -52,9 +52,9 @@ std::vector<size_t> undo_rows(const DesignState &state) {
   return rows;
 }
 
-// An uncorrectable undo entry escalates by rule 3 in the cycle in which the unwind reaches it. The
-// unwind presents its first entry five cycles after the flush and one entry a cycle from there, so
-// the safe state comes in the cycle that the model predicts from the flush and the entry's place.
+// An uncorrectable undo entry escalates by rule 3 four cycles after the unwind reads it. The unwind
+// reads its first entry five cycles after the flush and one entry a cycle from there, so the safe
+// state comes in the cycle that the model predicts from the flush and the entry's place.
 // The entry is found in the log storage as the row written after a store with no other store in
 // the six cycles before it.
 void undo_timing_case(Bench &bench, size_t newer, const char *what) {
@@ -116,9 +116,9 @@ void undo_timing_case(Bench &bench, size_t newer, const char *what) {
   run.state.flip(row, 0);
   run.state.flip(row, 1);
   bench.top()->eval();
-  bench.set_flipped({"u_recovery_formal_chk.a_unwind_steady"},
+  bench.set_flipped({"u_recovery_formal_chk.a_unwind_steady", "u_recovery_formal_chk.a_unwind_all"},
                     "the entry is dropped, so the write after the one before it is missing until the "
-                    "escalation shows");
+                    "escalation shows, and the unwind ends one write short when the entry is the oldest");
   run.model().flip_undo(age, 2);
   if (!run.alarm()) return;
   if (run.model().rollbacks().empty()) {
@@ -140,8 +140,8 @@ void undo_timing_case(Bench &bench, size_t newer, const char *what) {
   uint64_t predicted = escalations[0].cycle;
   note("%s: alarm in cycle %lu, flush in cycle %lu, entry %zu of %zu to unwind, rule 3 predicted in cycle %lu", what,
        alarm, flush, rollback.applied_max, rollback.unwound.size(), predicted);
-  if (predicted != Recovery::unwind_start(rollback) + rollback.applied_max)
-    fail("%s: rule 3 predicted in cycle %lu, not five cycles after the flush plus %zu", what, predicted,
+  if (predicted != Recovery::unwind_start(rollback) + rollback.applied_max + Recovery::kUndoCheckDelay)
+    fail("%s: rule 3 predicted in cycle %lu, not nine cycles after the flush plus %zu", what, predicted,
          rollback.applied_max);
 
   // safe_state and the fault bits in the cycle after the escalation
