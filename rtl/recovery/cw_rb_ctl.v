@@ -67,13 +67,10 @@ module cw_rb_ctl (
     flt_rb_interrupted
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter UNDO_POS_W = CW_UNDO_POS_W;
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
@@ -102,8 +99,9 @@ module cw_rb_ctl (
   // flush goes ahead after this many halted cycles
   localparam [DRAIN_W-1:0] PARK_CYCLES = 3'd4;
 
-  // a flipped pipeline flop can keep the core from ever reporting idle; every accepted tcm
-  // access has completed by then, so the flush goes ahead regardless
+  // the flush goes ahead after this many halted cycles even without idle, because a flipped
+  // pipeline flop can keep the core from ever reporting it and every accepted tcm access has
+  // completed by then
   localparam [DRAIN_W-1:0] FLUSH_LIMIT = 3'd7;
 
   // restore words are decoded in the top, the checker copy two cycles later through the skew
@@ -258,7 +256,7 @@ module cw_rb_ctl (
   assign second_alarm = busy && (rb_state_q != ST_STOP) && alarm && !mask_q;
 
   // recovery time leaves out the cycles in which the resumed core waits for a bus response or in
-  // a wfi. during replay a wfi retires without waiting, so it counts.
+  // a wfi, except that a wfi during replay retires without waiting and is counted
   assign outside_wait = (rb_state_q == ST_RESUME) &&
       (gate_rsp_wait || (main_stat_wfi && !replay_active));
   assign counted = !outside_wait;
@@ -293,8 +291,8 @@ module cw_rb_ctl (
   assign gate_replay_tag = target_serial;
   assign window_close = valid_pulse && (valid_step >= horizon_q);
 
-  // The record is read from the arm until the armed access is answered. After its commit the gate
-  // no longer shows it armed, but the access can still wait there for an outstanding response.
+  // the record is read from the arm until the armed access is answered, because after its commit
+  // the gate no longer shows it armed while the access can still wait for its response
   assign rec_read = rec_armed_q || gate_replay_armed || (rec_answer_q && gate_rsp_wait);
 
   // escalation rules

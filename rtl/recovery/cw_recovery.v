@@ -84,13 +84,10 @@ module cw_recovery (
     flt_rb_interrupted
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter UNDO_DEPTH = CW_UNDO_DEPTH;
   parameter UNDO_HIGH = CW_UNDO_HIGH;

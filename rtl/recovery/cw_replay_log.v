@@ -39,13 +39,10 @@ module cw_replay_log (
     err_uncorr
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter DEPTH = CW_REPLAY_DEPTH;
   parameter HIGH = CW_REPLAY_HIGH;
