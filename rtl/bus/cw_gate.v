@@ -60,16 +60,12 @@ module cw_gate (
     gate_timeout_addr
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_regmap.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter TAG_W = 8;
 
-  localparam REG_DATA_W = 32;
-  localparam TIMER_W = 32;
+  localparam TIMER_W = CW_REG_DATA_W;
   localparam WAIT_W = 3;
   localparam [WAIT_W-1:0] WAIT_COMPARE = CW_ALARM_LATENCY;
 
@@ -146,9 +142,9 @@ module cw_gate (
   input wire reg_req_ready;
   output reg [CW_REG_OFFSET_W-1:0] reg_req_addr;
   output reg reg_req_write;
-  output reg [REG_DATA_W-1:0] reg_req_wdata;
+  output reg [CW_REG_DATA_W-1:0] reg_req_wdata;
   input wire reg_rsp_valid;
-  input wire [REG_DATA_W-1:0] reg_rsp_rdata;
+  input wire [CW_REG_DATA_W-1:0] reg_rsp_rdata;
   input wire reg_rsp_err;
 
   // axi master port
@@ -260,7 +256,7 @@ module cw_gate (
       gate_priv_q <= 1'b0;
     end else begin
       // latch the request when it is presented, because the compare that passes at the commit
-      // covers that cycle only. a later change of the live request raises its own alarm.
+      // covers that cycle only and a later change of the live request raises its own alarm
       if (gate_new_req) begin
         gate_addr_q  <= dev_req_addr;
         gate_size_q  <= dev_req_size;
@@ -321,8 +317,8 @@ module cw_gate (
   end
 
   // response to the core
-  assign bus_reg_lanes = bus_addr_q[2] ? {reg_rsp_rdata, {REG_DATA_W{1'b0}}} :
-      {{REG_DATA_W{1'b0}}, reg_rsp_rdata};
+  assign bus_reg_lanes = bus_addr_q[2] ? {reg_rsp_rdata, {CW_REG_DATA_W{1'b0}}} :
+      {{CW_REG_DATA_W{1'b0}}, reg_rsp_rdata};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,7 +362,7 @@ module cw_gate (
       reg_req_valid <= 1'b0;
       reg_req_addr <= {CW_REG_OFFSET_W{1'b0}};
       reg_req_write <= 1'b0;
-      reg_req_wdata <= {REG_DATA_W{1'b0}};
+      reg_req_wdata <= {CW_REG_DATA_W{1'b0}};
       mst_req_valid <= 1'b0;
       mst_req_addr <= {CW_ADDR_W{1'b0}};
       mst_req_size <= {CW_SIZE_W{1'b0}};
@@ -394,7 +390,7 @@ module cw_gate (
           reg_req_valid <= 1'b1;
           reg_req_addr  <= gate_addr_q[CW_REG_OFFSET_W-1:0];
           reg_req_write <= gate_write_q;
-          reg_req_wdata <= gate_wdata_q[REG_DATA_W-1:0];
+          reg_req_wdata <= gate_wdata_q[CW_REG_DATA_W-1:0];
         end
         if (gate_target == TGT_MST) begin
           mst_req_valid <= 1'b1;
@@ -410,8 +406,8 @@ module cw_gate (
         bus_timer_q <= bus_timer_q - 1'b1;
       end
 
-      // a timeout leaves the axi transaction open until its response drains. a request that the
-      // quiesced master never took did not reach the bus, so its expiry is not reported.
+      // a timeout leaves the axi transaction open until its response drains, but a request that the
+      // quiesced master never took was not on the bus and its expiry is not reported
       if (bus_expire) begin
         bus_stale_q  <= 1'b1;
         gate_timeout <= !bus_unsent;

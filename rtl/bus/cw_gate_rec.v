@@ -26,17 +26,14 @@ module cw_gate_rec (
     rec_double
 );
 
-  // shared constant tables, most entries unused here
-  /* verilator lint_off UNUSEDPARAM */
   `include "cw_params.vh"
   `include "cw_tcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   parameter TAG_W = 8;
 
   // record words, each with its own check byte
-  localparam WORD_W = 64;
-  localparam CHECK_W = 8;
+  localparam WORD_W = CW_TCM_DATA_W;
+  localparam CHECK_W = CW_TCM_CHECK_W;
   localparam INDEX_W = 2;
   localparam [INDEX_W-1:0] IDX_REQ = 2'd0;
   localparam [INDEX_W-1:0] IDX_WDATA = 2'd1;
@@ -255,12 +252,12 @@ module cw_gate_rec (
       .dec_double(dec_rsp_double),
       .dec_syndrome()
   );
-
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // An uncorrectable request word is flagged whether or not the record exists, because its valid
-  // bit cannot be trusted. The other words carry no valid code after a reset, so they are checked
-  // only while the record exists.
+  // an uncorrectable request word is flagged whether or not the record exists, because its valid
+  // bit cannot be trusted
+  // the other words carry no valid code after a reset, so they are checked only while the record
+  // exists
   assign dec_present = dec_req_word[REQ_VALID_BIT] && !dec_req_double;
 
   // registered view
