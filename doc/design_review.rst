@@ -42,9 +42,12 @@ Review of the architecture
        entry until the access retires or faults, and no trap is entered
        during a checkpoint freeze. The gate commits only a request that the
        core still presents.
-     - Top-level tests ``dev_irq_window`` (interrupt and debug request in
-       every cycle of each device load's wait, each access seen once on AXI)
-       and ``gate_irq_during_access``.
+     - Top-level tests ``dev_irq_window`` (an external interrupt high for
+       20 cycles in every 97 and a debug request every 211 cycles while 24
+       sensor loads wait 20 to 60 cycles, each access seen once on AXI) and
+       ``gate_irq_during_access`` (interrupt and debug request raised in the
+       cycle after a slow device load is presented and held through its
+       wait).
    * - DR-2
      - With the undo position latched at validation, stores performed after
        the boundary are freed as older than the checkpoint, so a DTCM counter
@@ -77,9 +80,8 @@ Review of the architecture
        retired when a later checkpoint is validated. After a rollback the
        first device access is answered from the record exactly when its tag
        is the rollback target, whether or not replay is active.
-     - ``make model``, and the top-level tests ``rb_copy_mismatch``,
-       ``rb_store_outstanding``, ``rb_untagged_record`` and
-       ``rb_stale_record``.
+     - ``make model``, and the top-level tests ``rb_store_outstanding``,
+       ``rb_untagged_record`` and ``rb_stale_record``.
    * - DR-5
      - Exporting the CSRs in six slices made each forced checkpoint cost about
        11 cycles, so a control loop with 14 device accesses per 1,024
@@ -115,8 +117,10 @@ Review of the architecture
        does not count that wait. A bus timeout completes the access with a
        recorded error.
      - Top-level tests ``rb_record_irq_holdoff``, ``rb_store_outstanding``
-       and ``rb_bus_timeout``, and the safety tests
-       ``rb_first_access_slow`` and ``rb_unarmed_behind_response``.
+       and ``rb_bus_timeout``, the safety test
+       ``rb_unarmed_behind_response``, and the ``record_armed_wait`` and
+       ``limit_not_counting_wait`` cases of ``tb_rb`` in the rollback unit
+       tests.
    * - DR-8
      - The TCMs are never initialized. The first partial window write, scrub
        read or store reads a word whose address-folded check bits are
@@ -125,9 +129,9 @@ Review of the architecture
      - After power-on reset the controller writes a zero codeword to every
        word. The window, the scrubbers and the release from boot hold wait
        for it.
-     - TCM unit tests ``init`` and ``init_reset``, the top-level tests
-       ``reset_functional_traffic`` and ``reset_power_on_traffic``, and the
-       safety tests ``reg_reset_values`` and ``reset_during_init``.
+     - TCM unit tests ``init`` and ``init_reset``, the top-level test
+       ``reset_power_on_traffic``, and the safety tests ``reg_reset_values``
+       and ``reset_during_init``.
    * - DR-9
      - A real mismatch during a comparator self-test step is flagged by the
        covering comparator but not by the one under test. The dual-rail pair
@@ -135,7 +139,7 @@ Review of the architecture
      - serious
      - During the checked cycle of a step the alarm comes from the covering
        comparator alone and the pair check is suspended.
-     - The ``test_periodic`` case of the comparator unit test ``cmp`` (real
+     - The ``test_periodic`` case of the lockstep unit test ``cmp`` (real
        mismatches in the checked cycle of a step), and the top-level tests
        ``rb_during_selftest_4`` and ``rb_during_selftest_5`` (a fault in
        either core with a step every 4 or 5 cycles ends in a rollback).
@@ -147,8 +151,8 @@ Review of the architecture
      - Alarms are reported to the power-on domain fault status at detection,
        and a functional reset during a rollback leaves a sticky
        rollback-interrupted fault.
-     - The top-level test ``rb_reset_interrupted``, and the safety tests
-       ``rb_rst_interrupted`` and ``rb_por_interrupted``.
+     - The top-level test ``rb_reset_interrupted``, and the safety test
+       ``rb_rst_interrupted``.
    * - DR-11
      - A periodic boundary falls just before a device access, whose forced
        checkpoint arrives while the periodic one is still unvalidated, and
@@ -208,11 +212,11 @@ Review of the architecture
      - minor
      - SECDED on the record, and restore data decoded separately for each
        core.
-     - Gate record SECDED: ``record_secded`` in the gate unit tests. Restore
-       data: the rollback unit test ``tb_recovery`` checks that every restore
-       word leaves the recovery unit as a codeword, the safety test
-       ``rb_buffer_uncorrectable`` that an uncorrectable buffer word
-       escalates, and the safety tests ``rb_restore_flip_main`` and
+     - Gate record SECDED: ``record_secded`` of ``tb_gate`` in the bus unit
+       tests. Restore data: the rollback unit test ``tb_recovery`` checks
+       that every restore word leaves the recovery unit as a codeword, the
+       safety test ``rb_buffer_uncorrectable`` that an uncorrectable buffer
+       word escalates, and the safety tests ``rb_restore_flip_main`` and
        ``rb_restore_flip_checker`` that a bit flipped in one core's register
        right after its restore write raises the alarm after the resume and
        escalates by rule 1.
@@ -269,8 +273,9 @@ Second review of the plan
      - After a timeout the AXI transaction stays open and its late response
        is discarded. Until it drains, new AXI accesses complete with an error
        without being issued.
-     - ``timeout_late_response`` in the gate unit tests, and the formal
-       properties ``a_rsp_source`` and ``a_mst_single``.
+     - ``timeout_late_response`` of ``tb_gate`` in the bus unit tests, and
+       the properties ``a_rsp_source`` and ``a_mst_single`` of the commit
+       gate proof (``cw_gate``).
    * - DR-23
      - ``rst_n`` asserted asynchronously in the cycle of a TCM write leaves a
        retained word, or a power-on domain flop, half written.
@@ -330,21 +335,23 @@ Review of the RTL
      - serious
      - The gate latches the request in its presentation cycle and issues,
        records and matches that copy.
-     - ``payload_latched_at_presentation`` in the gate unit tests, and the
-       formal properties ``a_mst_request`` and ``a_reg_request``
-       (``make formal``).
+     - ``payload_latched_at_presentation`` of ``tb_gate`` in the bus unit
+       tests, and the properties ``a_mst_request`` and ``a_reg_request`` of
+       the commit gate proof (``cw_gate``).
    * - DR-28
      - In lockstep mode an AXI response with an id other than 0 was lost,
        although the response id is not to be checked there.
      - serious
      - The response id is ignored in lockstep mode.
-     - ``lockstep_response_id_ignored`` in the AXI master unit tests.
+     - ``lockstep_response_id_ignored`` of the AXI master bench ``tb_axi``
+       in the bus unit tests.
    * - DR-29
      - A ``FAULT_STATUS`` clear took effect one cycle after its write.
      - minor
      - The clear takes effect in the write cycle and is visible from the
        next.
-     - ``w1c_takes_effect_in_write_cycle`` in the register unit tests.
+     - ``w1c_takes_effect_in_write_cycle`` of ``tb_regs`` in the bus unit
+       tests.
    * - DR-30
      - The fault class masks were computed in a procedural block that an
        event-driven simulator never evaluates, so the fault classes were
@@ -358,40 +365,45 @@ Review of the RTL
      - minor
      - Such an access completes with an error in the timeout cycle,
        without a fault report or a change of ``BUS_ERR_ADDR``.
-     - ``quiesced_access_no_timeout`` in the gate unit tests, and the formal
-       property ``a_timeout_report``.
+     - ``quiesced_access_no_timeout`` of ``tb_gate`` in the bus unit tests,
+       and the property ``a_timeout_report`` of the commit gate proof
+       (``cw_gate``).
    * - DR-32
      - With ``WDG_MAX`` at zero the watchdog timed out one cycle late.
      - minor
      - The timeout falls in the first cycle of the window.
-     - ``watchdog_small_max`` in the fault collection unit tests.
+     - ``watchdog_small_max`` of ``tb_fault`` in the bus unit tests.
    * - DR-33
      - A safe state raised by the watchdog left the cores running, and
        the gate committing, for one more cycle.
      - serious
      - The core halt and the gate take the safe state of either path from
        its first cycle.
-     - ``watchdog_safe_state`` in the lockstep smoke test, and the
-       assertion ``a_safe_state_no_issue``.
+     - ``watchdog_safe_state`` in the lockstep unit tests ``smoke_default``,
+       ``smoke_no_split``, ``smoke_no_rollback`` and
+       ``smoke_no_periodic_selftest``, and the assertion
+       ``a_safe_state_no_issue``.
    * - DR-34
      - Periodic self-test steps came one cycle later than
        ``SELFTEST_PERIOD``.
      - minor
      - Steps are exactly one period apart.
-     - The ``test_period`` case of the comparator unit test ``cmp``.
+     - The ``test_period`` case of the lockstep unit test ``cmp``.
    * - DR-35
      - The flipped self-test bit walked past the top of the shorter lanes
        and stayed there, so their upper bits were never tested again.
      - minor
      - The bit is the number of completed rounds modulo the lane width.
-     - The ``test_walk`` case of the comparator unit test ``cmp``.
+     - The ``test_walk`` case of the lockstep unit test ``cmp``.
    * - DR-36
      - The alarm was combined from the two rails in a single gate, so one
        stuck net could let an uncompared access be committed.
      - serious
      - The pass condition is derived twice from both rails, and the alarm
        reaction takes either copy.
-     - ``stuck_compare_nets`` in the lockstep smoke test.
+     - ``stuck_compare_nets`` in the lockstep unit tests ``smoke_default``,
+       ``smoke_no_split``, ``smoke_no_rollback`` and
+       ``smoke_no_periodic_selftest``.
    * - DR-37
      - ``apb_prdata`` was not zero in the access phase of a write.
      - minor
@@ -411,8 +423,8 @@ Review of the RTL
        ``rb_record_presence_retired_load``,
        ``rb_record_presence_retired_store`` and
        ``rb_record_request_double``, the ``request_word_single`` and
-       ``request_word_double`` cases of ``tb_gate``, and the gate record
-       proof.
+       ``request_word_double`` cases of ``tb_gate`` in the bus unit tests,
+       and the gate record proof (``cw_gate_record``).
    * - DR-39
      - After an escalation in mid-unwind the undo log went on writing old
        data into the DTCM, and a replay start in the escalation cycle still
@@ -421,10 +433,11 @@ Review of the RTL
      - The unwind stops at an entry boundary, and replay never starts in or
        after the escalation cycle.
      - Safety tests ``rb_esc_undo_mid``, ``rb_esc_window``,
-       ``rb_esc_limit`` and ``rb_esc_reset_status``, the ``undo stop`` and
-       ``replay stop_start`` cases of the log unit test, and the properties
-       ``a_unwind_stopped`` and ``a_replay_stopped`` of the rollback
-       sequencing proof.
+       ``rb_esc_limit`` and ``rb_esc_reset_status``, the ``stop`` test of
+       ``tb_undo`` and the ``stop_start`` test of ``tb_replay`` in the log
+       unit tests, and the properties ``a_unwind_stopped`` (task ``unwind``)
+       and ``a_replay_stopped`` (tasks ``replay`` and ``replay_log``) of the
+       rollback sequencing proof (``cw_recovery``).
    * - DR-40
      - After a rollback the re-executed device access was matched against
        the armed record and then waited at the gate for the response of
@@ -441,5 +454,6 @@ Review of the RTL
        ``rb_record_corr_after_commit``, the
        ``escalation_record_uncorrectable_after_commit`` and
        ``escalation_record_corrected_after_commit`` cases of ``tb_rb``, the
-       model test ``tlm_rb_record_uncorr_after_commit``, and the
-       ``escalate`` task of the rollback sequencing proof.
+       model test ``tlm_rb_record_uncorr_after_commit`` of the safety suite,
+       and the ``escalate`` task of the rollback sequencing proof
+       (``cw_recovery``).
