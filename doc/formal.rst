@@ -712,8 +712,6 @@ Environment
    * - ``u_restore_main``, ``u_restore_check``
      - A decode error of a restore word comes with that word, in the same
        cycle for the main core and two cycles later for the checker.
-   * - ``u_gate_mismatch_armed``
-     - ``gate_replay_mismatch`` is raised only while the record is armed.
    * - ``u_undo_decodes``, ``u_replay_decodes``
      - Neither log decoder reports an error, except in the ``escalate``,
        ``cover`` and ``cover_limit`` tasks.
@@ -721,9 +719,12 @@ Environment
      - Where the undo log keeps its entries, the read mask is zero.
 
 ``safe_state``, ``main_stat_idle``, ``core_parked``, ``gate_rsp_wait``,
-``gate_replay_armed``, ``gate_rec_double``, ``unwind_ready`` and every data
-field are free. In particular the TCM may hold off the unwind for any number
-of cycles.
+``gate_replay_armed``, ``gate_replay_mismatch``, ``gate_rec_double``,
+``unwind_ready`` and every data field are free. In particular the TCM may
+hold off the unwind for any number of cycles. The record mismatch is not tied
+to the armed flag, because the gate raises it in the cycle after the armed
+commit, when ``gate_replay_armed`` has already dropped, and in the cycle after
+an arm or a wait that finds an uncorrectable record.
 
 Properties
 ~~~~~~~~~~
@@ -824,7 +825,9 @@ Cover statements show an unwind that starts with a full undo log of 8
 entries, an alarm during a checkpoint copy (the fall back to the older buffer
 is then the statement of ``a_validate`` and ``a_target_buffer``), a completed
 rollback, a replayed interrupt, the end of replay at the horizon, the replay
-log at its hold level, and each escalation cause.
+log at its hold level, and each escalation cause. A record mismatch raised
+in the cycle after ``gate_replay_armed`` dropped, as the gate raises it after
+an armed commit, is covered on its own (``c_esc_commit_mismatch``).
 
 Induction
 ~~~~~~~~~
@@ -866,8 +869,8 @@ Tasks and results
 
 Each task was run alone with ``sby`` on the shared machine while other work
 loaded it. The time is wall-clock, with the processor time (user and
-system) in parentheses. All recovery tasks together took 476 s, or
-447 s of processor time.
+system) in parentheses. All recovery tasks together took 393 s, or
+304 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -882,77 +885,78 @@ system) in parentheses. All recovery tasks together took 476 s, or
      - Halt, mask, flush, unwind and restore order (11 properties).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 14 s (11 s)
+     - 12 s (10 s)
    * - ``target``
      - Validation, target step, undo position and buffer, tap buffer (4).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 15 s (11 s)
+     - 12 s (9 s)
    * - ``restore``
      - ``a_restore_word`` (1).
      - ``smtbmc yices``, k-induction
      - Proved.
-     - 26 s (18 s)
+     - 17 s (13 s)
    * - ``undo``
      - Undo head, taps taken, target undo position (4).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 15 s (11 s)
+     - 12 s (8 s)
    * - ``unwind``
      - Unwind writes against the undo log's stored entries,
        ``a_unwind_stopped`` and the undo properties (10).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 33 s (24 s)
+     - 21 s (19 s)
    * - ``replay``
      - Verified stream, horizon, end of replay, ``a_replay_stopped`` (6).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 18 s (11 s)
+     - 11 s (9 s)
    * - ``replay_log``
      - ``a_replay_from`` with the properties of ``replay`` (7).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 22 s (14 s)
+     - 13 s (11 s)
    * - ``replay_kept``
      - ``a_replay_kept`` (1), 40 cycles.
      - ``abc bmc3``
      - Passed to depth 40.
-     - 65 s (58 s)
+     - 58 s (49 s)
    * - ``progress``
      - ``a_alarm_taken``, ``a_halt_bound`` (2).
      - ``smtbmc yices``, k-induction
      - Both proved.
-     - 13 s (10 s)
+     - 13 s (9 s)
    * - ``escalate``
      - Escalation causes and bits, the stopped rollback, with any log read
        corrupted (7).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 12 s (10 s)
+     - 15 s (10 s)
    * - ``limit``
      - ``a_alarm_taken`` and ``a_halt_bound`` with ``RB_LIMIT`` at 24 (2).
      - ``smtbmc yices``, k-induction
      - Both proved.
-     - 11 s (10 s)
+     - 15 s (10 s)
    * - ``cover``
      - Alarm during a copy, full undo log, hold level, uncorrectable undo
-       entry, restore word and record word, record mismatch (7), 40 cycles.
+       entry, restore word and record word, record mismatch, and a record
+       mismatch after the armed commit (8), 40 cycles.
      - ``smtbmc yices``
      - All reached, at steps 3 to 14.
-     - 34 s (31 s)
+     - 39 s (30 s)
    * - ``cover_limit``
      - The limit escalation with ``RB_LIMIT`` at 24 (1), 40 cycles.
      - ``smtbmc yices``
      - Reached at step 27.
-     - 33 s (29 s)
+     - 51 s (32 s)
    * - ``cover_replay``
      - Completed rollback, replayed interrupt, end of replay, alarm in the
        recovery window, uncorrectable replay entry, replay mismatch (6), with
        the replay log's entries and a quiet environment, 32 cycles.
      - ``smtbmc yices``
      - All reached, at steps 23 to 28.
-     - 138 s (96 s)
+     - 105 s (84 s)
 
 ``bash dv/formal/run.sh build/formal cw_recovery unwind`` runs one task of
 this proof alone. A run stopped by ``FORMAL_TIME_LIMIT`` exits with 124

@@ -653,6 +653,12 @@ module cw_recovery_formal (
   reg cause_any_q;
   reg undo_uncorr_q;
 
+  // record mismatch in the order of the gate
+  reg armed_d1_q;
+  reg commit_mismatch_q;
+  wire commit_mismatch = live && gate_replay_mismatch && !record_uncorr && !gate_replay_armed &&
+      armed_d1_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm_q <= 1'b0;
@@ -662,8 +668,12 @@ module cw_recovery_formal (
       cause_mismatch_q <= 1'b0;
       cause_any_q <= 1'b0;
       undo_uncorr_q <= 1'b0;
+      armed_d1_q <= 1'b0;
+      commit_mismatch_q <= 1'b0;
     end else begin
       undo_uncorr_q <= undo_err_uncorr;
+      armed_d1_q <= gate_replay_armed;
+      commit_mismatch_q <= commit_mismatch;
       arm_q <= gate_replay_arm;
       answer_q <= !main_ret_valid && (answer_q || gate_replay_armed);
       cause_window_q <= cause_window;
@@ -1057,7 +1067,9 @@ module cw_recovery_formal (
       u_replay_hold : assume (!(ret_event && rb_input_hold && hold_q));
       u_restore_main : assume (!restore_uncorr_main || rb_restore_valid);
       u_restore_check : assume (!restore_uncorr_check || restore_valid_d2_q);
-      u_gate_mismatch_armed : assume (!gate_replay_mismatch || gate_replay_armed);
+
+      // gate_replay_mismatch stays free, because the gate raises it in the cycle after the armed
+      // commit, when gate_replay_armed has already dropped, or later while the access waits
     end
     if ((PROOF == PROOF_COVER) || (PROOF == PROOF_COVER_DEEP)) begin
       u_cover_data :
@@ -1387,6 +1399,7 @@ module cw_recovery_formal (
         c_esc_restore : cover (cause_uncorr_q && (restore_uncorr_main || restore_uncorr_check));
         c_esc_record : cover (cause_uncorr_q && record_uncorr);
         c_esc_record_mismatch : cover (cause_mismatch_q && gate_replay_mismatch);
+        c_esc_commit_mismatch : cover (commit_mismatch_q && flt_escalated && flt_rb_mismatch);
       end
       if (PROOF == PROOF_COVER_DEEP) begin
         c_recovered : cover (flt_recovered);
