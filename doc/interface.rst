@@ -24,12 +24,40 @@ Every constant quoted here is also defined in the include files under
 Ports
 -----
 
-There is one clock. Every output is driven from flops, and no input reaches
-an output without passing a flop. Every input is sampled on the rising edge of
-``clk``. Interrupt inputs, ``debug_req`` and ``mtime`` must be
-synchronous to ``clk``. Reset values in the tables are those driven while
-``por_n`` is asserted. What the ports do during a functional reset alone is
-given in `Ports during and after reset`_.
+There is one clock, ``clk``. Every port other than ``por_n`` and ``rst_n`` is
+synchronous to it, including the interrupt inputs, ``debug_req`` and
+``mtime``, and every input is sampled on its rising edge. Every output is
+driven from flops (``safe_state``, ``axi_bready`` and ``axi_rready`` through
+one level of gates), and no input reaches an output without passing a flop.
+Reset values in the tables are those driven while ``por_n`` is asserted. What
+the ports do during a functional reset alone is given in `Ports during and
+after reset`_.
+
+Each port group belongs to one reset domain (see `Clocks and resets`_).
+
+.. list-table:: Port domains
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Ports
+     - Domain
+     - Notes
+   * - ``por_n``, ``rst_n``
+     -
+     - Asynchronous, synchronized inside the island.
+   * - ``irq_*``, ``debug_req``, ``mtime``
+     - functional
+     - Registered once at the island boundary (see `Skew`_).
+   * - ``axi_*``
+     - functional
+     -
+   * - ``apb_*``
+     - power-on
+     - The TCM window and the functional registers behind the slave are in
+       the functional domain.
+   * - ``fault_irq``, ``err_pin``, ``safe_state``
+     - power-on
+     -
 
 Clock, resets and core inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -423,6 +451,9 @@ the second rising edge of ``clk`` after ``por_n`` rises, and the functional
 domain on the third, provided ``rst_n`` is high. The TCM initialization sweep
 then starts, because the init-done flag is clear.
 
+Because ``por_n`` clears every valid and ready of the AXI master at once, the
+SoC must reset the AXI interconnect path with it, as for ``rst_n`` below.
+
 Functional reset
 ~~~~~~~~~~~~~~~~
 
@@ -644,7 +675,7 @@ Register summary
 The domain is the reset that clears the register. A register marked locked
 cannot be written while ``STATUS.LOCKED`` is set. Access types are RO (read
 only), RW (read and write), WO (write only, reads return zero), W1S (write one
-to set) and W1C (write one to clear).
+to set) and W1C (write one to clear). No read has a side effect.
 
 .. list-table::
    :header-rows: 1
@@ -963,7 +994,7 @@ table holds one 32-bit value.
      - TCM initialization is complete. Kept through a functional reset.
    * - 1
      - ``RUN``
-     - ``CTRL.RUN`` is set, so the cores have left boot hold.
+     - Equals ``CTRL.RUN``.
    * - 2
      - ``SPLIT``
      - ``MODE.SPLIT`` is set.
@@ -1211,14 +1242,20 @@ The lock is set by two register writes in a row, from either port:
 1. A write of ``CW_LOCK_KEY1`` to ``LOCK`` arms the sequence.
 2. If the next register write, to any register, is ``CW_LOCK_KEY2`` to
    ``LOCK``, ``LOCK.LOCKED`` is set. Any other register write, including
-   one that fails, disarms the sequence. TCM window writes and APB writes
-   to the unmapped range 0x2_1000 and above do not reach the register block
-   and leave the sequence armed.
+   one that fails, disarms the sequence. TCM window writes, APB writes
+   to the unmapped range 0x2_1000 and above, and core stores to the register
+   space that are not 4 bytes wide do not reach the register block and leave
+   the sequence armed.
 
 Once set, ``LOCK.LOCKED`` is cleared only by ``por_n``, and further writes to
 ``LOCK`` are ignored. The armed sequence is held in the power-on domain, so a
 functional reset between the two writes does not disarm it, but a write refused
 during the reset does.
+
+A write to ``LOCK`` never fails, so a sequence broken by another write goes
+unnoticed. Software should read ``LOCK`` back after the second key. A core
+register write can fall between two APB keys while the cores run, so the host
+is best placed to lock while the cores are in boot hold.
 
 Boot hold and RUN
 ~~~~~~~~~~~~~~~~~
@@ -1232,6 +1269,27 @@ complete, because its injections never reach the alarm (see `Self-test`_).
 While ``safe_state`` is asserted the cores stay halted, even after a
 functional reset.
 
+Start-up
+~~~~~~~~
+
+After ``por_n`` the host brings the island up in this order:
+
+1. Program the power-on registers that the application needs (``MODE``, the
+   boot and debug addresses, ``CKPT_INTERVAL``, ``BUS_TIMEOUT``, the
+   watchdog registers, ``REACT_TIMEOUT``, ``ERRPIN_PERIOD``, ``FAULT_IRQ_EN`` and
+   ``SELFTEST_PERIOD``). They can be written as soon as the power-on domain
+   has left reset.
+2. Wait until ``STATUS.INIT_DONE`` is set, and load the ITCM and DTCM through
+   the TCM window.
+3. Write the two lock keys to ``LOCK`` and read it back.
+4. Write ``CTRL`` with ``RUN`` set, and with ``SCRUB_EN`` set if the
+   scrubbers are to run.
+
+The first watchdog window opens with step 4. After a functional reset alone
+the power-on registers, the lock, the init-done flag and the TCM contents are
+kept, so only the TCM reload that the application needs and step 4 are
+repeated.
+
 TCM window
 ~~~~~~~~~~
 
@@ -1242,16 +1300,23 @@ codeword and corrects it, and a write then merges the strobed bytes into the
 addressed half and writes the word back with fresh check bits. Any strobe
 pattern is accepted, and a write with no strobe set rewrites the word
 unchanged. The access phase lasts until the TCM has answered, which depends
-on the other traffic on the bank (see `Bank arbitration`_).
+on the other traffic on the bank (see `Bank arbitration`_). With the bank
+free, the access phase has three wait states and PREADY is high in its fourth
+cycle.
 
 Window writes are accepted only while ``CTRL.RUN`` is clear and
 ``STATUS.INIT_DONE`` is set. Window reads are accepted whenever
 ``STATUS.INIT_DONE`` is set and the functional reset is released, also while
-the cores run.
+the cores run. Such a read returns the word with every core store whose TCM
+read was granted before its own, including stores that have not yet been
+compared and that a rollback can still undo.
 
 A word with a single-bit error is corrected and reported as ``TCM_CORR``. A
 read of an uncorrectable word returns PSLVERR. A write over an uncorrectable
 word returns PSLVERR and is performed only when all four strobes are set.
+The other half is then written back as it was read, uncorrected and with
+fresh check bits, so any bit in error there is kept without a trace. The host
+repairs such a word by writing both halves.
 Both report ``TCM_UNCORR``, which is fatal like any other uncorrectable TCM
 error.
 
@@ -1787,7 +1852,9 @@ every ``SCRUB_INTERVAL`` cycles, walking the TCM in ascending address order
 (bank 0 first) and wrapping at the end. Its requests wait for the
 initialization sweep. A request that has not been served when the next one is
 due is not duplicated. A corrected word is written back with fresh check bits
-in the merge slot two cycles after the read.
+in the merge slot two cycles after the read. Clearing ``SCRUB_EN`` drops a
+pending request and keeps the walk position, and every functional reset
+starts the walk again from the first word.
 
 Bank arbitration
 ~~~~~~~~~~~~~~~~
@@ -2047,8 +2114,10 @@ Fault interrupt
 ``fault_irq`` is high while a corrected-class bit of ``FAULT_STATUS`` is set
 and ``FAULT_IRQ_EN.CORRECTED`` is set, or while ``FAULT_STATUS.RECOVERED`` is
 set and ``FAULT_IRQ_EN.RECOVERED`` is set. It changes in the same cycle as the
-``FAULT_STATUS`` bits it depends on. The ``ALARM`` bit and the fatal bits do
-not raise it, because a fatal fault is signalled by ``safe_state``.
+``FAULT_STATUS`` bits it depends on. A change of ``FAULT_IRQ_EN`` reaches
+``fault_irq`` one cycle after the new value can be read. The ``ALARM`` bit and
+the fatal bits do not raise it, because a fatal fault is signalled by
+``safe_state``.
 
 Reaction timer
 ~~~~~~~~~~~~~~
@@ -2105,8 +2174,11 @@ First fault
 
 ``FAULT_FIRST`` is written once, in the cycle in which the first fatal fault
 asserts ``safe_state``, with the fatal sources reported in that cycle (several
-bits if several arrived together). It is zero until then and is cleared only
-by ``por_n``. Clearing ``FAULT_STATUS`` does not change it.
+bits if several arrived together). When the watchdog raises the safe state,
+``FAULT_FIRST`` is written one cycle later, with ``FAULT_STATUS.WATCHDOG``,
+and also holds any other fatal source reported in the cycle in which
+``safe_state`` rose. It is zero until then and is cleared only by ``por_n``.
+Clearing ``FAULT_STATUS`` does not change it.
 
 Counters
 ~~~~~~~~
@@ -2313,6 +2385,10 @@ the outcome is as follows.
        kick, one cycle later, is early when ``WDG_MIN`` is 2 or more.
    * - ``CW_LOCK_KEY1`` from APB and ``CW_LOCK_KEY2`` from a core
      - The two writes are consecutive, so the registers are locked.
+   * - The second lock key and a write to a locked register
+     - The APB access is served first, as above. A write to a locked
+       register fails when it is served after the second key, and succeeds
+       when it is served before it.
    * - A write clearing a ``FAULT_STATUS`` bit and a new fault of the same
        source
      - The fault wins and the bit stays set.
@@ -2331,8 +2407,15 @@ the outcome is as follows.
    * - A read-modify-write read (store, AMO, window write or scrub) and the
        pending write-back of another one to the same word in the next cycle
      - The read takes the written-back data, so the later write-back carries
-       it. A window write and a scrub of one word therefore leave the
-       window's data with fresh check bits in either order.
+       it. A window write and a scrub, or a core store and a scrub, of one
+       word therefore leave the window's or the store's data with fresh check
+       bits in either order.
+   * - A TCM window write and a core access
+     - They never meet, because window writes are refused while ``CTRL.RUN``
+       is set.
+   * - A TCM window read and a core store or AMO to the same word
+     - The read returns the word with every store whose TCM read was granted
+       before its own (see `TCM window`_).
    * - A core load and an older store or AMO merging into the same word
      - The load returns the merged data.
    * - An AXI response handshake and a bus timeout
@@ -2340,6 +2423,10 @@ the outcome is as follows.
        A later one is discarded (see `Bus timeout`_).
    * - An alarm and the commit decision of a device access
      - The access is dropped and not issued.
+   * - An alarm and the validation of a checkpoint
+     - A checkpoint tapped in cycle b is validated only when the alarm is low
+       in cycle b+4. An alarm in that cycle or earlier leaves it invalid, and
+       the rollback goes to the older buffer (see `Validation`_).
    * - An alarm and an interrupt
      - The alarm wins. A trap entry at or after the first failed compare is
        never recorded and is discarded. With the rollback path the interrupt
