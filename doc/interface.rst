@@ -2309,8 +2309,9 @@ The two gates share the register block and the AXI master:
   program order. Write data follow the order in which the write addresses
   were accepted, as AXI4 requires.
 * Bus timeouts and error responses of either core are reported as in
-  lockstep. When both cores time out, or both receive an error response, in
-  the same cycle, ``BUS_ERR_ADDR`` takes core 0's address.
+  lockstep. When several are reported in the same cycle, ``BUS_ERR_ADDR``
+  takes the address of a timeout before that of an error response, and core
+  0's before core 1's of the same kind.
 
 The comparators see core 0's outputs on both sides, so no alarm is raised and
 ``ALARM_COUNT`` stays zero. The boot self-test still runs after every

@@ -440,9 +440,9 @@ the recovery time of the most recent completed rollback, counted the same way.
 
 The recovery time is at most 400 cycles with a full undo log of 256 entries.
 The unwind dominates at one entry per cycle, the restore of about 60 words
-runs in parallel, and the flush, resume and pipeline refill add a few cycles,
-so a full log takes about 270 cycles. The rollback controller counts the same
-cycles and escalates when its count passes 400.
+runs in parallel, and the flush, resume and pipeline refill add about 35
+cycles, so a full log takes about 290 cycles. The rollback controller counts
+the same cycles and escalates when its count passes 400.
 
 Recovery window
 ~~~~~~~~~~~~~~~
