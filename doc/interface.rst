@@ -165,8 +165,8 @@ hold the given value in every cycle, including reset.
      - out
      - 3
      - 0
-     - Bit 0 is set for a machine-mode access. Bits 1 (non-secure) and
-       2 (instruction) are 0.
+     - Bit 0 is set for a machine-mode access, taking ``mstatus.MPRV`` into
+       account. Bits 1 (non-secure) and 2 (instruction) are 0.
    * - ``axi_awqos``
      - out
      - 4
