@@ -211,7 +211,9 @@ outstanding. An error found in a record word in that time is treated like one
 found at the arm. An uncorrectable word escalates by rule 5 and the access is
 not answered. A corrected word is reported as ``LOG_CORR`` in the first cycle
 in which it is read, and not again while it stays in error, and the access is
-answered with the corrected data.
+answered with the corrected data. The reading ends early when the rollback
+controller stops after an escalation, so no record error is reported after
+the escalation cycle.
 
 While the record is armed, the core takes no live interrupt and no debug
 entry. The hold-off ends when the re-executed access is matched against the

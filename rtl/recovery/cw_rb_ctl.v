@@ -291,9 +291,9 @@ module cw_rb_ctl (
   assign gate_replay_tag = target_serial;
   assign window_close = valid_pulse && (valid_step >= horizon_q);
 
-  // the record is read from the arm until the armed access is answered, because after its commit
-  // the gate no longer shows it armed while the access can still wait for its response
-  assign rec_read = rec_armed_q || gate_replay_armed || (rec_answer_q && gate_rsp_wait);
+  // read from the arm until the answer, which can come after the commit, and not once stopped
+  assign rec_read = (rb_state_q != ST_STOP) &&
+      (rec_armed_q || gate_replay_armed || (rec_answer_q && gate_rsp_wait));
 
   // escalation rules
   assign gate_rec_uncorr = gate_rec_double && rec_read;
@@ -489,7 +489,7 @@ module cw_rb_ctl (
         stat_recovery_cycles <= {{(REG_DATA_W - COUNT_W) {1'b0}}, count_q + 1'b1};
       end
 
-      // a corrected record word stays in error, so it is reported when first read
+      // the record's corrected flag stays up while it is read, so only its rise is reported
       rec_single_q <= gate_rec_single;
       flt_log_corr <= undo_err_corr || replay_err_corr || (restore_valid && restore_single) ||
           (gate_rec_single && rec_read && (rec_armed_q || !rec_single_q));
