@@ -479,6 +479,9 @@ void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
     uint64_t presented = cycle >= start ? cycle - start + 1 : 0;
     rollback.applied_min = 0;
     rollback.applied_max = std::min<uint64_t>(rollback.unwound.size(), presented);
+
+    // the record arm and the replay rewind wait for the end of the unwind
+    if ((rule == 4 || rule == 5) && phase_ == kRestoring) rollback.applied_min = rollback.applied_max = rollback.unwound.size();
   }
   phase_ = kFailed;
 }
@@ -894,9 +897,6 @@ void Recovery::alarm(uint64_t cycle) {
       result.applied_min = result.applied_max = i;
       break;
     }
-  if (target.flipped == 1) report(cycle + 1, kFaultLogCorr);
-  if (target.flipped >= 2) escalate(cycle + 1, 6, "uncorrectable checkpoint buffer word read by the restore");
-
   horizon_ = result.horizon;
   replay_cursor_ = target.replay_position;
   replay_end_ = replay_log_.size();
@@ -905,19 +905,8 @@ void Recovery::alarm(uint64_t cycle) {
   result.replay = replay_;
   record_armed_ = record_.exists && record_.tag == target.serial;
   if (record_.outstanding) record_.before_rollback = true;
-
-  // an armed record is read before the resume, so its error is seen then
-  if (record_armed_ && record_.flipped == 1) report(cycle + 1, kFaultLogCorr);
-  if (record_armed_ && record_.flipped >= 2) escalate(cycle + 1, 5, "uncorrectable gate record word of the armed record");
-
-  // The arm decision reads the request word even when the record is absent, because the presence
-  // is its valid bit.
-  if (record_.request_flipped == 1) report(cycle + 1, kFaultLogCorr);
-  if (record_.request_flipped >= 2) escalate(cycle + 1, 5, "uncorrectable gate record request word at the arm");
   result.record_armed = record_armed_;
-
-  // the restore or the record arm escalates before the unwind has started
-  if (!escalations_.empty()) result.applied_min = result.applied_max = 0;
+  arm_at_ = ~0ull;
   answered_ = false;
   outside_wait_ = 0;
   wfi_cycle_ = ~0ull;
@@ -957,16 +946,41 @@ void Recovery::flush(uint64_t cycle) {
 
   // the unwind reads one entry a cycle, and reports each entry's check result a fixed delay later
   uint64_t start = unwind_start(rollback);
-  for (size_t i = 0; i < rollback.applied_max && i < rollback.unwound.size(); i++)
+  size_t entries = rollback.unwound.size();
+  arm_at_ = arm_cycle(rollback);
+  for (size_t i = 0; i < rollback.applied_max && i < entries; i++)
     if (rollback.unwound[i].flipped == 1) report(start + i + kUndoCheckDelay, kFaultLogCorr);
-  if (rollback.applied_max < rollback.unwound.size()) {
+
+  // The place of the word in error within the restore is not known, so the unwind may have stopped
+  // anywhere short of an uncorrectable entry.
+  const Buffer &target = buffers_[newest_];
+  if (target.flipped == 1) report(start, kFaultLogCorr);
+  if (target.flipped >= 2) {
+    size_t reached = rollback.applied_max;
+    escalate(start, 6, "uncorrectable checkpoint buffer word read by the restore");
+    rollback.applied_min = 0;
+    rollback.applied_max = reached;
+    return;
+  }
+
+  if (rollback.applied_max < entries) {
     escalate(start + rollback.applied_max + kUndoCheckDelay, 3, "uncorrectable undo entry read by the unwind");
     return;
   }
 
+  // The arm decision reads the request word even when the record is absent, because the presence
+  // is its valid bit.
+  if (record_armed_ && record_.flipped == 1) report(arm_at_, kFaultLogCorr);
+  if (record_.request_flipped == 1) report(arm_at_, kFaultLogCorr);
+  if (record_armed_ && record_.flipped >= 2)
+    escalate(arm_at_, 5, "uncorrectable gate record word of the armed record");
+  if (record_.request_flipped >= 2) escalate(arm_at_, 5, "uncorrectable gate record request word at the arm");
+
   // the past-horizon cause is raised when there is nothing to replay
-  if (!replay_) raise(cycle, kCauseHorizon);
-  read_replay_entry(cycle);
+  if (phase_ != kFailed) {
+    if (!replay_) raise(cycle, kCauseHorizon);
+    read_replay_entry(arm_at_);
+  }
 }
 
 std::string Recovery::gate_state() const {
@@ -1002,9 +1016,10 @@ void Recovery::flip_request(int bits) {
 }
 
 // An armed record is read until it answers the re-executed access, also while that access waits
-// for an outstanding response after its match. An error that arises before the alarm is seen at the arm.
+// for an outstanding response after its match. An error that arises before the arm is seen there.
 void Recovery::read_armed_record(uint64_t cycle, int bits) {
-  if (!in_rollback() || !record_armed_ || (answered_ && returned_)) return;
+  if (phase_ != kRestoring || !record_armed_ || (answered_ && returned_)) return;
+  cycle = std::max(cycle, arm_at_);
   if (bits == 1) report(cycle, kFaultLogCorr);
   if (bits >= 2) escalate(cycle, 5, "uncorrectable gate record word read to answer the armed access");
 }

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -343,6 +344,13 @@ class Recovery {
   // an entry's check result is reported this many cycles after the unwind reads it
   static constexpr uint64_t kUndoCheckDelay = 4;
   static uint64_t unwind_start(const RollbackResult &rollback) { return rollback.flush_cycle + kUnwindDelay; }
+  // The restore runs beside the unwind, one word a cycle: x1 to x31 and the 27 words of the state tap.
+  static constexpr uint64_t kRestoreWords = 31 + 27;
+  // The record arm and the replay rewind follow the end of both. Their checks, and that of a restore
+  // word, have no cycle of their own, so rules 4 to 6 are placed at the earliest read.
+  static uint64_t arm_cycle(const RollbackResult &rollback) {
+    return unwind_start(rollback) + std::max<uint64_t>(rollback.unwound.size(), kRestoreWords);
+  }
 
   // DTCM after the first applied entries of a rollback have been written back
   static Dtcm unwind(const Dtcm &before, const std::vector<UndoEntry> &unwound, size_t applied);
@@ -486,6 +494,7 @@ class Recovery {
   size_t replay_cursor_ = 0;
   size_t replay_end_ = 0;
   size_t replay_read_ = ~size_t(0);
+  uint64_t arm_at_ = ~0ull;
   uint64_t horizon_ = 0;
   bool window_ = false;
   uint64_t mcycle_ = 0;

@@ -825,17 +825,24 @@ void rb_window() {
   expect(closed.model().escalations().empty() && closed.model().rollbacks().size() == 2, "second rollback refused");
 }
 
-// storage words with two bits in error, and one that is corrected
+// Storage words with two bits in error, and one that is corrected. The undo entry escalates four
+// cycles after its read, a restore word at the first restore read, five cycles after the flush, and
+// the replay entry once the unwind and the restore of 58 words have ended.
 void rb_storage_errors() {
   struct Case {
     const char *name;
     std::function<void(Rig &)> corrupt;
     int rule;
+    std::function<uint64_t(const Recovery::RollbackResult &)> cycle;
+    size_t applied_min, applied_max;
   };
   const Case cases[] = {
-      {"undo", [](Rig &rig) { rig.model().flip_undo(0, 2); }, 3},
-      {"replay", [](Rig &rig) { rig.model().flip_replay(0, 2); }, 4},
-      {"buffer", [](Rig &rig) { rig.model().flip_buffer(true, 2); }, 6},
+      {"undo", [](Rig &rig) { rig.model().flip_undo(0, 2); }, 3,
+       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 9; }, 0, 0},
+      {"replay", [](Rig &rig) { rig.model().flip_replay(0, 2); }, 4,
+       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 5 + 58; }, 5, 5},
+      {"buffer", [](Rig &rig) { rig.model().flip_buffer(true, 2); }, 6,
+       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 5; }, 0, 5},
   };
   for (const Case &c : cases) {
     Rig rig;
@@ -847,10 +854,20 @@ void rb_storage_errors() {
     c.corrupt(rig);
     rig.flip();
     rig.resume();
-    rig.retire(12);
-    bool ok = !rig.model().escalations().empty() && rig.model().escalations()[0].rule == c.rule;
-    ok = ok && rig.bits(bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultLogUncorr)) && rig.island.safe_state();
-    if (!ok) problems.push_back(std::string("uncorrectable ") + c.name + " word");
+    const Recovery::RollbackResult &rollback = rig.model().rollbacks().at(0);
+    uint64_t expected = c.cycle(rollback);
+    while (rig.cycle() < expected) {
+      if (rig.island.safe_state()) problems.push_back(std::string("safe_state early for the ") + c.name + " word");
+      rig.tick();
+    }
+    rig.tick();
+    bool ok = !rig.model().escalations().empty() && rig.model().escalations()[0].rule == c.rule &&
+              rig.model().escalations()[0].cycle == expected;
+    ok = ok && rig.bits(bit(kFaultAlarm) | bit(kFaultEscalated) | bit(kFaultLogUncorr)) && rig.island.safe_state() &&
+         rig.island.safe_state_cycle() == expected + 1;
+    if (!ok) problems.push_back(std::string("uncorrectable ") + c.name + " word not in its cycle");
+    if (rollback.applied_min != c.applied_min || rollback.applied_max != c.applied_max)
+      problems.push_back(std::string("unwind count after the uncorrectable ") + c.name + " word");
   }
 
   // the older buffer is not read, so its error goes unseen
@@ -888,7 +905,9 @@ void rb_storage_errors() {
   p.flip();
   p.resume();
   p.model.present(p.cycle, kLoad);
-  expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 5, "uncorrectable record word");
+  expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 5 &&
+             p.model.escalations()[0].cycle == Recovery::arm_cycle(p.model.rollbacks().at(0)),
+         "uncorrectable record word not at the arm");
   expect(p.model.fault_status() & bit(kFaultLogUncorr), "LOG_UNCORR for the record");
 }
 
@@ -919,8 +938,9 @@ void rb_record_presence() {
   q.retire(30);
   q.flip();
   expect(!q.model.rollbacks().at(0).record_armed, "retired record came back");
-  expect(q.model.fault_status() & bit(kFaultLogCorr), "no LOG_CORR for the retired record");
+  expect(!(q.model.fault_status() & bit(kFaultLogCorr)), "LOG_CORR for the retired record before the arm");
   q.resume();
+  expect(q.model.fault_status() & bit(kFaultLogCorr), "no LOG_CORR for the retired record");
   q.retire(30);
   expect(q.clean(), "escalation or violation with a retired record");
 

@@ -239,6 +239,20 @@ void present_record(Bench &bench, Access access, int bits) {
       const std::vector<Recovery::Escalation> &escalations = run.model().escalations();
       if (escalations.empty() || escalations[0].rule != 5)
         fail("the model escalates by rule %d, expected rule 5", escalations.empty() ? 0 : escalations[0].rule);
+
+      // the arm follows the unwind and the restore, and safe_state the report by one cycle
+      const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+      if (!rollback.flush_cycle) {
+        fail("uncorrectable request word: no flush after the alarm in cycle %lu", rollback.alarm_cycle);
+      } else if (bench.safe_state_seen()) {
+        uint64_t arm = Recovery::arm_cycle(rollback);
+        note("uncorrectable request word: flush in cycle %lu, %zu entries to unwind, arm no earlier than cycle %lu, "
+             "safe_state in cycle %lu",
+             rollback.flush_cycle, rollback.unwound.size(), arm, bench.safe_state_cycle());
+        if (bench.safe_state_cycle() <= arm)
+          fail("uncorrectable request word: safe_state in cycle %lu, not after the earliest arm in cycle %lu",
+               bench.safe_state_cycle(), arm);
+      }
       uint32_t wanted = (1u << cw_tlm::kFaultEscalated) | (1u << cw_tlm::kFaultLogUncorr);
       run.expect_escalation(wanted, "uncorrectable request word");
       run.expect_issued({{kSlowBase, 1}, {address, 1}}, "uncorrectable request word");

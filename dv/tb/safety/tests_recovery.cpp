@@ -355,6 +355,22 @@ std::vector<size_t> fresh_words(Run &run, const std::vector<size_t> &candidates,
 
 void expect_recovered(Run &run, const char *what);
 
+// First cycle in which an escalation found by the restore (rule 6), or at the record arm or the
+// replay rewind (rules 4 and 5), can show. The restore reads its first word five cycles after the
+// flush, the arm and the rewind follow the end of the unwind and of the restore, and the fault bits
+// and safe_state follow the report by one cycle.
+uint64_t earliest_escalation(Run &run, int rule, const char *what) {
+  const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+  if (run.watch->flushes.empty() || run.watch->flushes.back() < rollback.alarm_cycle || !rollback.flush_cycle) {
+    fail("%s: no flush after the alarm in cycle %lu", what, rollback.alarm_cycle);
+    return rollback.alarm_cycle + 2;
+  }
+  uint64_t read = rule == 6 ? Recovery::unwind_start(rollback) : Recovery::arm_cycle(rollback);
+  note("%s: flush in cycle %lu, %zu entries to unwind, rule %d no earlier than cycle %lu, safe_state in cycle %lu", what,
+       rollback.flush_cycle, rollback.unwound.size(), rule, read, run.bench.safe_state_cycle());
+  return read + 1;
+}
+
 // a rollback that reads a word with one bit in error corrects it, reports LOG_CORR and recovers
 void expect_corrected(Run &run, const char *what) {
   Bench &bench = run.bench;
@@ -401,7 +417,8 @@ void storage_error(Bench &bench, int depth, int bits, const char *what) {
     return;
   }
   run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
-  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), what, alarm + 2, alarm + 400);
+  uint64_t earliest = depth == 256 ? alarm + 2 : earliest_escalation(run, 4, what);
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), what, earliest, alarm + 400);
 }
 
 void undo_uncorrectable(Bench &bench) { storage_error(bench, 256, 2, "undo log"); }
@@ -458,7 +475,8 @@ void buffer_error(Bench &bench, int bits) {
     return;
   }
   run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
-  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "checkpoint buffer", alarm + 2, alarm + 400);
+  uint64_t earliest = earliest_escalation(run, 6, "checkpoint buffer");
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "checkpoint buffer", earliest, alarm + 400);
 }
 
 void buffer_uncorrectable(Bench &bench) { buffer_error(bench, 2); }
@@ -648,7 +666,8 @@ void record_case(Bench &bench, RecordFault fault) {
     fail("the model escalates by rule %d, expected rule 5 for the armed record", escalations.empty() ? 0 : escalations[0].rule);
   if (!run.watch->resumes.empty() && bench.safe_state_seen())
     note("safe_state in cycle %lu, resume in cycle %lu", bench.safe_state_cycle(), run.watch->resumes.back());
-  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "uncorrectable gate record", alarm + 2,
+  uint64_t earliest = earliest_escalation(run, 5, "uncorrectable gate record");
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "uncorrectable gate record", earliest,
                         alarm + 1200);
 }
 
