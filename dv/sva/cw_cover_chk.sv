@@ -271,7 +271,12 @@ module cw_rb_cover (
     gate_replay_arm,
     gate_replay_armed,
     gate_replay_mismatch,
+    gate_rec_single,
     gate_rec_double,
+    gate_rsp_wait,
+    rec_answer_q,
+    rec_single_q,
+    stat_rollback,
     flt_recovered,
     flt_rb_window,
     flt_rb_limit,
@@ -286,7 +291,12 @@ module cw_rb_cover (
   input wire gate_replay_arm;
   input wire gate_replay_armed;
   input wire gate_replay_mismatch;
+  input wire gate_rec_single;
   input wire gate_rec_double;
+  input wire gate_rsp_wait;
+  input wire rec_answer_q;
+  input wire rec_single_q;
+  input wire stat_rollback;
   input wire flt_recovered;
   input wire flt_rb_window;
   input wire flt_rb_limit;
@@ -304,6 +314,12 @@ module cw_rb_cover (
       gate_rec_double && ($past(gate_replay_arm) || gate_replay_armed));
   c_esc_restore_uncorr : cover property (@(posedge clk) disable iff (!rst_n) restore_uncorr_main || restore_uncorr_check);
   c_esc_record_mismatch : cover property (@(posedge clk) disable iff (!rst_n) gate_replay_mismatch);
+
+  // record errors after the commit
+  c_record_uncorr_after_commit : cover property (@(posedge clk) disable iff (!rst_n)
+      gate_rec_double && rec_answer_q && gate_rsp_wait && !gate_replay_armed && stat_rollback);
+  c_record_corr_after_commit : cover property (@(posedge clk) disable iff (!rst_n)
+      gate_rec_single && !rec_single_q && rec_answer_q && gate_rsp_wait && !gate_replay_armed);
   // verilog_format: on
 
 endmodule
@@ -522,7 +538,12 @@ bind cw_rb_ctl cw_rb_cover u_rb_cover (
     .gate_replay_arm(gate_replay_arm),
     .gate_replay_armed(gate_replay_armed),
     .gate_replay_mismatch(gate_replay_mismatch),
+    .gate_rec_single(gate_rec_single),
     .gate_rec_double(gate_rec_double),
+    .gate_rsp_wait(gate_rsp_wait),
+    .rec_answer_q(rec_answer_q),
+    .rec_single_q(rec_single_q),
+    .stat_rollback(stat_rollback),
     .flt_recovered(flt_recovered),
     .flt_rb_window(flt_rb_window),
     .flt_rb_limit(flt_rb_limit),
