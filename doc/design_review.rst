@@ -7,7 +7,7 @@ under the plan as it stood. The plan was changed for every finding before the
 units were designed, except where the table gives the reason for no change. A
 second review of the plan found six more cases, listed after the first. A
 review of the RTL against the specification found eleven more, which were
-fixed in the RTL and are listed last, followed by three from a later reading of
+fixed in the RTL and are listed last, followed by five from later readings of
 the gate record and the rollback controller. Serious findings lose data, let an
 uncompared access out, issue an I/O access twice, break a stated target or
 turn a recoverable fault into a fatal one. Minor findings break a corner case
@@ -457,3 +457,25 @@ Review of the RTL
        model test ``tlm_rb_record_uncorr_after_commit`` of the safety suite,
        and the ``escalate`` task of the rollback sequencing proof
        (``cw_recovery``).
+   * - DR-41
+     - With the record armed after a rollback, a second alarm escalated by
+       rule 1, and a record word then corrected was still reported as
+       ``LOG_CORR`` after the escalation, because the controller kept reading
+       the record while the gate held it armed.
+     - minor
+     - The controller stops reading the record in the cycle after the
+       escalation, as it stops the logs.
+     - Safety test ``rb_record_corr_after_escalation``.
+   * - DR-42
+     - A record word that goes bad in the cycle in which the gate takes the
+       answer for the re-executed access reaches the gate's registered view
+       of the record one cycle later, when the access has been answered, so
+       it is not reported. A second record word corrected while the first
+       is still in error is not counted, because the controller sees one
+       corrected flag for the whole record.
+     - minor
+     - None yet. The answered data is the data read before the error. Both
+       are listed as known issues.
+     - Safety tests ``rb_record_uncorr_at_answer``,
+       ``rb_record_corr_at_answer`` and ``rb_record_two_corrected``, which
+       fail and are listed in ``dv/tests/safety_known_issues.txt``.
