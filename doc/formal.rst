@@ -558,6 +558,31 @@ pipeline timing, which the specification gives as not architectural, and
 the refill is shorter than the core's own. Any other event may retire in any
 cycle, including the drain of a freeze.
 
+In simulation the bound core checker (``dv/sva/cw_core_chk.sv``) asserts the
+core's side of these rules on both cores, against the core's own input hold
+(``ctl_input_hold``, which equals ``full`` outside replay) and freeze
+(``ckpt_hold``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assumption
+     - Assertion
+   * - ``u_read_held``
+     - ``input_hold_read_a``
+   * - ``u_trap_held``
+     - ``input_hold_trap_a`` checks the input hold two cycles before the
+       entry shows, and ``no_trap_in_freeze_a`` the freeze one cycle before.
+       An entry taken in the tap cycle itself is not caught by either.
+   * - ``u_trap_refill``
+     - ``trap_refill_a``
+   * - ``u_tap_quiet``
+     - ``tap_quiet_a``
+
+The freeze limit of ``u_boundary_bound`` is checked by the top-level
+testbench at every tap, and ``u_read_spacing`` is not checked in simulation.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75

@@ -43,6 +43,7 @@ module cw_core_chk (
   localparam logic [1:0] KIND_EXCEPTION = 2'd1;
   localparam logic [1:0] KIND_INTERRUPT = 2'd2;
   localparam logic [1:0] KIND_DEBUG = 2'd3;
+  localparam logic [3:0] CAUSE_HALTREQ = 4'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -118,6 +119,21 @@ module cw_core_chk (
   ) |-> !$past(
       ctl_input_hold, 2
   ));
+
+  // replay log events: no event in the refill after a trap entry, nothing retired in the tap
+  // cycle
+  logic ret_trap;
+  logic ret_event;
+
+  assign ret_trap = ret_valid && (ret_trap_kind == KIND_INTERRUPT ||
+      (ret_trap_kind == KIND_DEBUG && ret_trap_cause == CAUSE_HALTREQ));
+  assign ret_event = ret_trap || (ret_valid && ret_input_read && ret_trap_kind == KIND_NONE);
+
+  trap_refill_a :
+  assert property (ret_event |-> !$past(ret_trap, 1) && !$past(ret_trap, 2) && !$past(ret_trap, 3));
+
+  tap_quiet_a :
+  assert property (ckpt_tap_valid |-> !ret_valid);
 
   // restore
   restore_halted_a :
