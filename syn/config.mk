@@ -34,6 +34,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(CW_MACRO_LIBS) $(CW_BLOCK_BC_LIBS)
 # larger die and a placement density that spreads the cells over it.
 CW_UTILIZATION_cw_cmp := 20
 CW_DENSITY_cw_cmp := 0.30
+
+# Some core units have more pins than the perimeter of a die at the shared
+# utilization can place (the checkpoint tap unit about 5,500 around 840 um2
+# of cells), so their dies are sized by the pins.
+CW_UTILIZATION_cw_core_ckpt := 4
+CW_DENSITY_cw_core_ckpt := 0.30
+CW_UTILIZATION_cw_core_csr := 18
+CW_UTILIZATION_cw_core_mem := 25
+CW_UTILIZATION_cw_core_wb := 30
 export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
 
@@ -44,6 +53,12 @@ export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
 # the same ports are driven by flops on that same tree.
 CW_IO_LATENCY_cw_tcm := 400
 CW_IO_LATENCY_cw_tcm_pair := 400
+
+# The checkpoint engine's 9,100 flops sit behind a six-level clock tree, and
+# with its ports at the clock root 6,700 input hold checks failed by up to
+# 216 ps at the fast corner after clock tree synthesis, more than hold repair
+# could buffer.
+CW_IO_LATENCY_cw_ckpt := 300
 export CW_IO_LATENCY ?= $(or $(CW_IO_LATENCY_$(DESIGN_NAME)),0)
 
 # every macro shape the ram wrapper maps, for every top that can hold a ram
