@@ -7,7 +7,7 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit sim-models top top-builds safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage coverage-report pnr pnr-island \
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage coverage-report pnr pnr-core pnr-island \
   gate-xstart gate-top rtl-xstart
 
 all: ci
@@ -202,6 +202,14 @@ PNR_UNITS ?= cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault cw_ckpt
 
 pnr:
 	bash syn/run_pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC
+PNR_CORE_UNITS ?= cw_core_alu cw_core_ckpt cw_core_csr cw_core_ctrl cw_core_decode cw_core_div \
+  cw_core_exec cw_core_fetch cw_core_lsu cw_core_mem cw_core_mul cw_core_pmp cw_core_regfile \
+  cw_core_rvc cw_core_wb
+
+pnr-core:
+	bash syn/run_pnr.sh $(BUILD)/pnr-core $(PNR_CORE_UNITS)
 
 # the island from hardened blocks (syn/<block>/config.mk), each laid out before the top
 pnr-island:
