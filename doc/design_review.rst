@@ -7,7 +7,7 @@ under the plan as it stood. The plan was changed for every finding before the
 units were designed, except where the table gives the reason for no change. A
 second review of the plan found six more cases, listed after the first. A
 review of the RTL against the specification found eleven more, which were
-fixed in the RTL and are listed last, followed by five from later readings of
+fixed in the RTL and are listed last, followed by six from later readings of
 the gate record and the rollback controller. Serious findings lose data, let an
 uncompared access out, issue an I/O access twice, break a stated target or
 turn a recoverable fault into a fatal one. Minor findings break a corner case
@@ -479,3 +479,21 @@ Review of the RTL
      - Safety tests ``rb_record_uncorr_at_answer``,
        ``rb_record_corr_at_answer`` and ``rb_record_two_corrected``, which
        fail and are listed in ``dv/tests/safety_known_issues.txt``.
+   * - DR-43
+     - An alarm in the quiesce cycle of a functional reset (the cycle
+       before the reset is asserted) starts a rollback, which the reset
+       cuts off at the next edge, and ``RB_INTERRUPTED`` is not set,
+       because the quiesce clears the open-rollback flag ahead of the
+       alarm that would set it. The ``ALARM`` report of that alarm falls
+       in the reset and is ignored as well, so the DTCM can keep stores
+       that were never compared and nothing records it. Conversely, a
+       rollback whose first retirement after the resume falls in the
+       quiesce cycle has completed before the reset is asserted, and
+       ``RB_INTERRUPTED`` is still set, so a recovered fault becomes fatal.
+     - serious
+     - None yet. The report should be taken from the flag together with
+       the start and completion of the same cycle (interrupted when a
+       rollback is open or starts in the quiesce cycle, and does not
+       complete in it). Both cases are listed as known issues.
+     - Safety tests ``rb_alarm_in_quiesce`` and ``rb_complete_in_quiesce``,
+       which fail and are listed in ``dv/tests/safety_known_issues.txt``.
