@@ -484,9 +484,9 @@ Review of the RTL
        before the reset is asserted) starts a rollback, which the reset
        cuts off at the next edge, and ``RB_INTERRUPTED`` is not set,
        because the quiesce clears the open-rollback flag ahead of the
-       alarm that would set it. The ``ALARM`` report of that alarm falls
-       in the reset and is ignored as well, so the DTCM can keep stores
-       that were never compared and nothing records it. Conversely, a
+       alarm that would set it. The ``ALARM`` report of that alarm is made
+       in the quiesce cycle and is ignored by rule, so the DTCM can keep
+       stores that were never compared and nothing records it. Conversely, a
        rollback whose first retirement after the resume falls in the
        quiesce cycle has completed before the reset is asserted, and
        ``RB_INTERRUPTED`` is still set, so a recovered fault becomes fatal.

@@ -13,10 +13,14 @@ uint32_t bit(int source) { return 1u << source; }
 vpiHandle design_signal(Bench &bench, const char *path) {
   std::string scope = bench.probes().scope[0];
   size_t at = scope.find("cw_dcls_top");
-  std::string name = (at == std::string::npos ? std::string("TOP.cw_dcls_top") : scope.substr(0, at + 11)) + "." + path;
-  vpiHandle handle = vpi_handle_by_name(const_cast<char *>(name.c_str()), nullptr);
-  if (!handle) fail("vpi: %s not found", name.c_str());
-  return handle;
+  std::string top = at == std::string::npos ? std::string("cw_dcls_top") : scope.substr(0, at + 11);
+  for (const std::string &prefix : {std::string(), std::string("TOP.")}) {
+    std::string name = prefix + top + "." + path;
+    vpiHandle handle = vpi_handle_by_name(const_cast<char *>(name.c_str()), nullptr);
+    if (handle) return handle;
+  }
+  fail("vpi: %s.%s not found", top.c_str(), path);
+  return nullptr;
 }
 
 uint32_t level(vpiHandle handle) {
@@ -59,10 +63,15 @@ void alarm_in_quiesce(Bench &bench) {
     return;
   }
 
-  uint32_t status = bench.read(reg(kFaultStatus));
-  if (!(status & bit(kFaultRbInterrupted)))
-    fail("FAULT_STATUS 0x%05x without RB_INTERRUPTED after a rollback started in the quiesce cycle", status);
-  bench.check_read(reg(kFaultStatus), "FAULT_STATUS after the reset");
+  // The model also sets ALARM, but the report of an alarm in the quiesce cycle is made in that
+  // cycle and is ignored, so ALARM is left out of the comparison.
+  Bench::Result status = bench.access(false, reg(kFaultStatus));
+  if (!(status.data & bit(kFaultRbInterrupted)))
+    fail("FAULT_STATUS 0x%05x without RB_INTERRUPTED after a rollback started in the quiesce cycle", status.data);
+  uint32_t ignore = bit(cw_tlm::kFaultAlarm);
+  if ((status.data ^ status.expected_data) & ~ignore)
+    fail("FAULT_STATUS after the reset is 0x%05x, the model expects 0x%05x apart from ALARM", status.data,
+         status.expected_data);
   if (!bench.top()->safe_state) fail("safe_state low after a rollback cut by the functional reset");
 }
 
@@ -119,7 +128,7 @@ void complete_in_quiesce(Bench &bench) {
   }
 }
 
-Register rb_alarm_in_quiesce("rb_alarm_in_quiesce", alarm_in_quiesce, 200000);
-Register rb_complete_in_quiesce("rb_complete_in_quiesce", complete_in_quiesce, 400000);
+Register rb_alarm_in_quiesce("rb_alarm_in_quiesce", alarm_in_quiesce, 30000);
+Register rb_complete_in_quiesce("rb_complete_in_quiesce", complete_in_quiesce, 60000);
 
 }  // namespace
