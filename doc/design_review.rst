@@ -491,9 +491,7 @@ Review of the RTL
        quiesce cycle has completed before the reset is asserted, and
        ``RB_INTERRUPTED`` is still set, so a recovered fault becomes fatal.
      - serious
-     - None yet. The report should be taken from the flag together with
-       the start and completion of the same cycle (interrupted when a
-       rollback is open or starts in the quiesce cycle, and does not
-       complete in it). Both cases are listed as known issues.
-     - Safety tests ``rb_alarm_in_quiesce`` and ``rb_complete_in_quiesce``,
-       which fail and are listed in ``dv/tests/safety_known_issues.txt``.
+     - The controller reports an interrupted rollback in the quiesce cycle
+       when a rollback is open or starts in that cycle, and does not
+       complete in it.
+     - Safety tests ``rb_alarm_in_quiesce`` and ``rb_complete_in_quiesce``.

@@ -378,7 +378,9 @@ validated checkpoint.
        idle (``stat_idle``, see `Pipeline timing`_), or after four halted
        cycles while the core presents a device access that the gate will not
        answer before the flush (one dropped by the alarm, or a committed one
-       whose response is still outstanding), and after seven halted cycles
+       whose response is still outstanding) or a data access that is not
+       accepted (a store that waits for an undo entry, for example), and
+       after seven halted cycles
        in any case, because a flipped pipeline flop can keep the core from
        ever reporting idle. The horizon and the target are latched.
    * - 2

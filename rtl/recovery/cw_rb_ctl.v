@@ -514,6 +514,7 @@ module cw_rb_ctl (
     end
   end
 
-  assign flt_rb_interrupted = func_quiesce && open_q;
+  // a rollback that starts in the quiesce cycle is cut off by the reset, one that completes in it is not
+  assign flt_rb_interrupted = func_quiesce && (open_q || start) && !complete;
 
 endmodule
