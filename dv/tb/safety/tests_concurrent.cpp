@@ -379,6 +379,88 @@ void safe_state_commit(Bench &bench) {
   }
 }
 
+// safe_state, err_pin and fault_irq while the functional reset alone is asserted and after it. The
+// model does not see the window's TCM_CORR report, so fault_irq is checked against the rule itself.
+void outputs_through_reset(Bench &bench) {
+  const uint32_t period = 5, spare = kApbDtcm + 0xF000;
+  const Probe *retired = bench.core_signal(0, "ret_valid");
+  auto watching = std::make_shared<bool>(false);
+  auto irq = std::make_shared<std::map<uint64_t, bool>>();
+  auto levels = std::make_shared<std::vector<bool>>();
+  bench.monitors.push_back([&bench, watching, irq, levels] {
+    if (!*watching) return;
+    Vcw_dcls_top *top = bench.top();
+    (*irq)[bench.cycle()] = top->fault_irq;
+    if (bench.functional_in_reset()) levels->push_back(top->err_pin);
+    if (bool(top->err_pin) != bench.model().err_pin() || bool(top->safe_state) != bench.model().safe_state()) {
+      *watching = false;
+      fail("cycle %lu%s: err_pin %d safe_state %d, the model expects %d and %d", bench.cycle(),
+           bench.functional_in_reset() ? " of the functional reset" : "", top->err_pin, top->safe_state,
+           bench.model().err_pin(), bench.model().safe_state());
+    }
+  });
+
+  bench.power_on();
+  bool booted = boot_program(bench, kModeIdle, [&] {
+    bench.write(reg(kErrpinPeriod), period);
+    bench.write(reg(kFaultIrqEn), 1);
+    bench.write(reg(kEccInject), 1);
+    bench.write(spare, 0x1234);
+    bench.read(spare);
+  });
+  if (!booted) return;
+  *watching = true;
+  bench.run(200);
+  if (!bench.top()->fault_irq) fail("no fault_irq after a corrected window read with FAULT_IRQ_EN.CORRECTED");
+
+  // first reset: fault_irq follows a W1C made during it, err_pin holds its level
+  bench.rst_assert();
+  bench.run_until([&] { return bench.functional_in_reset(); }, 10, "the functional reset");
+  bench.run(4);
+  Bench::Result clear = bench.access(true, reg(kFaultStatus), 1u << cw_tlm::kFaultTcmCorr);
+  bench.run(10);
+  bool before = (*irq)[clear.setup], after = (*irq)[clear.setup + 1];
+  if (clear.error || !before || after)
+    fail("W1C of TCM_CORR set up in cycle %lu of the functional reset: fault_irq %d in that cycle and %d in the next, "
+         "expected high and then low",
+         clear.setup, before, after);
+  bench.rst_release();
+  bench.run_until([&] { return !bench.functional_in_reset(); }, 10, "the functional release");
+  for (bool level : *levels)
+    if (level != levels->front()) {
+      fail("err_pin changed level during the functional reset");
+      break;
+    }
+  bench.run(50);
+  bench.start();
+  bench.run(100);
+  if (bench.safe_state_seen()) fail("safe_state after the first functional reset");
+
+  // second reset: SAFE_REQ during it, then RUN again with the cores held
+  bench.rst_assert();
+  bench.run_until([&] { return bench.functional_in_reset(); }, 10, "the functional reset");
+  bench.run(2);
+  Bench::Result request = bench.access(true, reg(kSafeReq), kSafeReqKey);
+  bench.run(10);
+  if (request.error || !bench.safe_state_seen() || bench.safe_state_cycle() != request.setup + 2)
+    fail("SAFE_REQ set up in cycle %lu of the functional reset: safe_state %s cycle %lu, expected in cycle %lu",
+         request.setup, bench.safe_state_seen() ? "from" : "not seen by", bench.safe_state_cycle(), request.setup + 2);
+  bench.rst_release();
+  bench.run_until([&] { return !bench.functional_in_reset(); }, 10, "the functional release");
+  bench.run(50);
+  bench.start();
+  uint64_t retirements = 0;
+  for (int i = 0; i < 300; i++) {
+    retirements += bench.value(retired) != 0;
+    bench.tick();
+  }
+  uint32_t status = bench.read(reg(kStatus));
+  if (retirements || !bench.top()->safe_state || bench.top()->err_pin || !(status & 0x20) || !(status & 0x2))
+    fail("RUN after a functional reset in the safe state: %lu retirements, safe_state %d, err_pin %d, STATUS 0x%02x, "
+         "expected the cores held, safe_state high, err_pin low and STATUS with RUN and SAFE_STATE",
+         retirements, bench.top()->safe_state, bench.top()->err_pin, status);
+}
+
 Register conc_lock_keys_apb_core("conc_lock_keys_apb_core", lock_keys_apb_core);
 Register conc_lock_key_locked_write("conc_lock_key_locked_write", lock_key_locked_write);
 Register conc_kick_apb_core("conc_kick_apb_core", kick_apb_core);
@@ -386,5 +468,6 @@ Register conc_reset_core_register("conc_reset_core_register", reset_core_registe
 Register conc_timeout_response("conc_timeout_response", timeout_response);
 Register conc_reset_fault_report("conc_reset_fault_report", reset_fault_report);
 Register conc_safe_state_commit("conc_safe_state_commit", safe_state_commit);
+Register conc_outputs_through_reset("conc_outputs_through_reset", outputs_through_reset);
 
 }  // namespace
