@@ -1,8 +1,9 @@
-#include "recovery_watch.h"
+#include "rollback_run.h"
 
 using namespace cw_tlm;
 
 uint32_t read_dtcm(Bench &bench, const char *name, int index = 0);
+void compare_safety_outputs(Bench &bench);
 
 namespace {
 
@@ -461,6 +462,57 @@ void outputs_through_reset(Bench &bench) {
          retirements, bench.top()->safe_state, bench.top()->err_pin, status);
 }
 
+// A FAULT_ACK that acknowledges in the cycle of a second RECOVERED report, and one a cycle later, while
+// the reaction timer of the first rollback runs. Both runs repeat a calibration run cycle for cycle,
+// counted from RUN.
+void ack_with_recovered(Bench &bench) {
+  const uint32_t react = 4000;
+  uint64_t second_report = 0;
+  for (int offset = -1; offset <= 1; offset++) {
+    RollbackRun run(bench);
+    if (!run.start(kModeRecover, [&] { bench.write(reg(kReactTimeout), react); })) return;
+    compare_safety_outputs(bench);
+    uint64_t zero = bench.run_cycle();
+    bench.run_until([&] { return run.watch->taps.size() >= 2; }, 50000, "two checkpoints");
+    if (!run.alarm() || !run.wait_first_retirement()) return;
+    uint64_t first_report = run.model().rollbacks().back().first_retire_cycle + 1;
+
+    // the second rollback after the recovery window of the first has closed
+    size_t taps = run.watch->taps.size();
+    bench.run_until([&] { return run.watch->taps.size() >= taps + 3; }, 20000, "three checkpoints after the resume");
+    bench.run(100);
+    if (!run.alarm()) return;
+
+    // RECOVERED is reported in the cycle after the first retirement, the ack one cycle after its write
+    if (offset >= 0) bench.access(true, reg(kFaultAck), 0, 0xF, zero + second_report - 1 + uint64_t(offset));
+    if (!run.wait_first_retirement()) return;
+    uint64_t report = run.model().rollbacks().back().first_retire_cycle + 1;
+    if (offset < 0) {
+      second_report = report - zero;
+      note("RECOVERED reported in cycles %lu and %lu", first_report, report);
+      if (report >= first_report + react) fail("calibration: the second rollback ends after the first timeout");
+      continue;
+    }
+    if (report != zero + second_report) {
+      fail("ack %d: the second RECOVERED report moved to cycle %lu from %lu", offset, report - zero, second_report);
+      return;
+    }
+    bench.run(react + 20);
+    uint32_t status = bench.read(reg(kFaultStatus));
+    bool restarted = offset == 0;
+    if (restarted && (!bench.safe_state_seen() || bench.safe_state_cycle() != report + react + 2 ||
+                      !(status & (1u << cw_tlm::kFaultReaction))))
+      fail("ack in the cycle of the RECOVERED report %lu: safe_state %s cycle %lu, FAULT_STATUS 0x%05x, expected "
+           "REACTION and safe_state in cycle %lu",
+           report, bench.safe_state_seen() ? "in" : "not seen by", bench.safe_state_cycle(), status,
+           report + react + 2);
+    if (!restarted && (bench.safe_state_seen() || (status & (1u << cw_tlm::kFaultReaction))))
+      fail("ack one cycle after the RECOVERED report %lu: safe_state %d, FAULT_STATUS 0x%05x, expected the timer "
+           "stopped",
+           report, bench.safe_state_seen(), status);
+  }
+}
+
 Register conc_lock_keys_apb_core("conc_lock_keys_apb_core", lock_keys_apb_core);
 Register conc_lock_key_locked_write("conc_lock_key_locked_write", lock_key_locked_write);
 Register conc_kick_apb_core("conc_kick_apb_core", kick_apb_core);
@@ -469,5 +521,6 @@ Register conc_timeout_response("conc_timeout_response", timeout_response);
 Register conc_reset_fault_report("conc_reset_fault_report", reset_fault_report);
 Register conc_safe_state_commit("conc_safe_state_commit", safe_state_commit);
 Register conc_outputs_through_reset("conc_outputs_through_reset", outputs_through_reset);
+Register conc_ack_with_recovered("conc_ack_with_recovered", ack_with_recovered, 1000000);
 
 }  // namespace
