@@ -481,8 +481,8 @@ Until edge 4 the island keeps running. The cores, the commit gate and the AXI
 master work as before, and the APB slave serves every access whose setup phase
 is sampled at edge 4 or earlier as it would without the reset, even when its
 access phase falls after edge 4. A write to a functional register made in that
-way is then cleared by the reset. A core register access takes effect if it
-reaches the register block before edge 4, and is dropped with the rest of the
+way is then cleared by the reset. A core register access takes effect if the
+register block samples it at edge 4 or earlier, and is dropped with the rest of the
 functional state otherwise.
 
 A store merge whose write falls in the quiesce cycle or earlier is completed,
@@ -2454,8 +2454,8 @@ the outcome is as follows.
    * - A functional reset and an APB register access set up by edge 4
      - The access is served as without the reset (see `Functional reset`_).
    * - A functional reset and a core register access
-     - The access takes effect if it reaches the register block before
-       edge 4, and is dropped otherwise.
+     - The access takes effect if the register block samples it at edge 4
+       or earlier, and is dropped otherwise.
    * - A power-on reset and an APB transfer in flight
      - The transfer completes with PSLVERR after the release.
    * - A functional reset and a fault report from the functional domain
