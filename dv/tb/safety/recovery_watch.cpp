@@ -281,9 +281,10 @@ void RecoveryWatch::sample() {
       axi_open_ = false;
       axi_late_ = true;
     }
-    // behind an open late response an AXI access completes at once with an error and is not issued
+    // behind an open late response an AXI access completes at once with an error and is not issued,
+    // and one cut by the safe state is answered at its bus timeout without being issued
     if (awaiting_issue_) {
-      if (!axi_late_) fail("recovery: committed AXI access answered in cycle %lu without its request", cycle);
+      if (!axi_late_ && !top->safe_state) fail("recovery: committed AXI access answered in cycle %lu without its request", cycle);
       model->respond(cycle, {0, true});
       awaiting_issue_ = false;
     }
