@@ -43,13 +43,14 @@ module cw_ckpt (
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
+  `include "cw_regmap.vh"
 
   parameter UNDO_POS_W = CW_UNDO_POS_W;
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
   parameter WORDS = CW_ARCH_WORDS;
   parameter DATA_W = CW_XLEN;
 
-  localparam CFG_W = 32;
+  localparam CFG_W = CW_REG_DATA_W;
 
   // the interval count saturates well above the largest interval
   localparam INTERVAL_W = 13;

@@ -88,6 +88,7 @@ module cw_recovery (
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
+  `include "cw_regmap.vh"
 
   parameter UNDO_DEPTH = CW_UNDO_DEPTH;
   parameter UNDO_HIGH = CW_UNDO_HIGH;
@@ -102,7 +103,7 @@ module cw_recovery (
   parameter RESTORE_WORDS = CW_ARCH_WORDS;
   parameter RESTORE_DATA_W = CW_XLEN;
 
-  localparam REG_DATA_W = 32;
+  localparam REG_DATA_W = CW_REG_DATA_W;
 
   input wire clk;
   input wire rst_n;
