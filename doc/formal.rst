@@ -522,9 +522,9 @@ and Checkpoint boundary sections state it. The rising edge of ``high``, or
 a free other cause, requests a boundary, and the request pulse is sent at
 once unless a tapped checkpoint awaits validation, in which case it is sent
 in the validation cycle. The core is frozen from the next cycle, the tap
-comes at a free cycle within the 8-cycle freeze limit, the core is released
-in the cycle after it, and the validation four cycles after the tap frees
-the log through its verified position.
+comes at a free cycle at most 8 cycles after the first held cycle, the core
+is released in the cycle after it, and the validation four cycles after the
+tap frees the log through its verified position.
 
 .. list-table::
    :header-rows: 1
@@ -558,10 +558,10 @@ pipeline timing, which the specification gives as not architectural, and
 the refill is shorter than the core's own. Any other event may retire in any
 cycle, including the drain of a freeze.
 
-In simulation the bound core checker (``dv/sva/cw_core_chk.sv``) asserts the
-core's side of these rules on both cores, against the core's own input hold
-(``ctl_input_hold``, which equals ``full`` outside replay) and freeze
-(``ckpt_hold``).
+In simulation the bound core checker (``dv/sva/cw_core_chk.sv``) asserts
+every one of these rules on both cores, against the core's own checkpoint
+request (``ckpt_req``), input hold (``ctl_input_hold``, which equals ``full``
+outside replay) and freeze (``ckpt_hold``).
 
 .. list-table::
    :header-rows: 1
@@ -569,19 +569,37 @@ core's side of these rules on both cores, against the core's own input hold
 
    * - Assumption
      - Assertion
+   * - ``u_read_spacing``
+     - ``read_spacing_a``, for live and replayed input reads alike.
    * - ``u_read_held``
      - ``input_hold_read_a``
    * - ``u_trap_held``
      - ``input_hold_trap_a`` checks the input hold two cycles before the
-       entry shows, and ``no_trap_in_freeze_a`` the freeze one cycle before.
-       An entry taken in the tap cycle itself is not caught by either.
+       entry shows, and ``trap_outside_freeze_a`` the checkpoint request and
+       the freeze in that same cycle, the tap cycle included.
    * - ``u_trap_refill``
      - ``trap_refill_a``
    * - ``u_tap_quiet``
      - ``tap_quiet_a``
+   * - ``u_boundary_bound``
+     - ``freeze_limit_a``
 
-The freeze limit of ``u_boundary_bound`` is checked by the top-level
-testbench at every tap, and ``u_read_spacing`` is not checked in simulation.
+``freeze_limit_a`` checks the limit of the specification's Checkpoint
+boundary section, at most 8 cycles from the first held cycle to the tap with
+the tap included. It fails in the eighth held cycle without a tap, so a
+freeze that never reaches its tap is caught too. ``u_boundary_bound`` allows
+the tap one cycle later, in the ninth held cycle, so the assertion is the
+stricter rule. A request in the tap cycle starts a new freeze in the next
+cycle, as in the bench, and a flush ends the count. The top-level testbench
+also checks the limit at every tap.
+
+The cover point ``c_read_spacing_least`` shows that the tests retire input
+reads three cycles apart, the closest spacing that ``read_spacing_a``
+allows. The earliest trap entry that ``trap_outside_freeze_a`` allows after a
+tap, in the release cycle, has no cover point, because no test reaches it. It
+needs an instruction that waits in the memory stage through the tap (a
+``wfi`` or a store that finds no free undo entry) and an interrupt or debug
+request that is first taken in the release cycle.
 
 .. list-table::
    :header-rows: 1

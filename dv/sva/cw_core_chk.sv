@@ -22,6 +22,7 @@ module cw_core_chk (
     input logic [63:0] dev_req_wdata,
     input logic dev_req_priv,
     input logic dev_rsp_valid,
+    input logic ckpt_req,
     input logic ckpt_hold,
     input logic ckpt_tap_valid,
     input logic [27*64-1:0] ckpt_tap_data,
@@ -39,11 +40,21 @@ module cw_core_chk (
     input logic [63:0] ret_trap_tval
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cw_params.vh"
+  `include "cw_arch.vh"
+  `include "cw_tcm_defs.vh"
+  `include "cw_recovery.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam logic [1:0] KIND_NONE = 2'd0;
   localparam logic [1:0] KIND_EXCEPTION = 2'd1;
   localparam logic [1:0] KIND_INTERRUPT = 2'd2;
   localparam logic [1:0] KIND_DEBUG = 2'd3;
   localparam logic [3:0] CAUSE_HALTREQ = 4'd3;
+
+  localparam FREEZE_W = 4;
+  localparam logic [FREEZE_W-1:0] FREEZE_BEFORE_TAP = FREEZE_W'(CW_CKPT_FREEZE_MAX - 1);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -134,6 +145,43 @@ module cw_core_chk (
 
   tap_quiet_a :
   assert property (ckpt_tap_valid |-> !ret_valid);
+
+  // a trap is entered in memory only outside a request and a freeze, tap cycle included, and
+  // shows two cycles later
+  trap_outside_freeze_a :
+  assert property (ret_trap |-> !$past(ckpt_req, 2) && !$past(ckpt_hold, 2));
+
+  // input reads, live or replayed, at most one in three cycles
+  logic ret_read;
+
+  assign ret_read = ret_valid && ret_input_read && ret_trap_kind == KIND_NONE;
+
+  read_spacing_a :
+  assert property (ret_read |-> !$past(ret_read, 1) && !$past(ret_read, 2));
+
+  // freeze limit, from the first held cycle to the tap, so at most seven held cycles come before
+  // the tap. a request in the tap cycle starts a new freeze in the next cycle.
+  logic [FREEZE_W-1:0] freeze_count_q;
+  logic frozen;
+
+  assign frozen = ckpt_hold && !ckpt_tap_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freeze_count_q <= '0;
+    end else if (ctl_flush || !frozen) begin
+      freeze_count_q <= '0;
+    end else if (freeze_count_q != FREEZE_BEFORE_TAP) begin
+      freeze_count_q <= freeze_count_q + 1'b1;
+    end
+  end
+
+  freeze_limit_a :
+  assert property (frozen |-> freeze_count_q < FREEZE_BEFORE_TAP);
+
+  // closest legal spacing
+  c_read_spacing_least :
+  cover property (ret_read && $past(ret_read, 3));
 
   // restore
   restore_halted_a :
