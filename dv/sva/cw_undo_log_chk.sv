@@ -24,7 +24,11 @@ module cw_undo_log_chk (
     tcm_data,
     tcm_ready,
     err_corr,
-    err_uncorr
+    err_uncorr,
+    read_pending,
+    queue_valid,
+    queue_push,
+    queue_entry
 );
 
   `include "cw_params.vh"
@@ -35,6 +39,7 @@ module cw_undo_log_chk (
 
   localparam [POS_W-1:0] POS_DEPTH = DEPTH;
   localparam [POS_W-1:0] POS_HIGH = HIGH;
+  localparam QUEUE_W = CW_TCM_WORD_ADDR_W + CW_TCM_DATA_W;
 
   input wire clk;
   input wire rst_n;
@@ -62,6 +67,10 @@ module cw_undo_log_chk (
   input wire tcm_ready;
   input wire err_corr;
   input wire err_uncorr;
+  input wire read_pending;
+  input wire [1:0] queue_valid;
+  input wire queue_push;
+  input wire [QUEUE_W-1:0] queue_entry;
 
   wire [POS_W-1:0] head_offset = head_q - tail;
   wire [POS_W-1:0] free_offset = free_pos - tail;
@@ -120,6 +129,63 @@ module cw_undo_log_chk (
   a_stop_held :
   assert property (@(posedge clk) disable iff (!rst_n) stopped |-> unwind_busy);
 
+  // write-back queue shadow, oldest entry at the read pointer
+  wire write_taken = tcm_valid && tcm_ready;
+  wire queue_drop = unwind_stop || stopped;
+  wire [1:0] queue_count = {1'b0, queue_valid[0]} + {1'b0, queue_valid[1]};
+
+  reg [QUEUE_W-1:0] shadow_entry[4];
+  reg [2:0] shadow_read;
+  reg [2:0] shadow_write;
+  wire [2:0] shadow_count = shadow_write - shadow_read;
+  wire shadow_pop = write_taken && (shadow_count != 3'd0);
+
+  // a stop keeps only the entry presented to the tcm
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_read  <= 3'd0;
+      shadow_write <= 3'd0;
+    end else begin
+      shadow_read <= shadow_read + {2'b00, shadow_pop};
+      if (queue_drop) begin
+        shadow_write <= shadow_read + {2'b00, shadow_count != 3'd0};
+      end else if (queue_push) begin
+        shadow_write <= shadow_write + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_push && !queue_drop) begin
+      shadow_entry[shadow_write[1:0]] <= queue_entry;
+    end
+  end
+
+  // write-back queue
+  a_queue_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid != 2'b10);
+  a_queue_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count + {1'b0, read_pending} <= 2'd2);
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_valid[1]);
+  a_queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) write_taken |-> shadow_count != 3'd0);
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, queue_count} == shadow_count);
+  a_queue_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_drop |=> queue_count == $past(
+      queue_count + {1'b0, queue_push} - {1'b0, write_taken}
+  ));
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tcm_valid |-> {tcm_addr, tcm_data} == shadow_entry[shadow_read[1:0]]);
+  a_queue_push_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> unwind_busy);
+  a_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_done |-> !tcm_valid && $past(
+      !tcm_valid
+  ));
+
 endmodule
 
 bind cw_undo_log cw_undo_log_chk #(
@@ -152,5 +218,9 @@ bind cw_undo_log cw_undo_log_chk #(
     .tcm_data(tcm_data),
     .tcm_ready(tcm_ready),
     .err_corr(err_corr),
-    .err_uncorr(err_uncorr)
+    .err_uncorr(err_uncorr),
+    .read_pending(read_pending_q),
+    .queue_valid(queue_valid_q),
+    .queue_push(queue_push),
+    .queue_entry(dec_entry)
 );
