@@ -857,7 +857,7 @@ an armed commit, is covered on its own (``c_esc_commit_mismatch``).
 Induction
 ~~~~~~~~~
 
-Every property task except ``replay_kept`` is proved unbounded by
+Every property task is proved unbounded by
 k-induction (``smtbmc yices``) at depth 4. A property of the list above is rarely inductive alone, so each
 task asserts lemmas (``l_*``) beside its properties, and the induction
 assumes all of them in the steps before the one it checks. Every lemma is
@@ -876,9 +876,13 @@ bench model:
   word of the chosen position to the model's undo entry;
 * the replay log's reservations, verified position, end, tail, prefetch
   stream and remaining count to the model's event count since the
-  validation, and the horizon of an active replay.
+  validation, and the horizon of an active replay;
+* the replay log's hold level to its stored and reserved entries, which
+  never exceed the depth outside the stopped state, and which reach it only
+  when the hold was already raised in the cycle before, while replay is
+  active, while the log is halted, or in the cycle of a replay mismatch.
 
-The bench asserts 76 lemmas. 32 of them, on the controller phases, the
+The bench asserts 81 lemmas. 32 of them, on the controller phases, the
 drain after the flush, the restore count, the pending and target checkpoint,
 the undo tail and count, the replay log's tail and stored count, the replay
 start and the record arm, are also asserted in the bound checker, so
@@ -894,8 +898,9 @@ Tasks and results
 
 Each task was run alone with ``sby`` on the shared machine while other work
 loaded it. The time is wall-clock, with the processor time (user and
-system) in parentheses. All recovery tasks together took 393 s, or
-304 s of processor time.
+system) in parentheses. All recovery tasks together took 352 s, or
+265 s of processor time. The ``replay_kept`` row comes from a later run,
+after that task was changed from bounded model checking to k-induction.
 
 .. list-table::
    :header-rows: 1
@@ -943,10 +948,10 @@ system) in parentheses. All recovery tasks together took 393 s, or
      - All proved.
      - 13 s (11 s)
    * - ``replay_kept``
-     - ``a_replay_kept`` (1), 40 cycles.
-     - ``abc bmc3``
-     - Passed to depth 40.
-     - 58 s (49 s)
+     - ``a_replay_kept`` with the properties of ``replay_log`` (8).
+     - ``smtbmc yices``, k-induction
+     - All proved.
+     - 17 s (10 s)
    * - ``progress``
      - ``a_alarm_taken``, ``a_halt_bound`` (2).
      - ``smtbmc yices``, k-induction
@@ -1007,5 +1012,3 @@ Not covered
   goes out (``a_flush_tcm_idle`` in ``dv/sva/cw_top_chk.sv``). It needs the
   core and the TCM, which this bench does not have, and is checked in
   simulation only.
-* ``a_replay_kept`` beyond 40 cycles, which is checked by bounded model
-  checking only.

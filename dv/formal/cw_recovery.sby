@@ -28,8 +28,8 @@ unwind: depth 4
 replay: mode prove
 replay_log: mode prove
 replay_log: depth 4
-replay_kept: mode bmc
-replay_kept: depth 40
+replay_kept: mode prove
+replay_kept: depth 4
 replay: depth 4
 progress: mode prove
 progress: depth 4
@@ -52,7 +52,7 @@ undo: smtbmc yices
 unwind: smtbmc yices
 replay: smtbmc yices
 replay_log: smtbmc yices
-replay_kept: abc bmc3
+replay_kept: smtbmc yices
 progress: smtbmc yices
 escalate: smtbmc yices
 limit: smtbmc yices

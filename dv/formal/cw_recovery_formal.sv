@@ -67,7 +67,8 @@ module cw_recovery_formal (
   localparam PROOF_REPLAY_KEPT = 11;
 
   // tasks that carry the induction lemmas
-  localparam REPLAY_LEMMAS = (PROOF == PROOF_REPLAY) || (PROOF == PROOF_REPLAY_LOG);
+  localparam LOG_LEMMAS = (PROOF == PROOF_REPLAY_LOG) || (PROOF == PROOF_REPLAY_KEPT);
+  localparam REPLAY_LEMMAS = (PROOF == PROOF_REPLAY) || LOG_LEMMAS;
   localparam LEMMAS = REPLAY_LEMMAS || (PROOF == PROOF_RESTORE) || (PROOF == PROOF_UNDO) ||
       (PROOF == PROOF_UNWIND) || (PROOF == PROOF_PROGRESS) || (PROOF == PROOF_ESCALATE) ||
       (PROOF == PROOF_SEQUENCE) || (PROOF == PROOF_TARGET);
@@ -958,6 +959,14 @@ module cw_recovery_formal (
       {{(REPLAY_POS_W - 1) {1'b0}}, replay_event_held};
   reg [3:0] quiet_q;
   localparam [REPLAY_POS_W-1:0] REPLAY_FULL = REPLAY_DEPTH;
+
+  // entries stored or reserved, as the log computes its hold level and without its wrap
+  wire [3:0] replay_marks = u_rec.u_replay.pend_q;
+  wire [REPLAY_POS_W:0] replay_marked = {{REPLAY_POS_W{1'b0}}, replay_marks[0]} +
+      {{REPLAY_POS_W{1'b0}}, replay_marks[1]} + {{REPLAY_POS_W{1'b0}}, replay_marks[2]} +
+      {{REPLAY_POS_W{1'b0}}, replay_marks[3]};
+  wire [REPLAY_POS_W:0] replay_reserved_all = {1'b0, u_rec.u_replay.stored_q} + replay_marked;
+  wire [REPLAY_POS_W-1:0] replay_reserved = replay_reserved_all[REPLAY_POS_W-1:0];
   wire [3:0] age_mask = (4'd2 << pend_age_q) - 4'd1;
   reg [REPLAY_POS_W-1:0] base_q;
   wire unmarked_0 = vfy_event_q[0] && !quiet_q[0];
@@ -1145,8 +1154,21 @@ module cw_recovery_formal (
     end
     if (rst_n && (PROOF == PROOF_REPLAY_KEPT)) begin
       a_replay_kept : assert (!replay_lost);
+
+      // hold level lemmas
+      l_full_level : assert (replay_full == (replay_reserved >= REPLAY_FULL - REPLAY_ONE));
+      l_reserved_room : assert ((rb_state == RB_STOP) || (replay_reserved_all <= REPLAY_DEPTH));
+      l_hold_seen :
+      assert ((rb_state == RB_STOP) || (replay_reserved_all < REPLAY_DEPTH) || hold_q ||
+          rb_replay_active || replay_halt || u_rec.u_replay.mismatch);
+      l_vpos_in_log :
+      assert ((rb_state == RB_STOP) ||
+          (replay_vpos - target_replay <= replay_end_pos - target_replay));
+      l_replay_last :
+      assert (!rb_replay_active ||
+          (u_rec.u_replay.last_q == ((seq_q ? target_step : next_step_q) + STEP_ONE == horizon_q)));
     end
-    if (rst_n && (PROOF == PROOF_REPLAY_LOG)) begin
+    if (rst_n && LOG_LEMMAS) begin
       a_replay_from :
       assert (!replay_started_q || !seq_q || (replay_remain == events_at_alarm_q) ||
           !rb_replay_active);

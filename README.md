@@ -199,7 +199,7 @@ task ran past its time limit (see Known issues).
 | unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC), `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC) and, on the RTL of this release, `cw_regs` (4,276 cells, setup +419.5 ps WC, hold +13.7 ps WC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged, and the first seven on the RTL before the last changes to the rollback controller | `make pnr` |
 | core unit layouts | the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC. On the RTL of this release, with every net routed, 0 router DRC violations and positive setup and hold slack at both corners: `cw_core_mul` (27,997 cells, setup +537.6 ps WC, hold +34.3 ps WC), `cw_core_csr` (17,003 cells, 22% utilization, hold +32.8 ps WC), `cw_core_mem` (7,886 cells, hold +19.4 ps WC), `cw_core_exec` (6,280 cells, setup +113.1 ps WC), `cw_core_wb` (6,147 cells, hold +15.8 ps WC), `cw_core_fetch` (6,629 cells, hold +22.0 ps WC), `cw_core_pmp` (3,400 cells), `cw_core_alu` (3,293 cells), `cw_core_div` (2,815 cells, hold +17.7 ps WC), `cw_core_ctrl` (1,739 cells, hold +11.8 ps WC), `cw_core_lsu` (1,086 cells, hold +14.9 ps WC), `cw_core_decode` (886 cells) and `cw_core_rvc` (287 cells), 13 of its 15 units. The others are listed under Known issues. The core's top module, which holds the pipeline wiring, is not laid out by itself | `make pnr-core` |
 | gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 19 minutes of simulation), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block leaves reset with every control output known and stays known for 64 cycles. `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 16 minutes). The netlists of the seven units laid out earlier left reset with every control output known and stayed known for 200 cycles in an earlier run. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last change to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
-| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction except `a_replay_kept`, which passes bounded model checking to 40 cycles, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof, and its tasks took 304 s of processor time together when run one at a time, the longest (`cover_replay`) 84 s | `make formal` |
+| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof, and its tasks took 265 s of processor time together when run one at a time, the longest (`cover_replay`) 84 s | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16) in the final `.ci/run`. M13 runs the top-level test `rb_record_irq_holdoff`, because the gate bench does not compile against it. Each row runs only the named tests that kill it | `make mutants` |
 | code coverage | 98.6% of the RTL's line points and 98.6% of its branch points in the final `.ci/run`, target 90% each, met; all 73 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
@@ -225,5 +225,4 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | escalation cycles of rules 4 to 6 | the specification gives the order of the rollback steps but no exact cycle for an escalation by a replay entry, a record word or a restore word, so the reference model places each at the earliest cycle that order allows and the safety tests accept the escalation from there up to their bound |
 | formal run time under load | the commit gate's `progress` task (`abc pdr`) took 13 s alone, but ran past the 900 s limit of `make formal` in one `.ci/run` on a machine that four layouts and a gate-level simulation were also using, and the same task took 48 s in the two-processor run; the cause of the difference has not been traced. The limit stands, so such a run fails instead of passing silently |
 | replay proof assumptions without assertions | two assumptions that the replay log proof makes of the core, at most one input read in three cycles and the 8-cycle freeze limit, are not written as bound assertions (the freeze limit is checked by the top-level testbench), and an interrupt taken in the tap cycle is covered only in part (`doc/formal.rst`) |
-| `a_replay_kept` bounded | the rollback sequencing proof checks that a full replay log drops no event by bounded model checking to 40 cycles (task `replay_kept`); the other properties are proved unbounded, this one is not |
 | assertions after random flips | the top-level testbench switches the bound checkers off after a random flip of the campaign (`make campaign`, `make measure`), because the flip may break any invariant of the flipped core, and judges the run by the alarm, the final state and the AXI trace. The safety testbench excuses only the assertions that each test names after its own flip (table in `dv/tests/README.rst`) |
