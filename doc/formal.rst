@@ -307,7 +307,7 @@ Tasks
    * - ``progress``
      - ``a_issue_bound`` and ``a_answer_bound`` with the responsive
        environment and the record never armed.
-     - ``abc pdr``
+     - ``abc pdr -l`` (without the anytime schedule)
      - Unbounded.
    * - ``report``
      - ``a_timeout_report``.
@@ -376,6 +376,67 @@ words and their check bytes). With the record and the lemmas in place,
 sound because those results were proved for a freer environment than the
 responsive one of the bound.
 
+SymbiYosys starts ``abc pdr`` with its anytime schedule (``pdr -l``). The
+schedule gives each property a slice of wall-clock time, 200 ms in the first
+pass and twice as long in each later pass, and when every open property has
+used its slice it rebuilds the frames with the clauses found so far. The
+clauses found within a slice therefore depend on the processor time that the
+process got in it, so the number of passes, the search and its length change
+from run to run and grow with the load. This is the likely reason that
+``progress`` once ran past the 900 s limit on a loaded machine. A run past the
+limit was not reproduced in the measurements below. The task now runs ``abc pdr -l``,
+where the second ``-l`` cancels the schedule. Its search is then the same in
+every run (70,764 SAT calls), and its wall time grows only with the share of
+a processor it gets. The other ``abc pdr`` tasks keep the schedule.
+
+The measurements behind this change were taken on one processor, which
+other work on the machine shared, and again with two busy loops pinned to
+that processor as added load. The first four rows run ``yosys-abc`` on the
+task's model, the others the whole task through ``dv/formal/run.sh``. A time
+in parentheses is processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Run
+     - Added load
+     - Results
+   * - ``pdr -l`` (before)
+     - None
+     - 5.9 s, 7.4 s and 11.3 s, in 4, 4 and 5 passes, with a different
+       clause count in each run.
+   * - ``pdr -l`` (before)
+     - Two busy loops
+     - 28.8 s, 37.1 s and 84.9 s, in 6, 6 and 8 passes.
+   * - ``pdr``
+     - None
+     - 44.0 s, 45.2 s and 52.4 s, the same search each time.
+   * - ``pdr``
+     - Two busy loops
+     - 202 s, the same search.
+   * - Task, before
+     - Two busy loops
+     - 28.8 s (7.7 s), in 15 passes.
+   * - Task, after
+     - None
+     - 27.0 s (23.8 s), 41.8 s (23.9 s) and 94.5 s (33.5 s), the same
+       search each time.
+   * - Task, after
+     - Two busy loops
+     - 107.9 s (35.1 s), the same search.
+
+The change makes the task slower on an idle machine, from about 8 s to
+about 25 s of processor time, in exchange for a run time that depends only
+on the processor time it gets. Other settings of the plain search were
+tried and were no faster or not stable: ``-n`` took
+77 s and ``-r`` 47 s of processor time, ``scorr`` before ``pdr`` took 5 s
+with the default seed but had not finished after 128 s with another, and
+``a_answer_bound`` alone took 35 s (``a_issue_bound`` alone 3 s to 4 s).
+Helper assertions that tie the gate's wait counter, checkpoint flag and bus
+timer to the bench model made the plain search stall at frame 7 for more than
+590 s, so they were not kept.
+
 Running
 -------
 
@@ -436,10 +497,11 @@ Results
 Measured with ``make -j2 formal``, which runs two tasks at a time through
 the make jobserver, on a loaded eight-core machine, where wall times vary by
 about a factor of two between runs. The whole run took 258 s. The rows of
-``cw_gate.sby`` and ``cw_gate_record.sby`` come from a later run of those two
-jobs, each alone through ``dv/formal/run.sh`` under ``make -j2``, which took
-48 s and 188 s. There the tasks of one job start together, so a wall time
-includes the time a task waits for a processor. The proofs are unbounded,
+``cw_gate_record.sby`` come from a later run of that job alone through
+``dv/formal/run.sh`` under ``make -j2``, which took 188 s, and the rows of
+``cw_gate.sby`` from a run of that kind after ``progress`` left the anytime
+schedule, which took 49 s. There the tasks of one job start together, so a
+wall time includes the time a task waits for a processor. The proofs are unbounded,
 and a cover step is a cycle count from the start of the functional reset.
 
 .. list-table::
@@ -453,27 +515,27 @@ and a cover step is a cycle count from the start of the functional reset.
    * - ``prove``
      - 18
      - All proved.
-     - 46 s
+     - 25 s
    * - ``no_rollback``
      - 18
      - All proved.
-     - 34 s
+     - 18 s
    * - ``progress``
      - 3
      - All proved.
-     - 24 s
+     - 47 s
    * - ``report``
      - 2
      - Both proved.
-     - 40 s
+     - 34 s
    * - ``cover``
      - 18
      - All reached, at steps 3 to 7.
-     - 38 s
+     - 30 s
    * - ``cover_progress``
      - 18
      - All reached, at steps 3 to 7.
-     - 44 s
+     - 39 s
    * - ``record_stored``
      - 4
      - All proved.

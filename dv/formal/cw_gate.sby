@@ -19,7 +19,9 @@ cover_progress: depth 24
 [engines]
 prove: abc pdr
 no_rollback: abc pdr
-progress: abc pdr
+# -l cancels the anytime schedule that sby adds, whose slices are wall-clock time, so the
+# search no longer changes with the load
+progress: abc pdr -l
 report: abc pdr
 cover: smtbmc yices
 cover_progress: smtbmc yices

@@ -223,6 +223,6 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | record error in the answer cycle | the commit gate takes its answer for a re-executed access from a registered view of the gate record, so a record word that goes bad in the cycle in which the answer is taken is seen only after the answer and is not reported; the access gets the data read before the error (safety tests `rb_record_uncorr_at_answer` and `rb_record_corr_at_answer` fail, `dv/tests/safety_known_issues.txt`) |
 | second corrected record word | the rollback controller sees one corrected flag for the whole record, so a second word corrected while the first is still in error is not counted in `CORR_COUNT` (safety test `rb_record_two_corrected` fails) |
 | escalation cycles of rules 4 to 6 | the specification gives the order of the rollback steps but no exact cycle for an escalation by a replay entry, a record word or a restore word, so the reference model places each at the earliest cycle that order allows and the safety tests accept the escalation from there up to their bound |
-| formal run time under load | the commit gate's `progress` task (`abc pdr`) took 13 s alone, but ran past the 900 s limit of `make formal` in one `.ci/run` on a machine that four layouts and a gate-level simulation were also using, and the same task took 48 s in the two-processor run; the cause of the difference has not been traced. The limit stands, so such a run fails instead of passing silently |
+| formal run time under load | `abc pdr`, as SymbiYosys starts it, gives each property slices of wall-clock time and restarts its search when they run out, so the search and its length change with the load. The commit gate's `progress` task took 6 s to 11 s alone and up to 85 s beside two busy loops on its processor, and once ran past the 900 s limit in a loaded `.ci/run`. It now runs without that schedule (`abc pdr -l`), which makes the same search in every run at 24 s to 34 s of processor time. The other `abc pdr` tasks keep the schedule and can still slow down under load. The limit stands, so such a run fails instead of passing silently |
 | replay proof assumptions without assertions | two assumptions that the replay log proof makes of the core, at most one input read in three cycles and the 8-cycle freeze limit, are not written as bound assertions (the freeze limit is checked by the top-level testbench), and an interrupt taken in the tap cycle is covered only in part (`doc/formal.rst`) |
 | assertions after random flips | the top-level testbench switches the bound checkers off after a random flip of the campaign (`make campaign`, `make measure`), because the flip may break any invariant of the flipped core, and judges the run by the alarm, the final state and the AXI trace. The safety testbench excuses only the assertions that each test names after its own flip (table in `dv/tests/README.rst`) |
