@@ -179,9 +179,10 @@ record exists.
 
 After a rollback the record is armed exactly when it exists and its tag is
 the serial number of the rollback target, whether or not replay is active.
-An uncorrectable request word at that point escalates by rule 5, because
-neither the presence nor the tag can be trusted and an access answered
-wrongly, or issued a second time, cannot be undone.
+An uncorrectable request word at that point escalates by rule 5 in cycle A+2,
+where A is the arm cycle (see `Rollback`_), because neither the presence nor
+the tag can be trusted and an access answered wrongly, or issued a second
+time, cannot be undone.
 The target then lies immediately before the recorded access, so that access is
 the first instruction after the resume.
 
@@ -204,16 +205,19 @@ the first instruction after the resume.
      - not armed
      - A new access, which goes through the gate normally.
 
-An armed record is read from the arm until the re-executed access is
-answered. This includes the cycles after the access has been matched against
-the record, while it waits at the gate for a response that is still
-outstanding. An error found in a record word in that time is treated like one
-found at the arm. An uncorrectable word escalates by rule 5 and the access is
-not answered. A corrected word is reported as ``LOG_CORR`` in the first cycle
-in which it is read, and not again while it stays in error, and the access is
-answered with the corrected data. The reading ends early when the rollback
-controller stops after an escalation, so no record error is reported after
-the escalation cycle.
+An armed record is read in every cycle from the arm until the re-executed
+access is answered. This includes the cycles after the access has been
+matched against the record, while it waits at the gate for a response that is
+still outstanding. An error found in a record word in that time is treated
+like one found at the arm. The check result of a read in cycle c is reported
+in cycle c+2, so an error present at the arm in cycle A is reported in cycle
+A+2, and a word that goes bad in a later cycle c, while the record is read,
+is reported in cycle c+2. An uncorrectable word escalates by rule 5 in that
+cycle and the access is not answered. A corrected word is reported as
+``LOG_CORR`` in that cycle, and not again while it stays in error, and the
+access is answered with the corrected data. The reading ends early when the
+rollback controller stops after an escalation, so no record error is reported
+after the escalation cycle.
 
 While the record is armed, the core takes no live interrupt and no debug
 entry. The hold-off ends when the re-executed access is matched against the
@@ -246,9 +250,10 @@ fresh check bits. A single-bit error in an entry is corrected and reported as
 ``LOG_CORR``. An uncorrectable entry escalates by rule 3 and is not written
 back, because its address cannot be trusted. The newest entry is read five
 cycles after the flush, and each entry's check result is reported four cycles
-after its read, so an uncorrectable entry of age k (0 for the newest) sets
-``LOG_UNCORR`` and ``ESCALATED`` in cycle flush + 9 + k when the DTCM holds off
-no write.
+after its read. The entry of age k (0 for the newest) is presented to the DTCM
+in cycle flush + 8 + k, and an uncorrectable one escalates in cycle
+flush + 9 + k. Each cycle in which the DTCM holds off an unwind write delays
+the later entries by one cycle.
 
 Replay log
 ----------
@@ -329,6 +334,25 @@ the previous input read appearing on the main core's retire port. The core
 holds an input read in writeback until 2 cycles after the previous one has
 retired, so it never takes a value before the replayer has presented it.
 
+The replayer reads the entries to replay in log order, at most one a cycle,
+into a queue of two entries. The first entry is read in the rewind cycle A
+(see `Rollback`_) and the second in cycle A+1. After that, an entry is read in
+every cycle that starts with at most one entry in the queue, counting the
+entry read in the cycle before. An entry read in cycle c enters the queue in
+cycle c+2. The presented input read and the presented interrupt or debug
+entry each have a slot. In every cycle the oldest queued entry moves to the
+slot of its kind when that slot is empty or its entry is consumed in that
+cycle, and the second queued entry does the same when it is of the other kind
+than the oldest. A moved entry is presented from the next cycle. An entry is
+consumed in the cycle in which its event appears on the main core's retire
+port. The reading stops when replay ends or the rollback controller stops.
+
+The check result of an entry read in cycle c is reported in cycle c+3. An
+uncorrectable entry escalates by rule 4 in that cycle, and a corrected one is
+reported as ``LOG_CORR`` then. With input reads only, for example, entries 0,
+1 and 2 of a replay are read in cycles A, A+1 and A+3, and entry j of 3 or
+more in the cycle after entry j-3 is consumed.
+
 The horizon is the step count after the last event that passed comparison
 before the alarm. Replay ends when the core's step count reaches the horizon,
 and every entry must have been consumed by then. Recording resumes with the
@@ -388,20 +412,23 @@ validated checkpoint.
      - T+2
      - The checker core is flushed and halted, through the skew.
    * - 4
-     - from 5 cycles after the flush
-     - The undo log is unwound down to the target's position. It starts
-       when the TCM has delivered the old data of every store accepted before
-       the flush, which takes four cycles. In parallel the
-       restore port writes the GPRs from the shadow's checkpoint view and the
-       CSR buffer into both cores, one word a cycle, with the data decoded
-       separately for each core. The shadow's current view is set back to the
+     - from flush + 5
+     - The undo log is unwound down to the target's position (see
+       `Undo log`_). It starts when the TCM has delivered the old data of
+       every store accepted before the flush, which takes four cycles. In
+       parallel the restore port writes the 58 restore words into both
+       cores, one a cycle, with the data decoded separately for each core
+       (see `Restore`_). The shadow's current view is set back to the
        checkpoint view.
    * - 5
-     - after 4
+     - A
      - The replay log is rewound to the target's replay position. Replay is
        set with the horizon when the target's step count is below it, and the
        past-horizon cause is raised otherwise. The gate record is armed when
-       its tag is the target.
+       its tag is the target. Cycle A is the later of flush + 69 and
+       flush + 12 + n for an unwind of n entries, that is, four cycles after
+       the last restore word has reached the checker core and five cycles
+       after the DTCM has taken the last unwind write.
    * - 6
      - R
      - Both cores resume from the restored PC. The comparators are masked
@@ -418,6 +445,20 @@ validated checkpoint.
 A committed device access whose response is still outstanding at the alarm is
 not waited for. It completes into the record, and its re-execution waits at
 the gate for that record (see `Gate record`_).
+
+Restore
+~~~~~~~
+
+The restore order is the PC, ``x1`` to ``x31``, and then the other 26 words of
+the state tap in their tap order, from the mode word to ``dscratch0`` (see the
+interface specification, State tap fold). The GPRs come from the shadow's
+checkpoint view and the other words from the target's CSR buffer. Word i of
+this order is read in cycle flush + 5 + i, written to the main core in the
+next cycle and to the checker core two cycles later. Its check result is
+reported in cycle flush + 7 + i, so an uncorrectable word escalates by rule 6
+in that cycle and a corrected one is reported as ``LOG_CORR`` then. The
+restore does not wait for the unwind, so this cycle does not depend on the
+number of entries to unwind or on the DTCM.
 
 Recovery time
 ~~~~~~~~~~~~~
@@ -441,8 +482,8 @@ and the watchdog covers a core that is never woken. ``LAST_RECOVERY`` holds
 the recovery time of the most recent completed rollback, counted the same way.
 
 The recovery time is at most 400 cycles with a full undo log of 256 entries.
-The unwind dominates at one entry per cycle, the restore of about 60 words
-runs in parallel, and the flush, resume and pipeline refill add about 35
+The unwind dominates at one entry per cycle, the restore of 58 words runs
+in parallel, and the flush, resume and pipeline refill add about 35
 cycles, so a full log takes about 290 cycles. The rollback controller counts
 the same cycles and escalates when its count passes 400.
 
@@ -463,7 +504,12 @@ Escalation
 
 Escalation sets ``FAULT_STATUS.ESCALATED``, which is fatal, so ``safe_state``
 is asserted. Each rule also sets the fault bit of its cause in the same cycle,
-as given in the table.
+as given in the table. An escalation in cycle e reports ``ESCALATED`` and the
+fault bit of its cause in cycle e, so both are set, and ``safe_state`` is
+asserted, in cycle e+1 (see the interface specification, Fault collection). The cycle of each storage
+rule is given with the read that finds the error: rule 3 in `Undo log`_,
+rule 4 in `Replay`_, rule 5 in `Gate record`_ and rule 6 in `Restore`_. When
+two reads find errors, the earlier escalation cycle decides the rule.
 
 .. list-table:: Escalation conditions
    :header-rows: 1
@@ -521,9 +567,12 @@ After an escalation
 Escalation stops the rollback where it stands. The unwind stops at an entry
 boundary. An entry whose DTCM write has been issued completes with fresh check
 bits, and no later entry is written, so no word is torn. A write counts as
-issued from the cycle in which the undo log presents it to the DTCM, so a
-write that the DTCM holds off in the escalation cycle stays presented until
-the DTCM accepts it. The DTCM then holds the result of the entries written
+issued from the cycle in which the undo log presents it to the DTCM, and the
+writes presented before the escalation cycle are the issued ones, so a write
+that the DTCM holds off then stays presented until the DTCM accepts it. When
+the DTCM holds off no write, an escalation in cycle e during the unwind of n
+entries therefore leaves the newest min(n, e - flush - 8) entries written
+back. The DTCM then holds the result of the entries written
 back before the escalation, applied newest first, and every other word keeps
 its value from before the rollback. An uncorrectable entry is never written
 back, so after rule 3 exactly the entries newer than it have been applied. The

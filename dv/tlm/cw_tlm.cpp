@@ -470,18 +470,17 @@ void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
   if (rule >= 7) report(cycle, kFaultRbMismatch);
   replay_ = false;
 
-  // The unwind stops where it stands, and the entry presented in the escalation cycle is still
-  // written. An alarm in the window comes after the resume, when the unwind is over, and rule 3
-  // keeps the count that the alarm set.
+  // The unwind stops where it stands. The entries presented to the DTCM before the escalation cycle
+  // are written, entry k from the cycle after its check result would be due, and no later one. Bank
+  // waits can hold the unwind back, so after rule 2 any smaller count fits as well. An alarm in the
+  // window comes after the resume, when the unwind is over, and rule 3 keeps the count that the
+  // alarm set.
   if (in_rollback() && rule != 1 && rule != 3 && !rollbacks_.empty()) {
     RollbackResult &rollback = rollbacks_.back();
-    uint64_t start = phase_ == kRestoring ? unwind_start(rollback) : ~0ull;
-    uint64_t presented = cycle >= start ? cycle - start + 1 : 0;
-    rollback.applied_min = 0;
+    uint64_t first = phase_ == kRestoring ? unwind_start(rollback) + kUnwindWriteDelay : ~0ull;
+    uint64_t presented = cycle > first ? cycle - first : 0;
     rollback.applied_max = std::min<uint64_t>(rollback.unwound.size(), presented);
-
-    // the record arm and the replay rewind wait for the end of the unwind
-    if ((rule == 4 || rule == 5) && phase_ == kRestoring) rollback.applied_min = rollback.applied_max = rollback.unwound.size();
+    rollback.applied_min = rule == 2 ? 0 : rollback.applied_max;
   }
   phase_ = kFailed;
 }
@@ -518,6 +517,7 @@ void Recovery::advance(uint64_t cycle) {
       verify(now_, pending);
     }
 
+    if (replay_error_at_ == now_) escalate(now_, 4, "uncorrectable replay entry");
     if (alarm_at_ == now_) alarm(now_);
     if (phase_ == kFailed) continue;
 
@@ -545,6 +545,7 @@ void Recovery::close(uint64_t cycle) {
   if (cycle < closed_) return;
   closed_ = cycle + 1;
   if (phase_ == kFailed) return;
+  prefetch(cycle);
   if (outside_wait(cycle)) outside_wait_++;
   if (in_rollback() && cycle - rollback_start_ - outside_wait_ > 400)
     escalate(cycle, 2, "rollback not complete after 400 counted cycles");
@@ -565,13 +566,60 @@ void Recovery::verify(uint64_t cycle, const Pending &pending) {
   replay_log_.push_back(entry);
 }
 
-// the replayer reads the entry it presents next
-void Recovery::read_replay_entry(uint64_t cycle) {
-  if (!replay_ || replay_cursor_ >= replay_end_ || replay_read_ == replay_cursor_) return;
-  replay_read_ = replay_cursor_;
-  int flipped = replay_log_[replay_cursor_].flipped;
-  if (flipped == 1) report(cycle, kFaultLogCorr);
-  if (flipped >= 2) escalate(cycle, 4, "uncorrectable replay entry");
+void Recovery::read_replay_entry(uint64_t cycle, size_t index) {
+  int flipped = replay_log_[index].flipped;
+  if (flipped == 1) report(cycle + kReplayCheckDelay, kFaultLogCorr);
+  if (flipped >= 2 && replay_error_at_ == ~0ull) replay_error_at_ = cycle + kReplayCheckDelay;
+}
+
+// The replayer reads the first two entries in the rewind cycle and the next, and every later entry
+// in a cycle that finds at most one entry in the queue, counting the one read in the cycle before.
+// A read lands in the queue two cycles later. The oldest queued entry moves to the slot of its kind
+// when that slot is empty or its entry is consumed in this cycle, and the second one likewise when
+// the oldest is of the other kind. Entries are consumed in log order, so a slot holding an entry
+// below the cursor is free.
+void Recovery::prefetch(uint64_t cycle) {
+  if (phase_ != kRestoring && phase_ != kRunning) return;
+  if (cycle < arm_at_ || arm_at_ == ~0ull) return;
+  if (cycle == arm_at_) {
+    fetch_queue_.clear();
+    read_slot_ = event_slot_ = fetch_pending_ = kNone;
+    if (replay_ && fetch_next_ < replay_end_) {
+      read_replay_entry(cycle, fetch_next_);
+      fetch_pending_ = fetch_next_++;
+    }
+    return;
+  }
+  if (!replay_) {
+    fetch_queue_.clear();
+    read_slot_ = event_slot_ = fetch_pending_ = kNone;
+    return;
+  }
+
+  auto is_read = [&](size_t index) { return replay_log_[index].kind == kRetire; };
+  if (read_slot_ != kNone && read_slot_ < replay_cursor_) read_slot_ = kNone;
+  if (event_slot_ != kNone && event_slot_ < replay_cursor_) event_slot_ = kNone;
+  size_t queued = fetch_queue_.size();
+  bool room = queued + (fetch_pending_ != kNone ? 1 : 0) <= 1;
+
+  std::deque<size_t> kept;
+  bool first_read = queued && is_read(fetch_queue_[0]);
+  for (size_t place = 0; place < queued; place++) {
+    size_t index = fetch_queue_[place];
+    size_t &slot = is_read(index) ? read_slot_ : event_slot_;
+    if ((place == 0 || is_read(index) != first_read) && slot == kNone)
+      slot = index;
+    else
+      kept.push_back(index);
+  }
+
+  if (fetch_pending_ != kNone) kept.push_back(fetch_pending_);
+  fetch_queue_ = kept;
+  fetch_pending_ = kNone;
+  if (room && fetch_next_ < replay_end_) {
+    read_replay_entry(cycle, fetch_next_);
+    fetch_pending_ = fetch_next_++;
+  }
 }
 
 void Recovery::retire(uint64_t cycle, const Event &event) {
@@ -632,7 +680,6 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
       if (entry.value != event.value) violation(cycle, "replayed input read returned a value other than the record");
       if (entry.csr == 0xC00 || entry.csr == 0xB00) mcycle_ = entry.value;
       replay_cursor_++;
-      read_replay_entry(cycle);
     } else if (event.kind == kInterrupt || event.kind == kDebug) {
       bool synchronous = event.kind == kDebug && event.cause != 3;
       if (!synchronous) {
@@ -641,7 +688,6 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
           return;
         }
         replay_cursor_++;
-        read_replay_entry(cycle);
       }
     } else if (have && entry.step == event.step) {
       escalate(cycle, entry.kind == kRetire ? 7 : 8, "core retired past a recorded event at its step count");
@@ -900,7 +946,10 @@ void Recovery::alarm(uint64_t cycle) {
   horizon_ = result.horizon;
   replay_cursor_ = target.replay_position;
   replay_end_ = replay_log_.size();
-  replay_read_ = ~size_t(0);
+  fetch_next_ = target.replay_position;
+  fetch_pending_ = read_slot_ = event_slot_ = kNone;
+  fetch_queue_.clear();
+  replay_error_at_ = ~0ull;
   replay_ = target.step < horizon_;
   result.replay = replay_;
   record_armed_ = record_.exists && record_.tag == target.serial;
@@ -944,43 +993,47 @@ void Recovery::flush(uint64_t cycle) {
     undo_.resize(undo_mark_);
   }
 
-  // the unwind reads one entry a cycle, and reports each entry's check result a fixed delay later
+  // The unwind reads one entry a cycle and the restore one word a cycle, both from the unwind start.
+  // The record is read from the arm on. Each check result is reported a fixed delay after its read.
   uint64_t start = unwind_start(rollback);
   size_t entries = rollback.unwound.size();
-  arm_at_ = arm_cycle(rollback);
-  for (size_t i = 0; i < rollback.applied_max && i < entries; i++)
-    if (rollback.unwound[i].flipped == 1) report(start + i + kUndoCheckDelay, kFaultLogCorr);
-
-  // The place of the word in error within the restore is not known, so the unwind may have stopped
-  // anywhere short of an uncorrectable entry.
+  size_t bad_entry = rollback.applied_max;
   const Buffer &target = buffers_[newest_];
-  if (target.flipped == 1) report(start, kFaultLogCorr);
-  if (target.flipped >= 2) {
-    size_t reached = rollback.applied_max;
-    escalate(start, 6, "uncorrectable checkpoint buffer word read by the restore");
-    rollback.applied_min = 0;
-    rollback.applied_max = reached;
+  arm_at_ = arm_cycle(rollback);
+  uint64_t restore_check = start + target.flipped_word + kRestoreCheckDelay;
+  uint64_t record_check = arm_at_ + kRecordCheckDelay;
+
+  // the first uncorrectable word escalates, and the arm decision reads the request word even when the
+  // record is absent, because the presence is its valid bit
+  struct Found {
+    uint64_t cycle;
+    int rule;
+    const char *reason;
+  };
+  std::vector<Found> found;
+  if (bad_entry < entries) found.push_back({start + bad_entry + kUndoCheckDelay, 3, "uncorrectable undo entry read by the unwind"});
+  if (target.flipped >= 2) found.push_back({restore_check, 6, "uncorrectable restore word of the target"});
+  if (record_armed_ && record_.flipped >= 2) found.push_back({record_check, 5, "uncorrectable gate record word of the armed record"});
+  if (record_.request_flipped >= 2) found.push_back({record_check, 5, "uncorrectable gate record request word at the arm"});
+  std::sort(found.begin(), found.end(),
+            [](const Found &a, const Found &b) { return a.cycle != b.cycle ? a.cycle < b.cycle : a.rule < b.rule; });
+  uint64_t stop = found.empty() ? ~0ull : found[0].cycle;
+
+  // Corrections are reported up to the escalation cycle. The unwind still reports the entry it read
+  // just before it stopped, one cycle later.
+  for (size_t i = 0; i < bad_entry && i < entries; i++)
+    if (rollback.unwound[i].flipped == 1 && (stop == ~0ull || start + i + kUndoCheckDelay <= stop + 1))
+      report(start + i + kUndoCheckDelay, kFaultLogCorr);
+  if (target.flipped == 1 && restore_check <= stop) report(restore_check, kFaultLogCorr);
+  if (((record_armed_ && record_.flipped == 1) || record_.request_flipped == 1) && record_check <= stop)
+    report(record_check, kFaultLogCorr);
+  if (!found.empty()) {
+    escalate(found[0].cycle, found[0].rule, found[0].reason);
     return;
   }
-
-  if (rollback.applied_max < entries) {
-    escalate(start + rollback.applied_max + kUndoCheckDelay, 3, "uncorrectable undo entry read by the unwind");
-    return;
-  }
-
-  // The arm decision reads the request word even when the record is absent, because the presence
-  // is its valid bit.
-  if (record_armed_ && record_.flipped == 1) report(arm_at_, kFaultLogCorr);
-  if (record_.request_flipped == 1) report(arm_at_, kFaultLogCorr);
-  if (record_armed_ && record_.flipped >= 2)
-    escalate(arm_at_, 5, "uncorrectable gate record word of the armed record");
-  if (record_.request_flipped >= 2) escalate(arm_at_, 5, "uncorrectable gate record request word at the arm");
 
   // the past-horizon cause is raised when there is nothing to replay
-  if (phase_ != kFailed) {
-    if (!replay_) raise(cycle, kCauseHorizon);
-    read_replay_entry(arm_at_);
-  }
+  if (!replay_) raise(cycle, kCauseHorizon);
 }
 
 std::string Recovery::gate_state() const {
@@ -1002,7 +1055,11 @@ void Recovery::flip_replay(size_t age, int bits) {
   if (age < replay_log_.size()) replay_log_[replay_log_.size() - 1 - age].flipped = bits;
 }
 
-void Recovery::flip_buffer(bool target, int bits) { buffers_[target ? newest_ : 1 - newest_].flipped = bits; }
+void Recovery::flip_buffer(bool target, int bits, int word) {
+  Buffer &buffer = buffers_[target ? newest_ : 1 - newest_];
+  buffer.flipped = bits;
+  buffer.flipped_word = word;
+}
 
 void Recovery::flip_record(int bits) {
   if (!record_.exists) return;
@@ -1016,10 +1073,11 @@ void Recovery::flip_request(int bits) {
 }
 
 // An armed record is read until it answers the re-executed access, also while that access waits
-// for an outstanding response after its match. An error that arises before the arm is seen there.
+// for an outstanding response after its match. A word in error from the given cycle is read with it
+// in that cycle, or at the arm when the error came before it.
 void Recovery::read_armed_record(uint64_t cycle, int bits) {
   if (phase_ != kRestoring || !record_armed_ || (answered_ && returned_)) return;
-  cycle = std::max(cycle, arm_at_);
+  cycle = std::max(cycle, arm_at_) + kRecordCheckDelay;
   if (bits == 1) report(cycle, kFaultLogCorr);
   if (bits >= 2) escalate(cycle, 5, "uncorrectable gate record word read to answer the armed access");
 }

@@ -327,7 +327,7 @@ class Recovery {
   // stored words with bits in error, one bit corrected and two uncorrectable
   void flip_undo(size_t age, int bits);    // age 0 is the newest live entry
   void flip_replay(size_t age, int bits);  // age 0 is the newest entry
-  void flip_buffer(bool target, int bits);
+  void flip_buffer(bool target, int bits, int word = 0);  // word in restore order, 0 is the pc
   void flip_record(int bits);
   void flip_request(int bits);  // the record's request word, read by every arm decision
 
@@ -344,13 +344,22 @@ class Recovery {
   // an entry's check result is reported this many cycles after the unwind reads it
   static constexpr uint64_t kUndoCheckDelay = 4;
   static uint64_t unwind_start(const RollbackResult &rollback) { return rollback.flush_cycle + kUnwindDelay; }
-  // The restore runs beside the unwind, one word a cycle: x1 to x31 and the 27 words of the state tap.
+  // the unwind presents entry k to the DTCM this many cycles after its read
+  static constexpr uint64_t kUnwindWriteDelay = 3;
+  // The restore runs beside the unwind, one word a cycle from the unwind start: the pc, x1 to x31
+  // and the other 26 words of the state tap.
   static constexpr uint64_t kRestoreWords = 31 + 27;
-  // The record arm and the replay rewind follow the end of both. Their checks, and that of a restore
-  // word, have no cycle of their own, so rules 4 to 6 are placed at the earliest read.
+  // a restore word's check result is reported this many cycles after its read
+  static constexpr uint64_t kRestoreCheckDelay = 2;
+  // The replay rewind and the record arm come in one cycle, once the last restore word has reached
+  // the checker core and the DTCM has taken the last unwind write.
   static uint64_t arm_cycle(const RollbackResult &rollback) {
-    return unwind_start(rollback) + std::max<uint64_t>(rollback.unwound.size(), kRestoreWords);
+    return unwind_start(rollback) + std::max<uint64_t>(kRestoreWords + 6, rollback.unwound.size() + 7);
   }
+  // the record is read every cycle from the arm, and an error is reported two cycles after its read
+  static constexpr uint64_t kRecordCheckDelay = 2;
+  // a replay entry's check result is reported this many cycles after its read
+  static constexpr uint64_t kReplayCheckDelay = 3;
 
   // DTCM after the first applied entries of a rollback have been written back
   static Dtcm unwind(const Dtcm &before, const std::vector<UndoEntry> &unwound, size_t applied);
@@ -408,6 +417,7 @@ class Recovery {
     size_t replay_position = 0;
     uint64_t mcycle = 0;
     int flipped = 0;
+    int flipped_word = 0;
   };
   struct Pending {
     uint64_t cycle;
@@ -436,7 +446,8 @@ class Recovery {
   void retire_record();
   void read_armed_record(uint64_t cycle, int bits);
   void verify(uint64_t cycle, const Pending &pending);
-  void read_replay_entry(uint64_t cycle);
+  void prefetch(uint64_t cycle);
+  void read_replay_entry(uint64_t cycle, size_t index);
   void violation(uint64_t cycle, const std::string &text);
   bool recordable(const Event &event) const;
   bool device_waiting(uint64_t cycle) const;
@@ -493,8 +504,17 @@ class Recovery {
   bool replay_ = false;
   size_t replay_cursor_ = 0;
   size_t replay_end_ = 0;
-  size_t replay_read_ = ~size_t(0);
   uint64_t arm_at_ = ~0ull;
+
+  // replayer prefetch: entries read in log order into a queue of two, from which each moves to the
+  // slot of its kind, input read or trap entry; kNone marks an empty place
+  static constexpr size_t kNone = ~size_t(0);
+  size_t fetch_next_ = 0;
+  size_t fetch_pending_ = kNone;
+  std::deque<size_t> fetch_queue_;
+  size_t read_slot_ = kNone;
+  size_t event_slot_ = kNone;
+  uint64_t replay_error_at_ = ~0ull;
   uint64_t horizon_ = 0;
   bool window_ = false;
   uint64_t mcycle_ = 0;

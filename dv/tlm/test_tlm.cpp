@@ -826,8 +826,10 @@ void rb_window() {
 }
 
 // Storage words with two bits in error, and one that is corrected. The undo entry escalates four
-// cycles after its read, a restore word at the first restore read, five cycles after the flush, and
-// the replay entry once the unwind and the restore of 58 words have ended.
+// cycles after its read, nine cycles after the flush. Restore word i is read in cycle flush + 5 + i
+// and escalates two cycles later, with the entries presented to the DTCM by then written back. The
+// first replay entry is read at the rewind, once the restore of 58 words has ended, and escalates
+// three cycles later.
 void rb_storage_errors() {
   struct Case {
     const char *name;
@@ -840,9 +842,13 @@ void rb_storage_errors() {
       {"undo", [](Rig &rig) { rig.model().flip_undo(0, 2); }, 3,
        [](const Recovery::RollbackResult &r) { return r.flush_cycle + 9; }, 0, 0},
       {"replay", [](Rig &rig) { rig.model().flip_replay(0, 2); }, 4,
-       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 5 + 58; }, 5, 5},
-      {"buffer", [](Rig &rig) { rig.model().flip_buffer(true, 2); }, 6,
-       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 5; }, 0, 5},
+       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 69 + 3; }, 5, 5},
+      {"buffer pc", [](Rig &rig) { rig.model().flip_buffer(true, 2); }, 6,
+       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 7; }, 0, 0},
+      {"buffer x3", [](Rig &rig) { rig.model().flip_buffer(true, 2, 3); }, 6,
+       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 10; }, 2, 2},
+      {"buffer mstatus", [](Rig &rig) { rig.model().flip_buffer(true, 2, 34); }, 6,
+       [](const Recovery::RollbackResult &r) { return r.flush_cycle + 41; }, 5, 5},
   };
   for (const Case &c : cases) {
     Rig rig;
@@ -906,9 +912,61 @@ void rb_storage_errors() {
   p.resume();
   p.model.present(p.cycle, kLoad);
   expect(!p.model.escalations().empty() && p.model.escalations()[0].rule == 5 &&
-             p.model.escalations()[0].cycle == Recovery::arm_cycle(p.model.rollbacks().at(0)),
-         "uncorrectable record word not at the arm");
+             p.model.escalations()[0].cycle == Recovery::arm_cycle(p.model.rollbacks().at(0)) + 2,
+         "uncorrectable record word not two cycles after the arm");
   expect(p.model.fault_status() & bit(kFaultLogUncorr), "LOG_UNCORR for the record");
+}
+
+// The replayer reads the first two entries at the rewind and in the cycle after, then one whenever
+// its queue of two has room, and reports an entry's check result three cycles after its read. Behind
+// a trap entry the reads go on at once, behind three input reads the fourth entry waits until the
+// core consumes the first.
+void rb_replay_prefetch() {
+  struct Case {
+    const char *name;
+    bool reads_first;
+    size_t bad;           // entry in log order
+    int consume_at;       // cycles after the rewind, or -1
+    uint64_t escalation;  // cycles after the rewind, or after the consumption when there is one
+  };
+  const Case cases[] = {
+      {"first entry", false, 0, -1, 3},
+      {"second entry", false, 1, -1, 4},
+      {"behind a trap entry", false, 3, -1, 7},
+      {"behind three input reads", true, 3, 10, 4},
+  };
+  for (const Case &c : cases) {
+    Rig rig;
+    rig.retire(10);
+    rig.checkpoint();
+    for (int i = 0; i < 4; i++) {
+      bool read = c.reads_first ? i < 3 : i > 0;
+      if (read)
+        rig.event(Recovery::kRetire, 0, true, 100 + i);
+      else
+        rig.event(Recovery::kInterrupt, 7);
+      rig.retire(2);
+    }
+    rig.retire(10);
+    rig.model().flip_replay(3 - c.bad, 2);
+    rig.flip();
+    rig.tick(30);
+    rig.model().flush(rig.cycle());
+    rig.step = rig.model().rollbacks().back().target_step;
+    uint64_t rewind = Recovery::arm_cycle(rig.model().rollbacks().back());
+    uint64_t due = rewind + c.escalation;
+    if (c.consume_at >= 0) {
+      while (rig.cycle() < rewind + c.consume_at) rig.tick();
+      if (!rig.model().escalations().empty())
+        problems.push_back(std::string("replay entry ") + c.name + " read before the queue had room");
+      due = rig.cycle() + c.escalation;
+      rig.event(Recovery::kRetire, 0, true, 100);
+    }
+    while (rig.cycle() <= due + 1 && !rig.island.safe_state()) rig.tick();
+    bool ok = !rig.model().escalations().empty() && rig.model().escalations()[0].rule == 4 &&
+              rig.model().escalations()[0].cycle == due && rig.island.safe_state_cycle() == due + 1;
+    if (!ok) problems.push_back(std::string("uncorrectable replay entry ") + c.name + " not in its cycle");
+  }
 }
 
 void rb_record_presence() {
@@ -1040,7 +1098,7 @@ void rb_unwind_stop() {
   expect(counts.size() == 3 && counts[0] == 0 && counts[2] == 2, "counts that fit an unchanged DTCM");
   expect(Recovery::unwind_counts(open, before, all).size() == 1, "one count fits the full unwind");
 
-  // the cycle limit in mid-unwind leaves any count up to the entries read by then
+  // the cycle limit in mid-unwind leaves any count up to the entries presented before it
   Player q;
   q.model.set_performed_stores(true);
   q.retire(10);
@@ -1060,7 +1118,7 @@ void rb_unwind_stop() {
   q.idle();
   const auto &limited = q.model.rollbacks().at(0);
   expect(!q.model.escalations().empty() && q.model.escalations()[0].rule == 2, "rule 2 after a skip of the count");
-  expect(limited.applied_min == 0 && limited.applied_max == q.model.escalations()[0].cycle - start + 1,
+  expect(limited.applied_min == 0 && limited.applied_max == q.model.escalations()[0].cycle - start - 3,
          "limit in mid-unwind bounds the count by the entries presented");
 
   // stores from the retire stream are not entries when the performed stores are given
@@ -1413,6 +1471,7 @@ int main() {
       {"rb_unarmed_behind_response", rb_unarmed_behind_response},
       {"rb_window", rb_window},
       {"rb_storage_errors", rb_storage_errors},
+      {"rb_replay_prefetch", rb_replay_prefetch},
       {"rb_record_presence", rb_record_presence},
       {"rb_record_uncorr_after_commit", rb_record_uncorr_after_commit},
       {"rb_unwind_stop", rb_unwind_stop},

@@ -163,7 +163,180 @@ void undo_timing_case(Bench &bench, size_t newer, const char *what) {
 void undo_timing_near(Bench &bench) { undo_timing_case(bench, 2, "uncorrectable undo entry near the newest"); }
 void undo_timing_deep(Bench &bench) { undo_timing_case(bench, 14, "uncorrectable undo entry deep in the log"); }
 
+// storage word by the end of its hierarchical name, or the number of words
+size_t word_named(const DesignState &state, const std::string &end) {
+  for (size_t i = 0; i < state.words.size(); i++) {
+    const std::string &name = state.words[i].name;
+    if (name.size() >= end.size() && name.compare(name.size() - end.size(), end.size(), end) == 0) return i;
+  }
+  return state.words.size();
+}
+
+// safe_state, the model's escalation and the fault registers after an escalation that the model
+// places in a known cycle
+void expect_exact(RollbackRun &run, int rule, uint64_t predicted, const char *what) {
+  Bench &bench = run.bench;
+  const std::vector<Recovery::Escalation> &escalations = run.model().escalations();
+  if (escalations.empty() || escalations[0].rule != rule) {
+    fail("%s: the model escalates by rule %d, expected rule %d", what, escalations.empty() ? 0 : escalations[0].rule,
+         rule);
+    return;
+  }
+  if (escalations[0].cycle != predicted)
+    fail("%s: the model places rule %d in cycle %lu, the rule gives %lu", what, rule, escalations[0].cycle, predicted);
+  if (!bench.run_until([&] { return bench.safe_state_seen(); }, 600, "the escalation")) return;
+  if (bench.safe_state_cycle() != bench.model().safe_state_cycle())
+    fail("%s: safe_state in cycle %lu, the model predicts cycle %lu", what, bench.safe_state_cycle(),
+         bench.model().safe_state_cycle());
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr) | bit(cw_tlm::kFaultAlarm), what);
+  bench.check_read(reg(kFaultFirst), what);
+  bench.check_read(reg(kRollbackCount), what);
+  run.watch->finish(what);
+}
+
+// Two bits of one word of the target's CSR buffer. The restore reads word i of its order five cycles
+// after the flush plus i, and the check result follows two cycles later, so the escalation cycle
+// depends on the word alone and not on the unwind beside it.
+void restore_timing_case(Bench &bench, int tap_word, const char *what) {
+  RollbackRun run(bench);
+  bool ok = run.start(kModeRecover, [&] {
+    bench.set_word(program(), "iterations", kIterations);
+    bench.check_write(reg(kCkptInterval), 1024, "CKPT_INTERVAL");
+  });
+  if (!ok) return;
+  run.state.collect();
+  size_t newest = word_named(run.state, "u_ckpt.newest_q");
+  size_t buffers[2] = {word_named(run.state, "g_buffer[0].codes_q"), word_named(run.state, "g_buffer[1].codes_q")};
+  size_t none = run.state.words.size();
+  if (newest == none || buffers[0] == none || buffers[1] == none) {
+    fail("vpi: checkpoint buffer storage or its newest flag not found");
+    return;
+  }
+  int kept = run.state.words[buffers[0]].width / 27;
+  if (!bench.run_until([&] { return run.model().checkpoint_count() >= 2 && !run.model().tap_pending(); }, 200000,
+                       "two checkpoints"))
+    return;
+  bench.run_until([&] { return !run.model().tap_pending() && bench.cycle() > run.model().last_validation() + 40; }, 5000,
+                  "a quiet stretch after a validation");
+
+  size_t target = buffers[run.state.read(newest)[0] & 1];
+  int word = tap_word == 0 ? 0 : 31 + tap_word;
+  note("%s: two bits flipped in tap word %d of %s, restore word %d", what, tap_word, run.state.words[target].name.c_str(),
+       word);
+  bench.set_flipped({"u_recovery_formal_chk.a_restore_word"},
+                    "it compares the restored codeword with one coded from the checker's copy of the tap");
+  run.state.flip(target, tap_word * kept);
+  run.state.flip(target, tap_word * kept + 1);
+  bench.top()->eval();
+  run.model().flip_buffer(true, 2, word);
+  size_t taps = run.watch->taps.size();
+  if (!run.alarm()) return;
+  if (run.watch->taps.size() != taps || run.model().rollbacks().empty()) {
+    fail("%s: a checkpoint came between the flip and the alarm", what);
+    return;
+  }
+  uint64_t alarm = run.alarm_cycle();
+  if (!bench.run_until([&] { return !run.watch->flushes.empty() && run.watch->flushes.back() >= alarm; }, 20,
+                       "the flush of the main core"))
+    return;
+  uint64_t flush = run.watch->flushes.back();
+  const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+  note("%s: alarm in cycle %lu, flush in cycle %lu, %zu entries to unwind", what, alarm, flush, rollback.unwound.size());
+  expect_exact(run, 6, Recovery::unwind_start(rollback) + word + Recovery::kRestoreCheckDelay, what);
+}
+
+void restore_timing_pc(Bench &bench) { restore_timing_case(bench, 0, "uncorrectable pc word of the target"); }
+void restore_timing_last(Bench &bench) { restore_timing_case(bench, 26, "uncorrectable last restore word of the target"); }
+
+// Two bits of a replay entry several places after the target's position. The replayer reads ahead
+// of the core by its two slots and its queue of two, so with input reads only, entry j is read in the
+// cycle after entry j - 3 is consumed, and its check result is reported three cycles later.
+void replay_timing_case(Bench &bench, size_t place, const char *what) {
+  RollbackRun run(bench);
+  bool ok = run.start(kModeRecover, [&] {
+    bench.set_word(program(), "iterations", kIterations);
+    bench.check_write(reg(kCkptInterval), 4096, "CKPT_INTERVAL");
+  });
+  if (!ok) return;
+  run.state.collect();
+  std::vector<size_t> rows;
+  for (size_t i : run.state.arrays_of_depth(64))
+    if (run.state.words[i].name.find("u_replay") != std::string::npos && run.state.words[i].width >= 3 * 72)
+      rows.push_back(i);
+  if (rows.size() != 64) {
+    fail("vpi: %zu rows of replay log storage found, expected 64", rows.size());
+    return;
+  }
+  if (!bench.run_until([&] { return run.model().checkpoint_count() >= 2; }, 200000, "two checkpoints")) return;
+  if (!bench.run_until([&] { return !run.model().tap_pending() && run.model().replay_log_size() >= place + 4; }, 20000,
+                       "replay entries after a validation"))
+    return;
+
+  // positions count from zero at reset in the log and in the model alike
+  size_t index = run.model().replay_appended() - run.model().replay_log_size() + place;
+  size_t age = run.model().replay_appended() - 1 - index;
+  size_t row = rows.size();
+  for (size_t i : rows)
+    if (run.state.words[i].row == index % 64) row = i;
+  if (row == rows.size()) {
+    fail("vpi: replay log row %zu not found", index % 64);
+    return;
+  }
+  note("%s: two bits flipped in %s[%zu], entry %zu after the target's position", what, run.state.words[row].name.c_str(),
+       run.state.words[row].row, place);
+  run.state.flip(row, 0);
+  run.state.flip(row, 1);
+  bench.top()->eval();
+  run.model().flip_replay(age, 2);
+  if (!run.alarm()) return;
+  if (run.model().rollbacks().empty()) {
+    fail("%s: the model escalated at the alarm instead of rolling back", what);
+    return;
+  }
+  const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
+  if (rollback.to_replay.size() <= place || rollback.to_replay[place].flipped != 2) {
+    fail("%s: the flipped entry is not entry %zu of the %zu to replay", what, place, rollback.to_replay.size());
+    return;
+  }
+  for (const Recovery::ReplayEntry &entry : rollback.to_replay)
+    if (entry.kind != Recovery::kRetire) {
+      fail("%s: the entries to replay are not all input reads", what);
+      return;
+    }
+
+  // the consumption of entry place - 3 after the flush
+  uint64_t consumed = 0;
+  if (place >= 3) {
+    uint64_t step = rollback.to_replay[place - 3].step;
+    uint64_t after = rollback.alarm_cycle;
+    run.watch->on_retire = [&consumed, step, after](uint64_t cycle, const Recovery::Event &event) {
+      if (event.step == step && event.input_read && cycle > after + 8)
+        consumed = cycle;
+    };
+  }
+  if (!bench.run_until([&] { return !run.model().escalations().empty() || bench.safe_state_seen(); }, 2000,
+                       "the escalation"))
+    return;
+  uint64_t rewind = Recovery::arm_cycle(rollback);
+  note("%s: alarm in cycle %lu, flush in cycle %lu, rewind in cycle %lu, %zu entries to replay, three entries "
+       "earlier consumed in cycle %lu",
+       what, rollback.alarm_cycle, rollback.flush_cycle, rewind, rollback.to_replay.size(), consumed);
+  uint64_t read = place == 0 ? rewind : place == 1 ? rewind + 1 : consumed + 1;
+  if (place == 2 || (place >= 3 && !consumed)) {
+    fail("%s: no read cycle known for entry %zu", what, place);
+    return;
+  }
+  expect_exact(run, 4, read + Recovery::kReplayCheckDelay, what);
+}
+
+void replay_timing_first(Bench &bench) { replay_timing_case(bench, 0, "uncorrectable first replay entry"); }
+void replay_timing_deep(Bench &bench) { replay_timing_case(bench, 8, "uncorrectable replay entry deep in the log"); }
+
 }  // namespace
 
 Register rb_model_undo_near("rb_model_undo_near", undo_timing_near, 600000);
 Register rb_model_undo_deep("rb_model_undo_deep", undo_timing_deep, 600000);
+Register rb_model_restore_pc("rb_model_restore_pc", restore_timing_pc, 600000);
+Register rb_model_restore_last("rb_model_restore_last", restore_timing_last, 600000);
+Register rb_model_replay_first("rb_model_replay_first", replay_timing_first, 600000);
+Register rb_model_replay_deep("rb_model_replay_deep", replay_timing_deep, 600000);

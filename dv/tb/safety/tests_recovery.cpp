@@ -355,10 +355,9 @@ std::vector<size_t> fresh_words(Run &run, const std::vector<size_t> &candidates,
 
 void expect_recovered(Run &run, const char *what);
 
-// First cycle in which an escalation found by the restore (rule 6), or at the record arm or the
-// replay rewind (rules 4 and 5), can show. The restore reads its first word five cycles after the
-// flush, the arm and the rewind follow the end of the unwind and of the restore, and the fault bits
-// and safe_state follow the report by one cycle.
+// First cycle in which an escalation found by the restore (rule 6) or at the record arm (rule 5) can
+// show. The restore reads its first word five cycles after the flush, the arm follows the end of the
+// unwind and of the restore, and the fault bits and safe_state follow the report by one cycle.
 uint64_t earliest_escalation(Run &run, int rule, const char *what) {
   const Recovery::RollbackResult &rollback = run.model().rollbacks().back();
   if (run.watch->flushes.empty() || run.watch->flushes.back() < rollback.alarm_cycle || !rollback.flush_cycle) {
@@ -405,10 +404,14 @@ void storage_error(Bench &bench, int depth, int bits, const char *what) {
   note("%d bits flipped in %s[%zu] of %d bits, %zu words changed", bits, word.name.c_str(), word.row, word.width,
        fresh.size());
   for (int i = 0; i < bits; i++) run.state.flip(fresh[0], i);
-  if (depth == 256)
+  if (depth == 256) {
     run.model().flip_undo(0, bits);
-  else
-    run.model().flip_replay(0, bits);
+  } else {
+    // the row of a replay entry is its log position modulo the depth, counted from zero at reset
+    size_t age = 0;
+    while (age + 1 < run.model().replay_appended() && (run.model().replay_appended() - 1 - age) % 64 != word.row) age++;
+    run.model().flip_replay(age, bits);
+  }
   if (!run.alarm()) return;
   uint64_t alarm = run.alarm_cycle();
   if (bits == 1) {
@@ -417,8 +420,19 @@ void storage_error(Bench &bench, int depth, int bits, const char *what) {
     return;
   }
   run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
-  uint64_t earliest = depth == 256 ? alarm + 2 : earliest_escalation(run, 4, what);
-  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), what, earliest, alarm + 400);
+
+  // the replay entry escalates in the cycle that the model derives from the rewind and the reads
+  // before it, and safe_state follows by one cycle
+  uint64_t earliest = alarm + 2, latest = alarm + 400;
+  if (depth == 64) {
+    const std::vector<Recovery::Escalation> &escalations = run.model().escalations();
+    if (escalations.empty() || escalations[0].rule != 4)
+      fail("%s: the model escalates by rule %d, expected rule 4", what, escalations.empty() ? 0 : escalations[0].rule);
+    earliest = latest = bench.model().safe_state_cycle();
+    note("%s: rewind in cycle %lu, safe_state predicted in cycle %lu", what,
+         Recovery::arm_cycle(run.model().rollbacks().back()), earliest);
+  }
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), what, earliest, latest);
 }
 
 void undo_uncorrectable(Bench &bench) { storage_error(bench, 256, 2, "undo log"); }
@@ -467,7 +481,10 @@ void buffer_error(Bench &bench, int bits) {
   bench.set_flipped({"u_recovery_formal_chk.a_restore_word"},
                     "it compares the restored codeword with one coded from the checker's copy of the tap");
   for (int i = 0; i < bits; i++) run.state.flip(picked[0], i);
-  run.model().flip_buffer(true, bits);
+
+  // bit 0 of a CSR buffer lies in its first word, the pc, which the restore reads first
+  bool csr_buffer = word.name.size() >= 7 && word.name.compare(word.name.size() - 7, 7, "codes_q") == 0;
+  run.model().flip_buffer(true, bits, 0);
   if (!run.alarm()) return;
   uint64_t alarm = run.alarm_cycle();
   if (bits == 1) {
@@ -475,8 +492,9 @@ void buffer_error(Bench &bench, int bits) {
     return;
   }
   run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
-  uint64_t earliest = earliest_escalation(run, 6, "checkpoint buffer");
-  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "checkpoint buffer", earliest, alarm + 400);
+  uint64_t earliest = earliest_escalation(run, 6, "checkpoint buffer"), latest = alarm + 400;
+  if (csr_buffer) earliest = latest = bench.model().safe_state_cycle();
+  run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "checkpoint buffer", earliest, latest);
 }
 
 void buffer_uncorrectable(Bench &bench) { buffer_error(bench, 2); }
