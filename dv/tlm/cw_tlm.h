@@ -369,6 +369,12 @@ class Recovery {
   // during re-execution: what the replayer presents and the gate answers
   bool replay_active() const { return replay_; }
   bool replay_next(ReplayEntry &entry) const;
+  // entry by its place in the log since reset
+  bool replay_entry(size_t index, ReplayEntry &entry) const {
+    if (index >= replay_log_.size()) return false;
+    entry = replay_log_[index];
+    return true;
+  }
   bool record_armed() const { return record_armed_; }
   bool answered_from_record(const Request &request, Response &response);
 

@@ -261,7 +261,7 @@ void replay_timing_case(Bench &bench, size_t place, const char *what) {
   run.state.collect();
   std::vector<size_t> rows;
   for (size_t i : run.state.arrays_of_depth(64))
-    if (run.state.words[i].name.find("u_replay") != std::string::npos && run.state.words[i].width >= 3 * 72)
+    if (run.state.words[i].name.find("u_replay.u_ram") != std::string::npos && run.state.words[i].width >= 2 * 72)
       rows.push_back(i);
   if (rows.size() != 64) {
     fail("vpi: %zu rows of replay log storage found, expected 64", rows.size());
@@ -272,14 +272,18 @@ void replay_timing_case(Bench &bench, size_t place, const char *what) {
                        "replay entries after a validation"))
     return;
 
-  // positions count from zero at reset in the log and in the model alike
+  // the row by the entry's step count, which fills its low bits
   size_t index = run.model().replay_appended() - run.model().replay_log_size() + place;
   size_t age = run.model().replay_appended() - 1 - index;
+  Recovery::ReplayEntry entry;
+  run.model().replay_entry(index, entry);
   size_t row = rows.size();
-  for (size_t i : rows)
-    if (run.state.words[i].row == index % 64) row = i;
+  for (size_t i : rows) {
+    std::vector<uint32_t> data = run.state.read(i);
+    if ((uint64_t(data[0]) | uint64_t(data[1]) << 32) == entry.step) row = i;
+  }
   if (row == rows.size()) {
-    fail("vpi: replay log row %zu not found", index % 64);
+    fail("vpi: no replay log row holds step %lu", entry.step);
     return;
   }
   note("%s: two bits flipped in %s[%zu], entry %zu after the target's position", what, run.state.words[row].name.c_str(),

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdlib>
 
 #include "recovery_watch.h"
 
@@ -403,13 +404,21 @@ void storage_error(Bench &bench, int depth, int bits, const char *what) {
   const StorageWord &word = run.state.words[fresh[0]];
   note("%d bits flipped in %s[%zu] of %d bits, %zu words changed", bits, word.name.c_str(), word.row, word.width,
        fresh.size());
+  std::vector<uint32_t> data = run.state.read(fresh[0]);
   for (int i = 0; i < bits; i++) run.state.flip(fresh[0], i);
   if (depth == 256) {
     run.model().flip_undo(0, bits);
   } else {
-    // the row of a replay entry is its log position modulo the depth, counted from zero at reset
-    size_t age = 0;
-    while (age + 1 < run.model().replay_appended() && (run.model().replay_appended() - 1 - age) % 64 != word.row) age++;
+    // the row's entry by its step count, which fills the low bits of the row
+    uint64_t step = uint64_t(data[0]) | uint64_t(data[1]) << 32;
+    size_t age = 0, appended = run.model().replay_appended();
+    Recovery::ReplayEntry entry;
+    while (age < appended) {
+      run.model().replay_entry(appended - 1 - age, entry);
+      if (entry.step == step) break;
+      age++;
+    }
+    if (age == appended) fail("%s: no entry of the model at step %lu", what, step);
     run.model().flip_replay(age, bits);
   }
   if (!run.alarm()) return;
@@ -482,9 +491,14 @@ void buffer_error(Bench &bench, int bits) {
                     "it compares the restored codeword with one coded from the checker's copy of the tap");
   for (int i = 0; i < bits; i++) run.state.flip(picked[0], i);
 
-  // bit 0 of a CSR buffer lies in its first word, the pc, which the restore reads first
-  bool csr_buffer = word.name.size() >= 7 && word.name.compare(word.name.size() - 7, 7, "codes_q") == 0;
-  run.model().flip_buffer(true, bits, 0);
+  // The place of the word in the restore order: a shadow register by its number, and the pc for
+  // bit 0 of a CSR buffer. Another word leaves the cycle open.
+  int restore_word = -1;
+  size_t at = word.name.find("u_shadow.g_reg[");
+  if (at != std::string::npos) restore_word = std::atoi(word.name.c_str() + at + 15);
+  if (word.name.size() >= 7 && word.name.compare(word.name.size() - 7, 7, "codes_q") == 0) restore_word = 0;
+  if (restore_word < 0) note("%s is not a restore word of a known place, so the escalation cycle is not checked", word.name.c_str());
+  run.model().flip_buffer(true, bits, std::max(restore_word, 0));
   if (!run.alarm()) return;
   uint64_t alarm = run.alarm_cycle();
   if (bits == 1) {
@@ -493,7 +507,7 @@ void buffer_error(Bench &bench, int bits) {
   }
   run.run_until([&] { return bench.safe_state_seen(); }, 1000, "the escalation");
   uint64_t earliest = earliest_escalation(run, 6, "checkpoint buffer"), latest = alarm + 400;
-  if (csr_buffer) earliest = latest = bench.model().safe_state_cycle();
+  if (restore_word >= 0) earliest = latest = bench.model().safe_state_cycle();
   run.expect_escalation(bit(cw_tlm::kFaultEscalated) | bit(cw_tlm::kFaultLogUncorr), "checkpoint buffer", earliest, latest);
 }
 

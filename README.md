@@ -222,7 +222,7 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
 | record error in the answer cycle | the commit gate takes its answer for a re-executed access from a registered view of the gate record, so a record word that goes bad in the cycle in which the answer is taken is seen only after the answer and is not reported; the access gets the data read before the error (safety tests `rb_record_uncorr_at_answer` and `rb_record_corr_at_answer` fail, `dv/tests/safety_known_issues.txt`) |
 | second corrected record word | the rollback controller sees one corrected flag for the whole record, so a second word corrected while the first is still in error is not counted in `CORR_COUNT` (safety test `rb_record_two_corrected` fails) |
-| escalation cycles of rules 4 to 6 | the specification gives the order of the rollback steps but no exact cycle for an escalation by a replay entry, a record word or a restore word, so the reference model places each at the earliest cycle that order allows and the safety tests accept the escalation from there up to their bound |
+| escalation cycle of rule 5 | the specification gives the exact cycle of an escalation by a gate record word and the reference model places it there, but the record's safety tests still accept `safe_state` from the cycle after the arm up to their bound, so no test compares that cycle exactly (rules 4 and 6 are compared by the `rb_model_replay_*` and `rb_model_restore_*` safety tests) |
 | formal run time under load | the commit gate's `progress` task (`abc pdr`) took 13 s alone, but ran past the 900 s limit of `make formal` in one `.ci/run` on a machine that four layouts and a gate-level simulation were also using, and the same task took 48 s in the two-processor run; the cause of the difference has not been traced. The limit stands, so such a run fails instead of passing silently |
 | replay proof assumptions without assertions | two assumptions that the replay log proof makes of the core, at most one input read in three cycles and the 8-cycle freeze limit, are not written as bound assertions (the freeze limit is checked by the top-level testbench), and an interrupt taken in the tap cycle is covered only in part (`doc/formal.rst`) |
 | `a_replay_kept` bounded | the rollback sequencing proof checks that a full replay log drops no event by bounded model checking to 40 cycles (task `replay_kept`); the other properties are proved unbounded, this one is not |
