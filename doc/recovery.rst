@@ -250,10 +250,9 @@ fresh check bits. A single-bit error in an entry is corrected and reported as
 ``LOG_CORR``. An uncorrectable entry escalates by rule 3 and is not written
 back, because its address cannot be trusted. The newest entry is read five
 cycles after the flush, and each entry's check result is reported four cycles
-after its read. The entry of age k (0 for the newest) is presented to the DTCM
-in cycle flush + 8 + k, and an uncorrectable one escalates in cycle
-flush + 9 + k. Each cycle in which the DTCM holds off an unwind write delays
-the later entries by one cycle.
+after its read. When the DTCM holds off no unwind write, the entry of age k
+(0 for the newest) is presented to the DTCM in cycle flush + 8 + k, and an
+uncorrectable one escalates in cycle flush + 9 + k.
 
 Replay log
 ----------
@@ -506,10 +505,11 @@ Escalation sets ``FAULT_STATUS.ESCALATED``, which is fatal, so ``safe_state``
 is asserted. Each rule also sets the fault bit of its cause in the same cycle,
 as given in the table. An escalation in cycle e reports ``ESCALATED`` and the
 fault bit of its cause in cycle e, so both are set, and ``safe_state`` is
-asserted, in cycle e+1 (see the interface specification, Fault collection). The cycle of each storage
-rule is given with the read that finds the error: rule 3 in `Undo log`_,
-rule 4 in `Replay`_, rule 5 in `Gate record`_ and rule 6 in `Restore`_. When
-two reads find errors, the earlier escalation cycle decides the rule.
+asserted, in cycle e+1 (see the interface specification, Fault collection).
+The cycle of each storage rule is given with the read that finds the error:
+rule 3 in `Undo log`_, rule 4 in `Replay`_, rule 5 in `Gate record`_ and
+rule 6 in `Restore`_. When two reads find errors, the earlier escalation
+cycle decides the rule.
 
 .. list-table:: Escalation conditions
    :header-rows: 1
@@ -572,8 +572,8 @@ writes presented before the escalation cycle are the issued ones, so a write
 that the DTCM holds off then stays presented until the DTCM accepts it. When
 the DTCM holds off no write, an escalation in cycle e during the unwind of n
 entries therefore leaves the newest min(n, e - flush - 8) entries written
-back. The DTCM then holds the result of the entries written
-back before the escalation, applied newest first, and every other word keeps
+back. The DTCM then holds the result of the entries written back before the
+escalation, applied newest first, and every other word keeps
 its value from before the rollback. An uncorrectable entry is never written
 back, so after rule 3 exactly the entries newer than it have been applied. The
 restore, the replay log and the record arm stop in the same cycle. Replay

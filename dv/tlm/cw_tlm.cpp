@@ -471,10 +471,9 @@ void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
   replay_ = false;
 
   // The unwind stops where it stands. The entries presented to the DTCM before the escalation cycle
-  // are written, entry k from the cycle after its check result would be due, and no later one. Bank
-  // waits can hold the unwind back, so after rule 2 any smaller count fits as well. An alarm in the
-  // window comes after the resume, when the unwind is over, and rule 3 keeps the count that the
-  // alarm set.
+  // are written, entry k from three cycles after its read, and no later one. Bank waits can hold
+  // the unwind back, so after rule 2 any smaller count fits as well. An alarm in the window comes
+  // after the resume, when the unwind is over, and rule 3 keeps the count that the alarm set.
   if (in_rollback() && rule != 1 && rule != 3 && !rollbacks_.empty()) {
     RollbackResult &rollback = rollbacks_.back();
     uint64_t first = phase_ == kRestoring ? unwind_start(rollback) + kUnwindWriteDelay : ~0ull;
