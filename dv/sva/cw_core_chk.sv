@@ -187,6 +187,10 @@ module cw_core_chk (
   restore_halted_a :
   assert property (restore_valid |-> ctl_halt);
 
+  // earliest trap entry after a tap, in the release cycle
+  c_trap_after_tap :
+  cover property (ret_trap && $past(ckpt_tap_valid, 3) && !$past(ckpt_hold, 2));
+
 endmodule
 
 bind cw_core cw_core_chk u_cw_core_chk (.*);

@@ -224,6 +224,6 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | second corrected record word | the rollback controller sees one corrected flag for the whole record, so a second word corrected while the first is still in error is not counted in `CORR_COUNT` (safety test `rb_record_two_corrected` fails) |
 | escalation cycles of rules 4 to 6 | the specification gives the order of the rollback steps but no exact cycle for an escalation by a replay entry, a record word or a restore word, so the reference model places each at the earliest cycle that order allows and the safety tests accept the escalation from there up to their bound |
 | formal run time under load | the commit gate's `progress` task (`abc pdr`) took 13 s alone, but ran past the 900 s limit of `make formal` in one `.ci/run` on a machine that four layouts and a gate-level simulation were also using, and the same task took 48 s in the two-processor run; the cause of the difference has not been traced. The limit stands, so such a run fails instead of passing silently |
-| replay proof assumptions checked in simulation only | the six rules that the replay log proof assumes of the core (input read spacing, input hold, trap entry outside the hold and the freeze, refill after a trap, no retirement in the tap cycle, freeze limit) are bound assertions on both cores, checked in every simulation with assertions on, but not proved of the core RTL; no test takes a trap entry in the release cycle right after a tap, the closest case that the trap rule allows (`doc/formal.rst`) |
+| replay proof assumptions checked in simulation only | the six rules that the replay log proof assumes of the core (input read spacing, input hold, trap entry outside the hold and the freeze, refill after a trap, no retirement in the tap cycle, freeze limit) are bound assertions on both cores, checked in every simulation with assertions on, but not proved of the core RTL (`doc/formal.rst`). The closest case that the trap rule allows, an interrupt entry in the release cycle right after a tap, is reached by the top-level test `ckpt_release_irq` and counted by the cover point `c_trap_after_tap` |
 | `a_replay_kept` bounded | the rollback sequencing proof checks that a full replay log drops no event by bounded model checking to 40 cycles (task `replay_kept`); the other properties are proved unbounded, this one is not |
 | assertions after random flips | the top-level testbench switches the bound checkers off after a random flip of the campaign (`make campaign`, `make measure`), because the flip may break any invariant of the flipped core, and judges the run by the alarm, the final state and the AXI trace. The safety testbench excuses only the assertions that each test names after its own flip (table in `dv/tests/README.rst`) |
