@@ -658,10 +658,10 @@ also checks the limit at every tap.
 The cover point ``c_read_spacing_least`` shows that the tests retire input
 reads three cycles apart, the closest spacing that ``read_spacing_a``
 allows. The earliest trap entry that ``trap_outside_freeze_a`` allows after a
-tap, in the release cycle, has no cover point, because no test reaches it. It
-needs an instruction that waits in the memory stage through the tap (a
-``wfi`` or a store that finds no free undo entry) and an interrupt or debug
-request that is first taken in the release cycle.
+tap, in the release cycle, is counted by ``c_trap_after_tap``. The top-level
+test ``ckpt_release_irq`` reaches it with a ``wfi`` that waits in the memory
+stage through the tap and an external interrupt that becomes pending during
+the freeze.
 
 .. list-table::
    :header-rows: 1
