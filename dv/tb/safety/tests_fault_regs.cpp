@@ -311,10 +311,105 @@ void window_over_scrub(Bench &bench) {
   if (bench.read(reg(kFaultStatus)) != 0) fail("FAULT_STATUS 0x%05x after clean words", bench.read(reg(kFaultStatus)));
 }
 
+// rv64 encodings for the device stub
+uint32_t lui(int rd, uint32_t upper) { return (upper & 0xFFFFF) << 12 | uint32_t(rd) << 7 | 0x37; }
+uint32_t itype(uint32_t opcode, int funct3, int rd, int rs1, int immediate) {
+  return (uint32_t(immediate) & 0xFFF) << 20 | uint32_t(rs1) << 15 | uint32_t(funct3) << 12 | uint32_t(rd) << 7 |
+         opcode;
+}
+uint32_t store_word(int rs2, int rs1) { return uint32_t(rs2) << 20 | uint32_t(rs1) << 15 | 2u << 12 | 0x23; }
+uint32_t bne_back(int rs1, int words) {
+  uint32_t offset = uint32_t(-4 * words) & 0x1FFF;
+  return ((offset >> 12) & 1) << 31 | ((offset >> 5) & 0x3F) << 25 | uint32_t(rs1) << 15 | 1u << 12 |
+         ((offset >> 1) & 0xF) << 8 | ((offset >> 11) & 1) << 7 | 0x63;
+}
+
+constexpr int kT0 = 5, kT1 = 6, kT2 = 7, kT4 = 29;
+constexpr uint32_t kJumpSelf = 0x0000006F, kMret = 0x30200073;
+constexpr int kHandlerWord = 64;
+
+void address(std::vector<uint32_t> &code, int rd, uint32_t value) {
+  code.push_back(lui(rd, value >> 12));
+  code.push_back(itype(0x13, 0, rd, rd, int(value & 0xFFF)));
+  code.push_back(itype(0x13, 1, rd, rd, 32));
+  code.push_back(itype(0x13, 5, rd, rd, 32));
+}
+
+void delay(std::vector<uint32_t> &code, int iterations) {
+  code.push_back(itype(0x13, 0, kT2, 0, iterations));
+  code.push_back(itype(0x13, 0, kT2, kT2, -1));
+  code.push_back(bne_back(kT2, 1));
+}
+
+// BUS_ERR_ADDR after a SLVERR load, a DECERR store, a load that times out, and a load that fails at
+// once while the timed-out read is still open. Access faults return to the next instruction.
+void bus_error_order(Bench &bench) {
+  const uint32_t timeout = 40;
+  const uint32_t slverr = kSlverrBase + 0x10, decerr = kDecerrBase + 0x20, slow = kSlowBase + 0x30;
+  const uint32_t refused = kSlverrBase + 0x40;
+  bench.options().slow_latency = 400;
+  std::vector<uint32_t> code;
+  address(code, kT2, kItcmBase + 4 * kHandlerWord);
+  code.push_back(itype(0x73, 1, 0, kT2, 0x305));
+  address(code, kT0, slverr);
+  code.push_back(itype(0x03, 2, kT1, kT0, 0));
+  delay(code, 200);
+  address(code, kT0, decerr);
+  code.push_back(store_word(kT1, kT0));
+  delay(code, 200);
+  address(code, kT0, slow);
+  code.push_back(itype(0x03, 2, kT1, kT0, 0));
+  delay(code, 40);
+  address(code, kT0, refused);
+  code.push_back(itype(0x03, 2, kT1, kT0, 0));
+  code.push_back(kJumpSelf);
+  if (code.size() > kHandlerWord) fail("stub: %zu words overlap the handler", code.size());
+  while (code.size() < kHandlerWord) code.push_back(kJumpSelf);
+  code.push_back(itype(0x73, 2, kT4, 0, 0x341));
+  code.push_back(itype(0x13, 0, kT4, kT4, 4));
+  code.push_back(itype(0x73, 1, 0, kT4, 0x341));
+  code.push_back(kMret);
+
+  // each response handshake, and the issue of every read and write
+  auto responses = std::make_shared<std::vector<uint64_t>>();
+  auto issued = std::make_shared<std::vector<uint32_t>>();
+  bench.monitors.push_back([&bench, responses, issued] {
+    Vcw_dcls_top *top = bench.top();
+    if ((top->axi_rvalid && top->axi_rready) || (top->axi_bvalid && top->axi_bready)) responses->push_back(bench.cycle());
+    if (top->axi_arvalid && top->axi_arready) issued->push_back(top->axi_araddr);
+    if (top->axi_awvalid && top->axi_awready) issued->push_back(top->axi_awaddr);
+  });
+
+  bench.power_on();
+  if (!bench.wait_init()) return;
+  bench.write(reg(kBusTimeout), timeout);
+  for (size_t i = 0; i < code.size(); i++)
+    if (!bench.write(kApbItcm + 4 * uint32_t(i), code[i])) fail("stub: window write %zu answered PSLVERR", i);
+  if (!bench.start()) return;
+
+  const uint32_t expected[] = {slverr, decerr};
+  for (int step = 0; step < 2; step++) {
+    bench.run_until([&] { return responses->size() > size_t(step); }, 4000, "an error response");
+    bench.run(20);
+    uint32_t seen = bench.read(reg(kBusErrAddr));
+    if (seen != expected[step])
+      fail("BUS_ERR_ADDR 0x%08x after error response %d, expected 0x%08x", seen, step + 1, expected[step]);
+  }
+  bench.run_until([&] { return issued->size() >= 3; }, 4000, "the slow read");
+  bench.run(timeout + 150);
+  uint32_t seen = bench.read(reg(kBusErrAddr)), status = bench.read(reg(kFaultStatus));
+  uint32_t wanted = 1u << cw_tlm::kFaultBusTimeout | 1u << cw_tlm::kFaultBusError;
+  if (seen != slow || (status & wanted) != wanted || issued->size() != 3)
+    fail("after the timeout and a load refused at once: BUS_ERR_ADDR 0x%08x, FAULT_STATUS 0x%05x, %zu accesses issued, "
+         "expected 0x%08x, BUS_TIMEOUT and BUS_ERROR, 3 issued",
+         seen, status, issued->size(), slow);
+}
+
 Register fault_first_scrub_request("fault_first_scrub_request", first_scrub_request);
 Register fault_first_watchdog_request("fault_first_watchdog_request", first_watchdog_request);
 Register fault_ecc_same_cycle("fault_ecc_same_cycle", ecc_same_cycle);
 Register fault_window_write_scrub("fault_window_write_scrub", window_write_scrub);
 Register fault_window_over_scrub("fault_window_over_scrub", window_over_scrub);
+Register fault_bus_error_order("fault_bus_error_order", bus_error_order);
 
 }  // namespace
