@@ -71,6 +71,7 @@ module cw_rb_ctl (
   `include "cw_arch.vh"
   `include "cw_tcm_defs.vh"
   `include "cw_recovery.vh"
+  `include "cw_regmap.vh"
 
   parameter UNDO_POS_W = CW_UNDO_POS_W;
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
@@ -78,7 +79,7 @@ module cw_rb_ctl (
   parameter COUNT_W = CW_RB_COUNT_W;
   parameter WORDS = CW_ARCH_WORDS;
 
-  localparam REG_DATA_W = 32;
+  localparam REG_DATA_W = CW_REG_DATA_W;
   localparam [COUNT_W-1:0] COUNT_LIMIT = LIMIT;
 
   // sequence states
@@ -216,6 +217,7 @@ module cw_rb_ctl (
   reg rec_armed_q;
   reg rec_answer_q;
   reg rec_single_q;
+  reg rsp_wait_q;
   reg record_arm_q;
   reg open_q;
 
@@ -237,6 +239,7 @@ module cw_rb_ctl (
   wire escalate;
   wire complete;
   wire rec_read;
+  wire rec_corr_read;
   wire gate_rec_uncorr;
 
   // start and status
@@ -294,6 +297,10 @@ module cw_rb_ctl (
   // read from the arm until the answer, which can come after the commit, and not once stopped
   assign rec_read = (rb_state_q != ST_STOP) &&
       (rec_armed_q || gate_replay_armed || (rec_answer_q && gate_rsp_wait));
+
+  // the record view lags its words by one cycle, so a word corrected in the last wait cycle is
+  // flagged in the cycle after it
+  assign rec_corr_read = rec_read || ((rb_state_q != ST_STOP) && rec_answer_q && rsp_wait_q);
 
   // escalation rules
   assign gate_rec_uncorr = gate_rec_double && rec_read;
@@ -475,6 +482,7 @@ module cw_rb_ctl (
       stat_recovery_valid <= 1'b0;
       stat_recovery_cycles <= {REG_DATA_W{1'b0}};
       rec_single_q <= 1'b0;
+      rsp_wait_q <= 1'b0;
       flt_log_corr <= 1'b0;
       flt_log_uncorr <= 1'b0;
       flt_recovered <= 1'b0;
@@ -491,8 +499,9 @@ module cw_rb_ctl (
 
       // the record's corrected flag stays up while it is read, so only its rise is reported
       rec_single_q <= gate_rec_single;
+      rsp_wait_q <= gate_rsp_wait;
       flt_log_corr <= undo_err_corr || replay_err_corr || (restore_valid && restore_single) ||
-          (gate_rec_single && rec_read && (rec_armed_q || !rec_single_q));
+          (gate_rec_single && rec_corr_read && (rec_armed_q || !rec_single_q));
       flt_escalated <= escalate;
       flt_rb_window <= esc_window;
       flt_rb_limit <= esc_limit;
