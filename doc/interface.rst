@@ -2177,7 +2177,10 @@ asserts ``safe_state``, with the fatal sources reported in that cycle (several
 bits if several arrived together). When the watchdog raises the safe state,
 ``FAULT_FIRST`` is written one cycle later, with ``FAULT_STATUS.WATCHDOG``,
 and also holds any other fatal source reported in the cycle in which
-``safe_state`` rose. It is zero until then and is cleared only by ``por_n``.
+``safe_state`` rose. When another fatal source raises ``safe_state`` in the
+same cycle as the watchdog, ``FAULT_FIRST`` is written by the first rule and
+does not hold ``WATCHDOG``. It is zero until then and is cleared only by
+``por_n``.
 Clearing ``FAULT_STATUS`` does not change it.
 
 Counters

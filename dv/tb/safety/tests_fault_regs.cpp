@@ -118,12 +118,12 @@ void first_scrub_request(Bench &bench) {
 }
 
 // FAULT_FIRST with a watchdog timeout and SAFE_REQ. The timeout falls in cycle f = s + WDG_MAX, with
-// safe_state in f + 1 and the WATCHDOG bit in f + 2. A request whose bit is set in f + 1 meets both
-// rules for writing FAULT_FIRST in one cycle, so that offset is not run.
+// safe_state in f + 1 and the WATCHDOG bit in f + 2. A request whose bit is set in f + 1 raises
+// safe_state in the same cycle as the watchdog, and the aggregator's rule then writes FAULT_FIRST.
 void first_watchdog_request(Bench &bench) {
   const uint32_t maximum = 600;
   compare_safety_outputs(bench);
-  for (int offset : {-2, 0, 1}) {
+  for (int offset : {-2, -1, 0, 1}) {
     bench.power_on();
     bool booted = boot_program(bench, kModeIdle, [&] {
       bench.write(reg(kWdgMin), 0);
