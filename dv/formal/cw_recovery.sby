@@ -103,3 +103,4 @@ cw_ram_sp_flip.sv
 ../../rtl/include/cw_arch.vh
 ../../rtl/include/cw_tcm_defs.vh
 ../../rtl/include/cw_recovery.vh
+../../rtl/include/cw_regmap.vh
