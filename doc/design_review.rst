@@ -474,11 +474,16 @@ Review of the RTL
        is still in error is not counted, because the controller sees one
        corrected flag for the whole record.
      - minor
-     - None yet. The answered data is the data read before the error. Both
-       are listed as known issues.
-     - Safety tests ``rb_record_uncorr_at_answer``,
-       ``rb_record_corr_at_answer`` and ``rb_record_two_corrected``, which
-       fail and are listed in ``dv/tests/safety_known_issues.txt``.
+     - A corrected word is now also reported when it shows in the view in
+       the cycle after the last wait cycle of the answer. The uncorrectable
+       case is open, because withholding the answer needs the decoders'
+       flag of the current cycle in the gate and a matching change of the
+       gate's answer property. The second corrected word is open, because
+       it needs one corrected flag per record word from the gate to the
+       controller. The answered data is the data read before the error.
+     - Safety test ``rb_record_corr_at_answer``. Safety tests
+       ``rb_record_uncorr_at_answer`` and ``rb_record_two_corrected`` fail
+       and are listed in ``dv/tests/safety_known_issues.txt``.
    * - DR-43
      - An alarm in the quiesce cycle of a functional reset (the cycle
        before the reset is asserted) starts a rollback, which the reset
