@@ -7,7 +7,7 @@ under the plan as it stood. The plan was changed for every finding before the
 units were designed, except where the table gives the reason for no change. A
 second review of the plan found six more cases, listed after the first. A
 review of the RTL against the specification found eleven more, which were
-fixed in the RTL and are listed last, followed by six from later readings of
+fixed in the RTL and are listed last, followed by seven from later readings of
 the gate record and the rollback controller. Serious findings lose data, let an
 uncompared access out, issue an I/O access twice, break a stated target or
 turn a recoverable fault into a fatal one. Minor findings break a corner case
@@ -495,3 +495,19 @@ Review of the RTL
        when a rollback is open or starts in that cycle, and does not
        complete in it.
      - Safety tests ``rb_alarm_in_quiesce`` and ``rb_complete_in_quiesce``.
+   * - DR-44
+     - A rollback finds the record present with a tag other than the
+       target's and two bits in error in its write data word. The record is
+       not armed and its data is never used, but the controller takes the
+       record as read in the cycle after every arm, whatever the arm
+       decision, and the gate's uncorrectable flag covers every word of a
+       present record. The rollback escalates by rule 5 in cycle A+2
+       (``LOG_UNCORR``, ``ESCALATED``) instead of recovering and issuing the
+       access again. Reaching it needs a tag change that the record's code
+       does not see.
+     - minor
+     - None yet. The fix is to count only the request word in the cycle
+       after the arm unless the gate shows the record armed.
+     - Safety test ``rb_record_unarmed_data_double``, which fails and is
+       listed in ``dv/tests/safety_known_issues.txt``, and
+       ``rb_record_armed_data_double`` for the armed record.

@@ -1112,4 +1112,8 @@ void Recovery::replace_record(const Request &request) {
   if (record_.exists) record_.request = request;
 }
 
+void Recovery::replace_record_tag(uint32_t tag) {
+  if (record_.exists) record_.tag = tag;
+}
+
 }  // namespace cw_tlm

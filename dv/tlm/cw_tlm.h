@@ -334,6 +334,7 @@ class Recovery {
   // stored words changed together with their check bits
   void replace_replay(size_t age, const ReplayEntry &entry);
   void replace_record(const Request &request);
+  void replace_record_tag(uint32_t tag);
 
   // the rollback controller's cycle count moved forward by a write to its state
   void skip_counted_cycles(uint64_t cycles);
