@@ -17,7 +17,7 @@ const FaultClass kClasses[kFaultSources] = {
     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassCorrected, kClassCorrected, kClassFatal,
     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal};
 
-// sources that report from the functional domain and are ignored while it is in reset
+// sources that report from the functional domain, ignored from the quiesce cycle to the end of the reset
 constexpr uint32_t kFunctionalSources = (1u << kFaultTcmCorr) | (1u << kFaultLogCorr) | (1u << kFaultAlarm) | (1u << kFaultRecovered) |
                                         (1u << kFaultEscalated) | (1u << kFaultCmpPair) | (1u << kFaultSelftest) |
                                         (1u << kFaultTcmUncorr) | (1u << kFaultLogUncorr) | (1u << kFaultBusTimeout) |
@@ -127,15 +127,18 @@ void Island::power_on_reset() {
   init_done_ = false;
   selftest_busy_ = true;
   functional_reset_ = true;
+  quiesce_ = false;
   restart_recovery();
 }
 
 void Island::functional_reset(bool asserted) {
   bool was = functional_reset_;
   functional_reset_ = asserted;
+  quiesce_ = false;
   if (!asserted) return;
 
-  // a rollback cut short leaves its mark in the power-on domain
+  // A rollback cut short leaves its mark in the power-on domain. An alarm or a first retirement in
+  // the quiesce cycle has already reached the recovery model, so it counts as before the reset.
   if (!was && recovery_ && recovery_->rollback_open()) reports_ |= 1u << kFaultRbInterrupted;
   restart_recovery();
   ctrl_ = 0;
@@ -326,9 +329,13 @@ void Island::tick() {
     recovery_->set_interval(config_[kCkptInterval / 4]);
     recovery_->close(cycle_);
     uint32_t recovery_reports = recovery_->take_reports(cycle_);
+    if (quiesce_) recovery_reports &= ~kFunctionalSources;
     if (recovery_reports & (1u << kFaultRecovered)) last_recovery_ = uint32_t(recovery_->last_recovery());
     reports |= recovery_reports;
   }
+
+  // Filter ahead of the reaction timer, so that an ignored RECOVERED report does not start it.
+  if (functional_reset_ || quiesce_) reports &= ~kFunctionalSources;
 
   // safe state request, two cycles after the write
   if (safe_req_delay_ == 1) reports |= 1u << kFaultSafeReq;
@@ -380,8 +387,6 @@ void Island::tick() {
   ack_effective_ = ack_now_;
   ack_now_ = false;
 
-  if (functional_reset_) reports &= ~kFunctionalSources;
-
   // aggregator
   uint32_t fatal = class_mask(kClassFatal);
   bool was_safe = safe_aggregator_;
@@ -416,6 +421,7 @@ void Island::tick() {
   }
   for (const auto &write : deferred_) apply(write.first, write.second);
   deferred_.clear();
+  quiesce_ = false;
   cycle_++;
   if (!safe_before && safe_state()) safe_state_cycle_ = cycle_;
 

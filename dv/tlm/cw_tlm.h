@@ -127,6 +127,9 @@ class Island {
   void power_on_reset();
   void functional_reset(bool asserted);
   bool functional_in_reset() const { return functional_reset_; }
+  // the current cycle is the quiesce cycle, the last one before the functional reset is asserted
+  void quiesce() { quiesce_ = true; }
+  bool quiescing() const { return quiesce_; }
 
   // register accesses, false means PSLVERR or an error response
   bool apb_write(uint32_t offset, uint32_t data, uint8_t strobe = 0xF);
@@ -174,6 +177,7 @@ class Island {
   std::unique_ptr<Recovery> recovery_;
   uint64_t cycle_ = 0;
   bool functional_reset_ = false;
+  bool quiesce_ = false;
   bool init_done_ = false;
   bool selftest_busy_ = true;
 

@@ -1299,6 +1299,73 @@ void rb_interrupted() {
          "power-on reset during a rollback left a fault");
 }
 
+// Reports from the functional domain are ignored from the quiesce cycle on, while RB_INTERRUPTED
+// still takes an alarm in that cycle as open and a first retirement in it as complete.
+void rb_quiesce() {
+  auto reset = [](Rig &rig) {
+    rig.island.functional_reset(true);
+    rig.tick(3);
+    rig.island.functional_reset(false);
+    rig.tick(3);
+  };
+
+  // alarm in the quiesce cycle, and one cycle earlier
+  for (int before = 0; before < 2; before++) {
+    Rig rig;
+    rig.retire(20);
+    rig.island.divergence(0);
+    rig.tick(4 + before);
+    expect(rig.island.alarm() == !before, "alarm cycle of the quiesce case");
+    rig.island.quiesce();
+    rig.tick();
+    reset(rig);
+    uint32_t alarm = before ? bit(kFaultAlarm) : 0;
+    expect(rig.bits(alarm | bit(kFaultRbInterrupted)) && rig.island.safe_state(),
+           "FAULT_STATUS after an alarm next to the quiesce cycle");
+    expect(rig.island.value(kAlarmCount) == (before ? 1u : 0u), "ALARM_COUNT after an alarm next to the quiesce cycle");
+    expect(rig.island.fault_first() == bit(kFaultRbInterrupted), "FAULT_FIRST after an alarm in the quiesce cycle");
+  }
+
+  // first retirement in the quiesce cycle, its RECOVERED report falls into the reset
+  Rig complete;
+  complete.retire(20);
+  complete.flip();
+  complete.resume(30);
+  complete.island.quiesce();
+  complete.retire();
+  reset(complete);
+  expect(complete.bits(bit(kFaultAlarm)) && !complete.island.safe_state(),
+         "FAULT_STATUS after a rollback completed in the quiesce cycle");
+
+  // first retirement just ahead of the quiesce cycle, its RECOVERED report is ignored
+  Rig recovered;
+  recovered.retire(20);
+  recovered.flip();
+  recovered.resume(30);
+  recovered.retire();
+  recovered.island.quiesce();
+  recovered.tick();
+  reset(recovered);
+  expect(recovered.bits(bit(kFaultAlarm)) && !recovered.island.reaction_running(),
+         "RECOVERED reported in the quiesce cycle set its bit or started the reaction timer");
+  expect(!recovered.island.value(kRollbackCount) && !recovered.island.value(kLastRecovery),
+         "ROLLBACK_COUNT or LAST_RECOVERY loaded by a report in the quiesce cycle");
+
+  // a power-on source still reports in the quiesce cycle, and a functional one after the release
+  Rig sources;
+  sources.island.quiesce();
+  sources.island.report(kFaultBusError);
+  sources.island.apb_write(kSafeReq, kSafeReqKey);
+  sources.tick();
+  sources.island.quiesce();
+  sources.tick();
+  reset(sources);
+  expect(sources.bits(bit(kFaultSafeReq)), "SAFE_REQ lost or BUS_ERROR kept in the quiesce cycle");
+  sources.island.report(kFaultBusError);
+  sources.tick();
+  expect(sources.bits(bit(kFaultSafeReq) | bit(kFaultBusError)), "BUS_ERROR after the release");
+}
+
 void ckpt_counters() {
   Rig rig;
   rig.retire(10);
@@ -1478,6 +1545,7 @@ int main() {
       {"rb_unwind_timing", rb_unwind_timing},
       {"rb_mismatch", rb_mismatch},
       {"rb_interrupted", rb_interrupted},
+      {"rb_quiesce", rb_quiesce},
       {"ckpt_counters", ckpt_counters},
       {"fault_sources", fault_sources},
       {"alarm_fatal_timing", alarm_fatal_timing},

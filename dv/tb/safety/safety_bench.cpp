@@ -230,8 +230,8 @@ void Bench::tick() {
   Vcw_dcls_top *t = top_.get();
   if (cycle_ >= cycle_limit_) throw std::runtime_error("cycle watchdog expired");
 
-  // rst_n asserts the functional reset four edges after it falls and releases it three
-  // edges after it rises
+  // rst_n starts the quiesce cycle three edges after it falls, asserts the functional reset four
+  // edges after it falls and releases it three edges after it rises
   bool rst_high_3 = (rst_history_ >> 2) & 1, rst_low_4 = !((rst_history_ >> 3) & 1);
   if (por_low_) {
     power_on_reset_ = functional_reset_ = true;
@@ -253,6 +253,7 @@ void Bench::tick() {
       functional_release_ = cycle_;
       model_.functional_reset(false);
     }
+    if (!rst_high_3 && !functional_reset_) model_.quiesce();
   }
   if (functional_reset_) {
     model_.set_init_done(model_.value(cw_tlm::kStatus) & 1);

@@ -63,15 +63,15 @@ void alarm_in_quiesce(Bench &bench) {
     return;
   }
 
-  // The model also sets ALARM, but the report of an alarm in the quiesce cycle is made in that
-  // cycle and is ignored, so ALARM is left out of the comparison.
+  // the ALARM report is made in the quiesce cycle and is ignored
   Bench::Result status = bench.access(false, reg(kFaultStatus));
   if (!(status.data & bit(kFaultRbInterrupted)))
     fail("FAULT_STATUS 0x%05x without RB_INTERRUPTED after a rollback started in the quiesce cycle", status.data);
-  uint32_t ignore = bit(cw_tlm::kFaultAlarm);
-  if ((status.data ^ status.expected_data) & ~ignore)
-    fail("FAULT_STATUS after the reset is 0x%05x, the model expects 0x%05x apart from ALARM", status.data,
-         status.expected_data);
+  if (status.data & bit(cw_tlm::kFaultAlarm))
+    fail("FAULT_STATUS 0x%05x has ALARM for an alarm reported in the quiesce cycle", status.data);
+  if (status.data != status.expected_data)
+    fail("FAULT_STATUS after the reset is 0x%05x, the model expects 0x%05x", status.data, status.expected_data);
+  bench.check_read(reg(kAlarmCount), "ALARM_COUNT after an alarm in the quiesce cycle");
   if (!bench.top()->safe_state) fail("safe_state low after a rollback cut by the functional reset");
 }
 
