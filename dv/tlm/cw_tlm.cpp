@@ -115,6 +115,7 @@ void Island::power_on_reset() {
   last_recovery_ = 0;
   ecc_addr_ = bus_err_addr_ = 0;
   ecc_rank_ = 99;
+  bus_err_pending_ = false;
   safe_req_delay_ = 0;
   alarm_pipe_ = 0;
   alarm_now_ = alarm_last_ = false;
@@ -295,7 +296,7 @@ void Island::ecc_report(uint32_t address, int source) {
   int rank = source == kFaultTcmUncorr ? 0 : 1;
   if (rank < ecc_rank_) {
     ecc_rank_ = rank;
-    ecc_addr_ = address & ~7u;
+    ecc_given_ = address & ~7u;
   }
 }
 
@@ -314,7 +315,6 @@ bool Island::fault_irq() const {
 void Island::tick() {
   uint32_t reports = reports_;
   reports_ = 0;
-  ecc_rank_ = 99;
   bool safe_before = safe_state();
 
   // alarm seen this cycle
@@ -335,7 +335,14 @@ void Island::tick() {
   }
 
   // Filter ahead of the reaction timer, so that an ignored RECOVERED report does not start it.
-  if (functional_reset_ || quiesce_) reports &= ~kFunctionalSources;
+  bool ignored = functional_reset_ || quiesce_;
+  if (ignored) reports &= ~kFunctionalSources;
+
+  // report addresses, loaded only with a report that is kept
+  if (ecc_rank_ < 99 && !ignored) ecc_addr_ = ecc_given_;
+  if (bus_err_pending_ && !ignored) bus_err_addr_ = bus_err_given_;
+  ecc_rank_ = 99;
+  bus_err_pending_ = false;
 
   // safe state request, two cycles after the write
   if (safe_req_delay_ == 1) reports |= 1u << kFaultSafeReq;

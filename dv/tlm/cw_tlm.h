@@ -142,7 +142,10 @@ class Island {
   void set_init_done(bool done) { init_done_ = done; }
   void set_selftest_busy(bool busy) { selftest_busy_ = busy; }
   void ecc_report(uint32_t address, int source);
-  void bus_error_address(uint32_t address) { bus_err_addr_ = address; }
+  void bus_error_address(uint32_t address) {
+    bus_err_given_ = address;
+    bus_err_pending_ = true;
+  }
 
   // a main core output that differs from the checker, driven age cycles ago
   void divergence(unsigned age = 0);
@@ -198,6 +201,8 @@ class Island {
   uint32_t run_cycles_ = 0;
   uint32_t last_recovery_ = 0;
   uint32_t ecc_addr_ = 0, bus_err_addr_ = 0;
+  uint32_t ecc_given_ = 0, bus_err_given_ = 0;
+  bool bus_err_pending_ = false;
   int ecc_rank_ = 99;
   int safe_req_delay_ = 0;
 

@@ -1354,16 +1354,22 @@ void rb_quiesce() {
   // a power-on source still reports in the quiesce cycle, and a functional one after the release
   Rig sources;
   sources.island.quiesce();
-  sources.island.report(kFaultBusError);
+  sources.island.report(kFaultBusTimeout);
+  sources.island.bus_error_address(0x50002000u);
+  sources.island.ecc_report(0x80010108u, kFaultTcmCorr);
   sources.island.apb_write(kSafeReq, kSafeReqKey);
   sources.tick();
   sources.island.quiesce();
   sources.tick();
   reset(sources);
-  expect(sources.bits(bit(kFaultSafeReq)), "SAFE_REQ lost or BUS_ERROR kept in the quiesce cycle");
-  sources.island.report(kFaultBusError);
+  expect(sources.bits(bit(kFaultSafeReq)), "SAFE_REQ lost or a functional report kept in the quiesce cycle");
+  expect(!sources.island.value(kBusErrAddr) && !sources.island.value(kEccAddr) && !sources.island.value(kCorrCount),
+         "report address or CORR_COUNT loaded by a report in the quiesce cycle");
+  sources.island.report(kFaultBusTimeout);
+  sources.island.bus_error_address(0x50002000u);
   sources.tick();
-  expect(sources.bits(bit(kFaultSafeReq) | bit(kFaultBusError)), "BUS_ERROR after the release");
+  expect(sources.bits(bit(kFaultSafeReq) | bit(kFaultBusTimeout)) && sources.island.value(kBusErrAddr) == 0x50002000u,
+         "BUS_TIMEOUT or BUS_ERR_ADDR after the release");
 }
 
 void ckpt_counters() {
