@@ -17,7 +17,7 @@ const FaultClass kClasses[kFaultSources] = {
     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassCorrected, kClassCorrected, kClassFatal,
     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal};
 
-// sources that report from the functional domain and are ignored while it is in reset
+// sources that report from the functional domain, ignored from the quiesce cycle to the end of the reset
 constexpr uint32_t kFunctionalSources = (1u << kFaultTcmCorr) | (1u << kFaultLogCorr) | (1u << kFaultAlarm) | (1u << kFaultRecovered) |
                                         (1u << kFaultEscalated) | (1u << kFaultCmpPair) | (1u << kFaultSelftest) |
                                         (1u << kFaultTcmUncorr) | (1u << kFaultLogUncorr) | (1u << kFaultBusTimeout) |
@@ -115,6 +115,7 @@ void Island::power_on_reset() {
   last_recovery_ = 0;
   ecc_addr_ = bus_err_addr_ = 0;
   ecc_rank_ = 99;
+  bus_err_pending_ = false;
   safe_req_delay_ = 0;
   alarm_pipe_ = 0;
   alarm_now_ = alarm_last_ = false;
@@ -127,15 +128,18 @@ void Island::power_on_reset() {
   init_done_ = false;
   selftest_busy_ = true;
   functional_reset_ = true;
+  quiesce_ = false;
   restart_recovery();
 }
 
 void Island::functional_reset(bool asserted) {
   bool was = functional_reset_;
   functional_reset_ = asserted;
+  quiesce_ = false;
   if (!asserted) return;
 
-  // a rollback cut short leaves its mark in the power-on domain
+  // A rollback cut short leaves its mark in the power-on domain. An alarm or a first retirement in
+  // the quiesce cycle has already reached the recovery model, so it counts as before the reset.
   if (!was && recovery_ && recovery_->rollback_open()) reports_ |= 1u << kFaultRbInterrupted;
   restart_recovery();
   ctrl_ = 0;
@@ -292,7 +296,7 @@ void Island::ecc_report(uint32_t address, int source) {
   int rank = source == kFaultTcmUncorr ? 0 : 1;
   if (rank < ecc_rank_) {
     ecc_rank_ = rank;
-    ecc_addr_ = address & ~7u;
+    ecc_given_ = address & ~7u;
   }
 }
 
@@ -311,7 +315,6 @@ bool Island::fault_irq() const {
 void Island::tick() {
   uint32_t reports = reports_;
   reports_ = 0;
-  ecc_rank_ = 99;
   bool safe_before = safe_state();
 
   // alarm seen this cycle
@@ -326,9 +329,20 @@ void Island::tick() {
     recovery_->set_interval(config_[kCkptInterval / 4]);
     recovery_->close(cycle_);
     uint32_t recovery_reports = recovery_->take_reports(cycle_);
+    if (quiesce_) recovery_reports &= ~kFunctionalSources;
     if (recovery_reports & (1u << kFaultRecovered)) last_recovery_ = uint32_t(recovery_->last_recovery());
     reports |= recovery_reports;
   }
+
+  // Filter ahead of the reaction timer, so that an ignored RECOVERED report does not start it.
+  bool ignored = functional_reset_ || quiesce_;
+  if (ignored) reports &= ~kFunctionalSources;
+
+  // report addresses, loaded only with a report that is kept
+  if (ecc_rank_ < 99 && !ignored) ecc_addr_ = ecc_given_;
+  if (bus_err_pending_ && !ignored) bus_err_addr_ = bus_err_given_;
+  ecc_rank_ = 99;
+  bus_err_pending_ = false;
 
   // safe state request, two cycles after the write
   if (safe_req_delay_ == 1) reports |= 1u << kFaultSafeReq;
@@ -380,8 +394,6 @@ void Island::tick() {
   ack_effective_ = ack_now_;
   ack_now_ = false;
 
-  if (functional_reset_) reports &= ~kFunctionalSources;
-
   // aggregator
   uint32_t fatal = class_mask(kClassFatal);
   bool was_safe = safe_aggregator_;
@@ -416,6 +428,7 @@ void Island::tick() {
   }
   for (const auto &write : deferred_) apply(write.first, write.second);
   deferred_.clear();
+  quiesce_ = false;
   cycle_++;
   if (!safe_before && safe_state()) safe_state_cycle_ = cycle_;
 
