@@ -43,6 +43,12 @@ CW_DENSITY_cw_core_ckpt := 0.30
 CW_UTILIZATION_cw_core_csr := 18
 CW_UTILIZATION_cw_core_mem := 25
 CW_UTILIZATION_cw_core_wb := 30
+
+# The register file drives its 1,984 state bits to the checkpoint tap, and at
+# the shared utilization its detailed routing does not converge around the read
+# multiplexers, so it gets a larger die.
+CW_UTILIZATION_cw_core_regfile := 25
+CW_DENSITY_cw_core_regfile := 0.45
 export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
 
@@ -59,6 +65,8 @@ CW_IO_LATENCY_cw_tcm_pair := 400
 # 216 ps at the fast corner after clock tree synthesis, more than hold repair
 # could buffer.
 CW_IO_LATENCY_cw_ckpt := 300
+CW_IO_LATENCY_cw_ckpt_shadow := 300
+CW_IO_LATENCY_cw_ckpt_csr := 300
 export CW_IO_LATENCY ?= $(or $(CW_IO_LATENCY_$(DESIGN_NAME)),0)
 
 # every macro shape the ram wrapper maps, for every top that can hold a ram
