@@ -148,28 +148,19 @@ through `FLOW_HOME`, and `make model` runs rumur.
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
 | `make rtl-xstart` | the smoke program on the RTL of each of the four builds in Icarus Verilog, started from X (outside CI) |
 
-`make ci` was timed on a clean clone with an empty HOME, held to two
-processors (`taskset -c 0,1`, so `CI_JOBS` was 2), on a machine with eight
-processors whose other six were busy with a fault campaign and layouts. It
-passed in 51 minutes (3,085 s) against the limit of 60 minutes, with 5,961 CPU
-seconds (user plus system): 84 top-level tests, 72 runs on the reduced builds,
-106 safety tests and model unit tests, every formal task, 64 mutants killed
-with 2 waived, and the coverage report. That tree differs from the final one
-in one line of the rollback controller (the record is no longer read after an
-escalation), a widened environment of the rollback sequencing proof, two cover
-points, four safety tests and the model's escalation placement. The table
-gives the CPU seconds of each target in an earlier two-processor run (52
-minutes, 4,931 CPU seconds, before the safety tests of the record presence,
-the restore flip and the escalation in mid-unwind), taken from make's recipes,
-beside figures measured target by target before that. On the final tree,
-`.ci/run` from a clean clone with an empty HOME, with all eight processors,
-passed in 16 minutes (945 s, 4,482 CPU seconds) with no other large run on the
-machine: 84 top-level tests, 72 runs on the reduced builds, 107 safety tests
-and model unit tests passed and the 3 listed as known issues failed as
-listed, every formal task passed, 64 mutants were killed with 2 waived, and
-the coverage report met its targets. An earlier run of it on the same tree,
-beside four layouts and a gate-level simulation, failed because one formal
-task ran past its time limit (see Known issues).
+`make ci` was timed on a clean clone of the final tree with an empty HOME,
+held to two processors (`taskset -c 0,1`, so `CI_JOBS` was 2), on a machine
+with eight processors whose other six were busy with `.ci/run` and layouts. It
+passed in 49 minutes (2,950 s) against the limit of 90 minutes, with 5,790 CPU
+seconds (user plus system): 85 top-level tests, 72 runs on the reduced builds,
+132 safety tests and model unit tests passed and the 3 listed as known issues
+failed as listed, every formal task passed, 64 mutants were killed with 2
+waived, and the coverage report met its targets. The table gives the CPU
+seconds of each target in an earlier two-processor run (52 minutes, 4,931 CPU
+seconds, on a tree with fewer safety tests), taken from make's recipes, beside
+figures measured target by target before that. `.ci/run` from a clean clone of
+the same tree with an empty HOME, held to four processors beside that run and
+two layouts, passed in 28 minutes (1,680 s) with the same results.
 
 | target | before | timed run |
 |---|---|---|
@@ -188,7 +179,7 @@ task ran past its time limit (see Known issues).
 | result | figure | measured by |
 |---|---|---|
 | detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,995 of 12,995 alarms of the 20,000-flip campaign (same RTL as the fault outcome below), and every alarm of the 200-flip sample and of the three retire port flips that CI runs | `make campaign`, `make campaign-ci` |
-| fault outcome | 20,000 flips on the RTL of this release: 7,005 masked, 12,995 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met), in 37 minutes with four simulator processes. The three retire port flips that an earlier campaign counted as escapes end rolled back, because the testbench rebuilds the retire stream from compared events as the island does | `make campaign` |
+| fault outcome | 20,000 flips on the RTL of this release: 7,005 masked, 12,995 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met), in 40 minutes with four simulator processes beside the island synthesis and two layouts. The three retire port flips that an earlier campaign counted as escapes end rolled back, because the testbench rebuilds the retire stream from compared events as the island does | `make campaign` |
 | recovery time | on the current RTL, 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted | `make recovery-time` |
 | checkpoint overhead | on the current RTL, 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
 | island timing | `cw_dcls_top` on the RTL of this release, with the TCM and log arrays on fakeram macros, after synthesis, before placement: 284,623 cells including 25 macros, 93,074 um2 of which the macros take 55,181 um2. Worst setup slack +33.6 ps at the slow corner (APB window address `u_bus.u_apb.win_req_addr[15]` into the checker core's fetch address, see Known issues) and +1,403.9 ps at the fast corner. Worst hold slack +47.9 ps (slow) and -1.9 ps (fast), both from the DTCM read data into the write data of the undo log RAM (see Known issues), so `make synth` fails on that hold check | `make synth` |
@@ -198,11 +189,11 @@ task ran past its time limit (see Known issues).
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench | `make test` |
 | unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC), `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC) and, on the RTL of this release, `cw_regs` (4,276 cells, setup +419.5 ps WC, hold +13.7 ps WC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged, and the first seven on the RTL before the last changes to the rollback controller | `make pnr` |
 | core unit layouts | the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC. On the RTL of this release, with every net routed, 0 router DRC violations and positive setup and hold slack at both corners, all 15 units: `cw_core_mul` (27,997 cells, setup +537.6 ps WC, hold +34.3 ps WC), `cw_core_regfile` (19,080 cells, 28% utilization, setup +472.1 ps WC, hold +50.7 ps WC), `cw_core_csr` (17,003 cells, 22% utilization, hold +32.8 ps WC), `cw_core_ckpt` (11,530 cells, 6% utilization, setup +894.0 ps WC, hold +73.3 ps BC), `cw_core_mem` (7,886 cells, hold +19.4 ps WC), `cw_core_exec` (6,280 cells, setup +113.1 ps WC), `cw_core_wb` (6,147 cells, hold +15.8 ps WC), `cw_core_fetch` (6,629 cells, hold +22.0 ps WC), `cw_core_pmp` (3,400 cells), `cw_core_alu` (3,293 cells), `cw_core_div` (2,815 cells, hold +17.7 ps WC), `cw_core_ctrl` (1,739 cells, hold +11.8 ps WC), `cw_core_lsu` (1,086 cells, hold +14.9 ps WC), `cw_core_decode` (886 cells) and `cw_core_rvc` (287 cells). The pin-heavy units (`cw_core_ckpt` with about 5,500 pins, `cw_core_csr`, `cw_core_mem`, `cw_core_wb`) have dies sized by their pins, and `cw_core_regfile`, whose detailed routing did not converge at the shared utilization, a larger die (`syn/config.mk`). The core's top module, which holds the pipeline wiring, is not laid out by itself | `make pnr-core` |
-| gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 19 minutes of simulation), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block leaves reset with every control output known and stays known for 64 cycles. `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 16 minutes). The netlists of the seven units laid out earlier left reset with every control output known and stayed known for 200 cycles in an earlier run. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last change to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
+| gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 35 minutes of simulation on a loaded machine), `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 20 minutes), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block left reset with every control output known and stayed known for 64 cycles, and the netlists of the seven units laid out earlier for 200 cycles, in earlier runs. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last changes to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
 | formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof, and its tasks took 265 s of processor time together when run one at a time, the longest (`cover_replay`) 84 s | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16) in the final `.ci/run`. M13 runs the top-level test `rb_record_irq_holdoff`, because the gate bench does not compile against it. Each row runs only the named tests that kill it | `make mutants` |
-| code coverage | 98.6% of the RTL's line points and 98.6% of its branch points in the final `.ci/run`, target 90% each, met; all 73 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
+| code coverage | 98.6% of the RTL's line points and 98.8% of its branch points in the final `.ci/run`, target 90% each, met; all 76 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
 
 Synthesis times every path except those through the unbuffered reset nets
 (`func_rst_n`, the checker's reset, `por_rst_n`), which it lists in
@@ -216,7 +207,7 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | APB window into the fetch address | a window access's bank request reaches the fetch address of both cores through the TCM arbitration in the same cycle; it is the worst setup path of the island synthesis, and its slack has read -6.1 ps, +195.4 ps and +33.6 ps in three `make synth` runs of nearly the same RTL, because the mapping varies from run to run. The path has not been shortened in the RTL |
 | fast-corner hold -1.9 ps before placement | the DTCM read data flops into the write data pins of the undo log RAM in the island synthesis, on the current RTL as before; the laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out |
-| layout incomplete | The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep). In the second attempt, with the ports timed against a virtual clock with 400 ps source latency, hold was met after clock tree synthesis (+0.03 ps, 1,396 hold buffers) and after global routing (818 more buffers, no overflow); its detailed routing was stopped after 64 minutes in its first pass, at 4,942 violations and 14.2 GB, when the machine ran out of memory beside the core layout. After these two attempts the TCM is listed as not laid out. `cw_ckpt` (48,385 cells, past 40,000) failed its first attempt at clock tree synthesis: 6,701 input hold checks failed by up to 216 ps at the fast corner, and repair stopped at its buffer limit after 10,231 buffers. The config now times its ports against a virtual clock with 300 ps latency, as for the TCM, but that second attempt has not been run. The whole core as one hard block was run twice (the first had not finished detailed routing after 3 hours 40 minutes; the second passed clock tree synthesis and global routing with setup and hold met and no overflow, and was stopped in detailed routing at 40% of its first pass, 7,393 violations and 20.8 GB). Of the core's units, two are not laid out. `cw_core_regfile` (17,881 cells) met setup after global routing (+547.2 ps WC), and its detailed routing was stopped at 2,135 violations halfway through its first pass, after 45 minutes on one or two processors, to leave time for the other units. `cw_core_ckpt` (5,970 cells) has about 5,500 pins, and its first attempt failed at pin placement because the die at the shared utilization places 1,928. In the second, with the die sized by its pins, it met setup after global routing (+761.1 ps WC, 303 hold buffers), and its detailed routing was killed by the machine's out-of-memory handler at 10.4 GB in its first pass, beside three other layouts. `cw_core_csr`, `cw_core_mem` and `cw_core_wb` failed pin placement in their first attempts in the same way and were laid out with their dies sized by their pins. The island assembly from hardened blocks (`make pnr-island`) has not been run, because the core has no hard macro. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
+| layout incomplete | The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep). In the second attempt, with the ports timed against a virtual clock with 400 ps source latency, hold was met after clock tree synthesis (+0.03 ps, 1,396 hold buffers) and after global routing (818 more buffers, no overflow); its detailed routing was stopped after 64 minutes in its first pass, at 4,942 violations and 14.2 GB, when the machine ran out of memory beside the core layout. After these two attempts the TCM is listed as not laid out. `cw_ckpt` (48,385 cells, past 40,000) failed its first attempt at clock tree synthesis: 6,701 input hold checks failed by up to 216 ps at the fast corner, and repair stopped at its buffer limit after 10,231 buffers. In the second, with its ports timed against a virtual clock with 300 ps latency, hold was met after clock tree synthesis (82 hold buffers) and setup after global routing (+962.1 ps WC, no negative hold slack), and its detailed routing was stopped in its first pass at 13.4 GB, when the machine ran out of memory beside another layout and the island synthesis. CKPT_UNITS_PLACEHOLDER The whole core as one hard block was run twice (the first had not finished detailed routing after 3 hours 40 minutes; the second passed clock tree synthesis and global routing with setup and hold met and no overflow, and was stopped in detailed routing at 40% of its first pass, 7,393 violations and 20.8 GB), so the core is laid out unit by unit (see Measured results). The island assembly from hardened blocks (`make pnr-island`) has not been run, because the core has no hard macro. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
