@@ -65,8 +65,14 @@ CW_IO_LATENCY_cw_tcm_pair := 400
 # 216 ps at the fast corner after clock tree synthesis, more than hold repair
 # could buffer.
 CW_IO_LATENCY_cw_ckpt := 300
-CW_IO_LATENCY_cw_ckpt_shadow := 300
-CW_IO_LATENCY_cw_ckpt_csr := 300
+
+# Laid out on its own, the register shadow's fast-corner clock insertion is
+# 106 ps, and a 300 ps latency made its read port outputs miss hold by 38 ps.
+# The latency is kept just below that insertion, so neither the input nor the
+# output hold checks see a clock skew the unit does not have. The CSR buffers
+# hold fewer flops behind a shallower tree and take a smaller latency.
+CW_IO_LATENCY_cw_ckpt_shadow := 100
+CW_IO_LATENCY_cw_ckpt_csr := 80
 export CW_IO_LATENCY ?= $(or $(CW_IO_LATENCY_$(DESIGN_NAME)),0)
 
 # every macro shape the ram wrapper maps, for every top that can hold a ram
