@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/cw_clk_gate.v
 rtl/core/cw_core_rvc.v
 rtl/core/cw_core_pmp.v
 rtl/core/cw_core_mul.v

@@ -8,6 +8,7 @@ module cw_core (
     ctl_halt,
     ctl_flush,
     ctl_input_hold,
+    ctl_freeze,
     imem_req_valid,
     imem_req_addr,
     imem_req_ready,
@@ -49,6 +50,7 @@ module cw_core (
     ckpt_hold,
     ckpt_tap_valid,
     ckpt_tap_data,
+    ctl_tap,
     restore_valid,
     restore_index,
     restore_data,
@@ -89,6 +91,9 @@ module cw_core (
 
   // replay log full, input reads wait and no live trap is taken
   input wire ctl_input_hold;
+
+  // freeze: every flop holds from the end of this cycle, inputs are not consumed
+  input wire ctl_freeze;
 
   // instruction fetch, itcm only
   output wire imem_req_valid;
@@ -143,6 +148,9 @@ module cw_core (
   output wire ckpt_tap_valid;
   output wire [CW_TAP_W-1:0] ckpt_tap_data;
 
+  // retired state on the tap in this cycle, frozen or not
+  input wire ctl_tap;
+
   // restore
   input wire restore_valid;
   input wire [CW_ARCH_IDX_W-1:0] restore_index;
@@ -169,6 +177,16 @@ module cw_core (
   output wire stat_idle;
 
   localparam CSR_WORDS = CW_ARCH_WORDS - CW_ARCH_MODE;
+
+  // clock of every flop in the core
+  wire core_clk;
+
+  cw_clk_gate u_clk_gate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .gate_enable(!ctl_freeze),
+      .gate_clk   (core_clk)
+  );
 
   // csr unit outputs
   wire [CW_XLEN-1:0] csr_pc;
@@ -357,7 +375,7 @@ module cw_core (
   wire fetch_busy;
 
   cw_core_fetch u_fetch (
-      .clk              (clk),
+      .clk              (core_clk),
       .rst_n            (rst_n),
       .fetch_flush      (ctl_flush),
       .fetch_enable     (fetch_enable),
@@ -601,7 +619,7 @@ module cw_core (
   wire [CW_XLEN-1:0] md_value = e_md_have_q ? e_md_result_q : (mul_result | div_result);
 
   cw_core_mul u_mul (
-      .clk       (clk),
+      .clk       (core_clk),
       .rst_n     (rst_n),
       .mul_flush (md_kill),
       .mul_start (mul_start),
@@ -614,7 +632,7 @@ module cw_core (
   );
 
   cw_core_div u_div (
-      .clk       (clk),
+      .clk       (core_clk),
       .rst_n     (rst_n),
       .div_flush (md_kill),
       .div_start (div_start),
@@ -637,7 +655,7 @@ module cw_core (
 
   // pipeline control and hazards
   cw_core_ctrl u_ctrl (
-      .clk               (clk),
+      .clk               (core_clk),
       .rst_n             (rst_n),
       .ctl_halt          (ctl_halt),
       .ctl_flush         (ctl_flush),
@@ -731,7 +749,7 @@ module cw_core (
 
   // memory
   cw_core_mem u_mem (
-      .clk             (clk),
+      .clk             (core_clk),
       .rst_n           (rst_n),
       .ctl_flush       (ctl_flush),
       .e_move          (e_move),
@@ -853,7 +871,7 @@ module cw_core (
 
   // writeback and retire
   cw_core_wb u_wb (
-      .clk              (clk),
+      .clk              (core_clk),
       .rst_n            (rst_n),
       .ctl_halt         (ctl_halt),
       .ctl_flush        (ctl_flush),
@@ -958,7 +976,7 @@ module cw_core (
   );
 
   cw_core_regfile u_regfile (
-      .clk(clk),
+      .clk(core_clk),
       .rst_n(rst_n),
       .rf_rs1_addr(dec_rs1),
       .rf_rs1_data(rf_rs1_data),
@@ -975,7 +993,7 @@ module cw_core (
   );
 
   cw_core_csr u_csr (
-      .clk              (clk),
+      .clk              (core_clk),
       .rst_n            (rst_n),
       .cfg_boot_addr    (cfg_boot_addr),
       .cfg_debug_addr   (cfg_debug_addr),
@@ -1032,14 +1050,18 @@ module cw_core (
       .csr_arch_words   (csr_arch_words)
   );
 
-  // checkpoint tap and signature
+  // checkpoint tap and signature, with the boot address as the pc until the core boots
+  wire [CW_XLEN-1:0] boot_pc = {{(CW_XLEN - CW_ADDR_W) {1'b0}}, cfg_boot_addr};
+  wire [CW_XLEN-1:0] arch_pc = csr_booted ? csr_pc : boot_pc;
+
   cw_core_ckpt u_ckpt (
-      .clk            (clk),
+      .clk            (core_clk),
       .rst_n          (rst_n),
       .ctl_flush      (ctl_flush),
       .ckpt_req       (ckpt_req),
+      .ctl_tap        (ctl_tap),
       .ckpt_boundary  (ckpt_boundary),
-      .ckpt_arch_words({csr_arch_words, rf_flat, csr_pc}),
+      .ckpt_arch_words({csr_arch_words, rf_flat, arch_pc}),
       .ckpt_hold      (ckpt_hold),
       .ckpt_tap_valid (ckpt_tap_valid),
       .ckpt_tap_data  (ckpt_tap_data),
@@ -1102,7 +1124,7 @@ module cw_core (
     end
   endtask
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge core_clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_decode_stage;
     end else if (ctl_flush) begin
@@ -1166,7 +1188,7 @@ module cw_core (
   end
 
   // multiply and divide completion capture
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge core_clk or negedge rst_n) begin
     if (!rst_n) begin
       e_md_started_q <= 1'b0;
       e_md_have_q <= 1'b0;

@@ -3,6 +3,7 @@ module cw_core_ckpt (
     rst_n,
     ctl_flush,
     ckpt_req,
+    ctl_tap,
     ckpt_boundary,
     ckpt_arch_words,
     ckpt_hold,
@@ -25,6 +26,7 @@ module cw_core_ckpt (
   input wire rst_n;
   input wire ctl_flush;
   input wire ckpt_req;
+  input wire ctl_tap;
   input wire ckpt_boundary;
   input wire [ARCH_W-1:0] ckpt_arch_words;
   output wire ckpt_hold;
@@ -57,10 +59,11 @@ module cw_core_ckpt (
   end
 
   assign ckpt_hold = (state_q != CKPT_IDLE);
-  assign ckpt_tap_valid = (state_q == CKPT_TAP);
+  assign ckpt_tap_valid = (state_q == CKPT_TAP) || ctl_tap;
 
-  // the tap reads the architectural flops directly, as nothing retires between the boundary and
-  // the tap cycle
+  // The tap reads the architectural flops directly. They hold the retired state in every cycle,
+  // because apart from mcycle and the restore port only the event completing in writeback writes
+  // them, on the edge that also loads the registered retire port.
   wire [TAP_CSR_W-1:0] tap_csr = ckpt_arch_words[ARCH_W-1:CW_ARCH_MODE*CW_XLEN];
   wire [  CW_XLEN-1:0] tap_pc = ckpt_arch_words[CW_ARCH_PC*CW_XLEN+:CW_XLEN];
   assign ckpt_tap_data = {CW_TAP_W{ckpt_tap_valid}} & {tap_csr, tap_pc};
