@@ -1,6 +1,9 @@
 module cw_core_chk (
     input logic clk,
+    input logic core_clk,
     input logic rst_n,
+    input logic ctl_freeze,
+    input logic ctl_tap,
     input logic ctl_halt,
     input logic ctl_flush,
     input logic ctl_input_hold,
@@ -37,7 +40,12 @@ module cw_core_chk (
     input logic ret_input_read,
     input logic [1:0] ret_trap_kind,
     input logic [3:0] ret_trap_cause,
-    input logic [63:0] ret_trap_tval
+    input logic [63:0] ret_trap_tval,
+    input logic [63:0] sig_value,
+    input logic [1:0] stat_priv,
+    input logic stat_debug_mode,
+    input logic stat_wfi,
+    input logic stat_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -56,7 +64,8 @@ module cw_core_chk (
   localparam FREEZE_W = 4;
   localparam logic [FREEZE_W-1:0] FREEZE_BEFORE_TAP = FREEZE_W'(CW_CKPT_FREEZE_MAX - 1);
 
-  default clocking cb @(posedge clk);
+  // the core's own rules are sampled on the edges the core sees, so a freeze hides from them
+  default clocking cb @(posedge core_clk);
   endclocking
   default disable iff (!rst_n || ctl_flush);
 
@@ -102,12 +111,12 @@ module cw_core_chk (
   tap_zero_a :
   assert property (!ckpt_tap_valid |-> ckpt_tap_data == '0);
 
-  // checkpoint tap
+  // checkpoint tap, whose rules say nothing in a cycle with a tap request
   tap_single_a :
-  assert property (ckpt_tap_valid |=> !ckpt_tap_valid);
+  assert property (ckpt_tap_valid && !ctl_tap |=> !ckpt_tap_valid || ctl_tap);
 
   tap_held_a :
-  assert property (ckpt_tap_valid |-> ckpt_hold);
+  assert property (ckpt_tap_valid && !ctl_tap |-> ckpt_hold);
 
   // trap entry rules, seen on the registered retire port one cycle after entry
   no_trap_in_freeze_a :
@@ -144,7 +153,7 @@ module cw_core_chk (
   assert property (ret_event |-> !$past(ret_trap, 1) && !$past(ret_trap, 2) && !$past(ret_trap, 3));
 
   tap_quiet_a :
-  assert property (ckpt_tap_valid |-> !ret_valid);
+  assert property (ckpt_tap_valid && !ctl_tap |-> !ret_valid);
 
   // a trap is entered in memory only outside a request and a freeze, tap cycle included, and
   // shows two cycles later
@@ -166,7 +175,7 @@ module cw_core_chk (
 
   assign frozen = ckpt_hold && !ckpt_tap_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge core_clk or negedge rst_n) begin
     if (!rst_n) begin
       freeze_count_q <= '0;
     end else if (ctl_flush || !frozen) begin
@@ -182,6 +191,56 @@ module cw_core_chk (
   // closest legal spacing
   c_read_spacing_least :
   cover property (ret_read && $past(ret_read, 3));
+
+  // freeze: the outputs of the frozen cycle stay, and a tap request is served in any cycle
+  freeze_outputs_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_freeze |=> $stable(
+      {
+        imem_req_valid,
+        imem_req_addr,
+        dmem_req_valid,
+        dmem_req_addr,
+        dmem_req_size,
+        dmem_req_write,
+        dmem_req_amo,
+        dmem_req_wdata,
+        dev_req_valid,
+        dev_req_addr,
+        dev_req_size,
+        dev_req_write,
+        dev_req_wdata,
+        dev_req_priv,
+        ckpt_hold,
+        ret_valid,
+        ret_pc,
+        ret_insn,
+        ret_step,
+        ret_rd,
+        ret_rd_we,
+        ret_rd_data,
+        ret_input_read,
+        ret_trap_kind,
+        ret_trap_cause,
+        ret_trap_tval,
+        sig_value,
+        stat_priv,
+        stat_debug_mode,
+        stat_wfi,
+        stat_idle
+      }
+  ));
+
+  freeze_tap_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_freeze && ctl_tap ##1 ctl_tap |-> $stable(
+      ckpt_tap_data
+  ));
+
+  tap_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_tap |-> ckpt_tap_valid);
+
+  c_freeze_tap :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_freeze && ctl_tap && !ckpt_hold);
 
   // restore
   restore_halted_a :

@@ -50,6 +50,18 @@ TESTS=(
   "hold +input_hold"
   "hold +input_hold +stall=40 +seed=11"
   "alu +flip"
+  "kernel +freeze=20 +tap=30 +seed=31"
+  "memory +freeze=30 +tap=20 +stall=30 +seed=32"
+  "atomic +freeze=20 +tap=50 +ckpt=53 +rollback=2 +seed=33"
+  "trap +freeze=25 +tap=40 +ckpt=41 +rollback=3 +seed=34"
+  "muldiv +freeze=30 +tap=20 +seed=35"
+  "csr +freeze=20 +tap=30 +seed=36"
+  "pmp +freeze=20 +tap=30 +gate +ckpt=29 +seed=37"
+  "irq +async +freeze=20 +tap=30 +seed=38"
+  "debug +async +replay +freeze=15 +tap=20 +seed=39"
+  "counter +replay +horizon=55 +boot_hold=400 +freeze=20 +tap=20 +seed=40"
+  "hold +input_hold +freeze=20 +tap=20 +seed=41"
+  "kernel +freeze_reset=900 +freeze=10 +tap=10 +seed=42"
 )
 
 # the tests are named by their program

@@ -37,6 +37,7 @@ struct Event {
   int kind = KIND_NONE;
   int cause = 0;
   uint64_t tval = 0;
+  int priv = -1;
 };
 
 struct Options {
@@ -57,6 +58,9 @@ struct Options {
   bool input_hold = false;
   int horizon_percent = 100;
   int boot_hold = 0;
+  int freeze_permille = 0;
+  int tap_percent = 0;
+  uint64_t freeze_reset_at = 0;
 };
 
 static std::mt19937_64 rng;
@@ -149,6 +153,7 @@ static bool load_spike(const std::string& path, uint64_t tohost, std::vector<Eve
     Event e;
     e.pc = strtoull(pc.c_str(), nullptr, 16);
     e.insn = (uint32_t)strtoull(insn.c_str() + 1, nullptr, 16);
+    e.priv = atoi(first.c_str());
     if (!started && e.pc != TCM_BASE) continue;
     started = true;
     std::string tok;
@@ -247,6 +252,23 @@ struct Bench {
   size_t last_rollback_events = 0;
   bool undo_active = false;
   std::vector<std::pair<uint64_t, uint64_t>> undo;  // dtcm word offset and old value
+  // freeze and tap requests: inputs are noise while frozen, and the bench's own time stands still
+  std::mt19937_64 noise{0x5eed};
+  const std::vector<Event>* spike = nullptr;
+  bool in_reset = false;
+  bool restoring = false;
+  int freeze_left = 0;
+  int freezes = 0;
+  int frozen_cycles = 0;
+  int tap_requests = 0;
+  int tap_spike_checks = 0;
+  int tap_trap_checks = 0;
+  int tap_resv_checks = 0;
+  bool have_held = false;
+  std::vector<uint64_t> held_outputs;
+  bool have_held_tap = false;
+  uint64_t held_tap[TAP_WORDS] = {0};
+  std::map<uint64_t, uint64_t> tap_next_pc;  // step count and pc of the event it names
 
   void fail(const char* msg) {
     fprintf(stderr, "error at cycle %llu: %s\n", (unsigned long long)cycle, msg);
@@ -325,12 +347,165 @@ struct Bench {
     if (undo_active) undo.push_back({off & ~7ull, rd64(tcm, off & ~7ull)});
   }
 
-  void step_clock() {
+  // The freeze is driven as if from a flop, so it changes just after the rising edge. A tap request
+  // is combinational and lasts one cycle.
+  void step_clock(bool counted = true) {
     top->clk = 1;
     top->eval();
+    top->ctl_freeze = next_freeze(!counted);
+    top->ctl_tap = 0;
     top->clk = 0;
     top->eval();
-    cycle++;
+    if (counted) cycle++;
+  }
+
+  bool next_freeze(bool after_frozen) {
+    if (freeze_left > 0) return true;
+    if (after_frozen || in_reset || opt.freeze_permille == 0) return false;
+    if ((int)(noise() % 1000) >= opt.freeze_permille) return false;
+    freeze_left = 1 + (int)(noise() % 16);
+    freezes++;
+    return true;
+  }
+
+  std::vector<uint64_t> outputs() {
+    std::vector<uint64_t> v = {
+        top->imem_req_valid, top->imem_req_addr, top->dmem_req_valid, top->dmem_req_addr,
+        top->dmem_req_size, top->dmem_req_write, top->dmem_req_amo, top->dmem_req_wdata,
+        top->dev_req_valid, top->dev_req_addr, top->dev_req_size, top->dev_req_write,
+        top->dev_req_wdata, top->dev_req_priv, top->ckpt_hold, top->ckpt_tap_valid,
+        top->ret_valid, top->ret_pc, top->ret_insn, top->ret_step,
+        top->ret_rd, top->ret_rd_we, top->ret_rd_data, top->ret_input_read,
+        top->ret_trap_kind, top->ret_trap_cause, top->ret_trap_tval, top->sig_value,
+        top->stat_priv, top->stat_debug_mode, top->stat_wfi, top->stat_idle};
+    for (int i = 0; i < TAP_WORDS * 2; i++) v.push_back(top->ckpt_tap_data[i]);
+    return v;
+  }
+
+  void read_tap(uint64_t* words) {
+    for (int w = 0; w < TAP_WORDS; w++)
+      words[w] = (uint64_t)top->ckpt_tap_data[2 * w] | ((uint64_t)top->ckpt_tap_data[2 * w + 1] << 32);
+  }
+
+  // Raise a tap request in this cycle and check the words against the retire stream, Spike and the
+  // checkpoint tap of the same cycle. The event on the retire port is part of the tapped state, and
+  // the bench has not counted it yet.
+  void tap_request(bool frozen) {
+    bool boundary = top->ckpt_tap_valid;
+    uint64_t boundary_words[TAP_WORDS];
+    read_tap(boundary_words);
+    top->ctl_tap = 1;
+    top->eval();
+    tap_requests++;
+    uint64_t w[TAP_WORDS];
+    read_tap(w);
+    if (!top->ckpt_tap_valid) fail("tap request without tap valid");
+    if (boundary && memcmp(w, boundary_words, sizeof w) != 0) fail("tap request differs from the checkpoint tap");
+    // a restore in progress writes the state a word at a time
+    if (restoring) return;
+    if (frozen) {
+      if (have_held_tap && memcmp(w, held_tap, sizeof w) != 0) fail("tap moved while frozen");
+      memcpy(held_tap, w, sizeof w);
+      have_held_tap = true;
+    }
+    uint64_t step = events.size() + (top->ret_valid ? 1 : 0);
+    if (w[2] != step) fail("tap step count differs from the retire stream");
+    auto known = tap_next_pc.find(w[2]);
+    if (known != tap_next_pc.end() && known->second != w[0]) fail("two taps at one step name different pcs");
+    tap_next_pc[w[2]] = w[0];
+
+    // spike gives the pc and privilege of the next event while no asynchronous event has been taken
+    bool comparable = spike != nullptr && w[2] < spike->size() && recorded == nullptr;
+    for (size_t i = 0; comparable && i <= w[2]; i++)
+      if ((*spike)[i].kind == KIND_IRQ) comparable = false;
+    for (const Event& e : events) {
+      if (!comparable) break;
+      if (e.kind == KIND_IRQ || e.kind == KIND_DEBUG || (opt.spike_end && e.pc == opt.spike_end)) comparable = false;
+    }
+    if (top->ret_valid && (top->ret_trap_kind == KIND_IRQ || top->ret_trap_kind == KIND_DEBUG)) comparable = false;
+    if (comparable) {
+      const Event& r = (*spike)[w[2]];
+      if (r.pc != w[0]) {
+        fprintf(stderr, "tap at step %llu: pc %016llx, spike %s\n", (unsigned long long)w[2], (unsigned long long)w[0],
+                describe(r).c_str());
+        fail("tap pc differs from the next event in spike");
+      }
+      if (r.kind == KIND_NONE && r.priv >= 0 && (int)(w[1] & 3) != r.priv) fail("tap privilege differs from spike");
+      tap_spike_checks++;
+    }
+
+    // the event on the retire port: trap entry and reservation
+    if (!top->ret_valid) return;
+    bool debug_mode = (w[1] >> 2) & 1;
+    int kind = top->ret_trap_kind;
+    if ((kind == KIND_EXC || kind == KIND_IRQ) && !debug_mode) {
+      uint64_t cause = ((uint64_t)(kind == KIND_IRQ) << 63) | top->ret_trap_cause;
+      if (w[5] != (top->ret_pc & ~1ull)) fail("tap mepc differs from the trap entry on the retire port");
+      if (w[6] != cause) fail("tap mcause differs from the trap entry on the retire port");
+      if (w[7] != top->ret_trap_tval) fail("tap mtval differs from the trap entry on the retire port");
+      tap_trap_checks++;
+    }
+    uint32_t insn = top->ret_insn;
+    bool amo = kind == KIND_NONE && (insn & 0x7f) == 0x2f;
+    int funct5 = insn >> 27;
+    if (amo && funct5 == 2) {
+      if (!((w[1] >> 3) & 1)) fail("tap reservation not valid after lr");
+      if (w[23] != regs[(insn >> 15) & 31]) fail("tap reservation address differs from the lr address");
+      tap_resv_checks++;
+    } else if (amo && funct5 == 3) {
+      if ((w[1] >> 3) & 1) fail("tap reservation still valid after sc");
+      tap_resv_checks++;
+    }
+  }
+
+  // A frozen cycle: every input is noise, nothing is consumed and every output holds.
+  void frozen_cycle() {
+    top->ctl_halt = noise() & 1;
+    top->ctl_flush = noise() & 1;
+    top->ctl_input_hold = noise() & 1;
+    top->ckpt_req = noise() & 1;
+    top->restore_valid = noise() & 1;
+    top->restore_index = noise() % 64;
+    top->restore_data = noise();
+    top->imem_req_ready = noise() & 1;
+    top->imem_rsp_valid = noise() & 1;
+    top->imem_rsp_data = noise();
+    top->imem_rsp_err = noise() & 1;
+    top->dmem_req_ready = noise() & 1;
+    top->dmem_rsp_valid = noise() & 1;
+    top->dmem_rsp_rdata = noise();
+    top->dmem_rsp_err = noise() & 1;
+    top->dev_rsp_valid = noise() & 1;
+    top->dev_rsp_rdata = noise();
+    top->dev_rsp_err = noise() & 1;
+    top->irq_ext = noise() & 1;
+    top->irq_timer = noise() & 1;
+    top->irq_soft = noise() & 1;
+    top->debug_req = noise() & 1;
+    top->mtime = noise();
+    top->replay_active = noise() & 1;
+    top->replay_event_valid = noise() & 1;
+    top->replay_event_step = noise();
+    top->replay_event_kind = noise() & 1;
+    top->replay_event_cause = noise() % 16;
+    top->replay_read_valid = noise() & 1;
+    top->replay_read_value = noise();
+    top->eval();
+    check_held();
+    if ((int)(noise() % 100) < opt.tap_percent) tap_request(true);
+    freeze_left--;
+    frozen_cycles++;
+    step_clock(false);
+  }
+
+  void check_held() {
+    std::vector<uint64_t> now = outputs();
+    if (!have_held) {
+      held_outputs = now;
+      have_held = true;
+    } else if (now != held_outputs) {
+      fail("an output moved while frozen");
+    }
   }
 
   // one cycle: drive inputs, observe handshakes, clock
@@ -342,6 +517,7 @@ struct Bench {
   int gate_taps = 0;
 
   void cycle_once(bool halt, bool flush, bool ckpt, int restore_index, uint64_t restore_data) {
+    while (top->ctl_freeze) frozen_cycle();
     bool gate_pulse = false;
     if (opt.gate && top->dev_req_valid && gate_state == 0) {
       gate_state = 1;
@@ -401,6 +577,13 @@ struct Bench {
     drive_replay();
     top->eval();
 
+    // the first cycle after a freeze shows the outputs of the frozen cycles
+    if (have_held) {
+      check_held();
+      have_held = false;
+      have_held_tap = false;
+    }
+
     // every tap names the next instruction to retire
     if (top->ckpt_tap_valid) {
       check_next_pc = true;
@@ -448,6 +631,8 @@ struct Bench {
         dmem_rsp.push_back({(int)cycle + 2, rd64(tcm, off & ~7ull), false});
       }
     }
+    if ((int)(noise() % 100) < opt.tap_percent) tap_request(false);
+
     // retire
     if (top->ret_valid) {
       Event e;
@@ -465,6 +650,9 @@ struct Bench {
       check_counter(e, regs);
       if (e.rd >= 0) regs[e.rd] = e.value;
       if (e.step != events.size()) fail("step count does not follow the retire stream");
+      auto named = tap_next_pc.find(e.step);
+      if (named != tap_next_pc.end() && named->second != e.pc) fail("event is not at the pc a tap named");
+      tap_next_pc.erase(tap_next_pc.begin(), tap_next_pc.upper_bound(e.step));
       if (check_next_pc && e.pc != next_pc) fail("first event after a tap is not at the tapped pc");
       check_next_pc = false;
       // the hold history holds the input in the two previous cycles, when writeback and memory decided
@@ -487,7 +675,37 @@ struct Bench {
     else if (dev_countdown > 0) dev_countdown--;
   }
 
+  // Freeze a running core and reset it under the freeze. The core clears at once, stays cleared
+  // while the freeze lasts, and then boots as after any reset. Reset and freeze are released just
+  // after a rising edge, as flops would release them.
+  void reset_frozen(int extra_hold) {
+    in_reset = true;
+    top->clk = 1;
+    top->eval();
+    top->ctl_freeze = 1;
+    top->clk = 0;
+    top->eval();
+    top->rst_n = 0;
+    top->eval();
+    if (top->ret_valid || top->imem_req_valid || top->dmem_req_valid || top->dev_req_valid || top->ckpt_hold ||
+        top->ckpt_tap_valid || top->sig_value)
+      fail("reset under a freeze did not clear the outputs");
+    std::vector<uint64_t> cleared = outputs();
+    for (int i = 0; i < 8; i++) {
+      top->clk = 1;
+      top->eval();
+      if (i == 3) top->rst_n = 1;
+      if (i == 7) top->ctl_freeze = 0;
+      top->clk = 0;
+      top->eval();
+      if (i < 7 && outputs() != cleared) fail("an output left its reset value while frozen");
+    }
+    for (int i = 0; i < 8 + extra_hold; i++) cycle_once(true, false, false, -1, 0);
+    in_reset = false;
+  }
+
   void reset(int extra_hold) {
+    in_reset = true;
     top->rst_n = 0;
     top->clk = 0;
     top->cfg_boot_addr = TCM_BASE;
@@ -499,6 +717,7 @@ struct Bench {
     top->rst_n = 1;
     top->eval();
     for (int i = 0; i < 8 + extra_hold; i++) cycle_once(true, false, false, -1, 0);
+    in_reset = false;
   }
 
   // raise the hold after an input read retires, request a checkpoint while it is held, then release
@@ -601,6 +820,7 @@ struct Bench {
       return;
     }
     if (top->ret_valid) fail("retire while halted and idle");
+    restoring = true;
     cycle_once(true, true, false, -1, 0);
     // the flush drops any device access the gate model still holds
     gate_state = 0;
@@ -612,6 +832,8 @@ struct Bench {
     undo.clear();
     undo_active = false;
     events.resize(tap_events);
+    tap_next_pc.clear();
+    restoring = false;
     memcpy(regs, tap_regs, sizeof regs);
     counter = tap_counter;
     rollbacks++;
@@ -650,6 +872,9 @@ int main(int argc, char** argv) {
     else if (a == "+input_hold") opt.input_hold = true;
     else if (auto v = val("+horizon=")) opt.horizon_percent = atoi(v);
     else if (auto v = val("+boot_hold=")) opt.boot_hold = atoi(v);
+    else if (auto v = val("+freeze=")) opt.freeze_permille = atoi(v);
+    else if (auto v = val("+tap=")) opt.tap_percent = atoi(v);
+    else if (auto v = val("+freeze_reset=")) opt.freeze_reset_at = strtoull(v, nullptr, 10);
   }
   rng.seed(opt.seed);
 
@@ -660,10 +885,32 @@ int main(int argc, char** argv) {
   }
   img.read((char*)tcm.data(), TCM_BYTES);
 
+  std::vector<Event> reference;
+  bool have_reference = !opt.spike_log.empty() && load_spike(opt.spike_log, opt.tohost, reference);
+
   Bench b;
   b.top = new Vcw_core;
   b.opt = opt;
+  if (have_reference) b.spike = &reference;
   b.reset(opt.boot_hold);
+
+  // run part of the program, then reset the core under a freeze and run the program again
+  if (opt.freeze_reset_at) {
+    while (!b.done && b.cycle < opt.freeze_reset_at) b.cycle_once(false, false, false, -1, 0);
+    Bench r;
+    r.top = b.top;
+    r.opt = opt;
+    r.spike = b.spike;
+    r.errors = b.errors;
+    if (b.done) r.fail("program ended before the reset under a freeze");
+    img.clear();
+    img.seekg(0);
+    std::fill(tcm.begin(), tcm.end(), 0);
+    std::fill(dev.begin(), dev.end(), 0);
+    img.read((char*)tcm.data(), TCM_BYTES);
+    r.reset_frozen(opt.boot_hold);
+    b = r;
+  }
 
   if (opt.flip_test) {
     flip_test(b);
@@ -796,6 +1043,10 @@ int main(int argc, char** argv) {
       status = 1;
     }
   }
+  if ((opt.freeze_permille && b.freezes == 0) || (opt.tap_percent && b.tap_requests == 0)) {
+    fprintf(stderr, "no freeze or no tap request was made\n");
+    status = 1;
+  }
   if (b.errors) status = 1;
 
   uint64_t span = b.done_cycle - b.first_retire_cycle;
@@ -808,6 +1059,10 @@ int main(int argc, char** argv) {
          b.events.empty() ? 0.0 : (double)span / (double)b.events.size(), b.taps, b.rollbacks, b.max_freeze,
          b.gate_taps);
   if (opt.input_hold) printf("input hold: %d holds, %d taps under a hold\n", b.holds, b.held_taps);
+  if (opt.freeze_permille || opt.tap_percent)
+    printf("freeze: %d freezes, %d frozen cycles, %d tap requests, %d checked against spike, %d trap entries, "
+           "%d reservations\n",
+           b.freezes, b.frozen_cycles, b.tap_requests, b.tap_spike_checks, b.tap_trap_checks, b.tap_resv_checks);
   b.top->final();
   delete b.top;
   return status;
