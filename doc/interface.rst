@@ -1585,6 +1585,45 @@ chosen so that any single flipped bit of that state changes the signature,
 so a flip in either core raises the alarm even if the bit is never read. The
 exact fold is not part of the interface.
 
+Freeze and state tap
+~~~~~~~~~~~~~~~~~~~~
+
+Triple-core recovery freezes a core and reads its retired state in an
+arbitrary cycle. Two core inputs serve it, and both are held low in lockstep
+and split mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Input
+     - Effect
+   * - ``ctl_freeze``
+     - While high in cycle c, no flop of the core changes at the end of cycle
+       c. The core drives its outputs of cycle c through every frozen cycle
+       and the first cycle after the freeze, takes in no input while frozen,
+       and then continues as if the frozen cycles had not occurred
+       (``mcycle`` does not count them). The freeze is not a checkpoint
+       drain and needs no boundary. A functional reset clears a frozen core.
+       The input is sampled on the falling edge of ``clk``, so it must be
+       driven from a flop and settle within half a clock period.
+   * - ``ctl_tap``
+     - While high, ``ckpt_tap_valid`` is high and ``ckpt_tap_data`` carries
+       the retired state in the same cycle, frozen or not. The input has no
+       other effect.
+
+The tapped words are those of the checkpoint tap, in the order given in
+`State tap fold`_, and are read from the architectural flops without a
+pipeline stage. They include the event on the retire port in the same cycle,
+so while ``ret_valid`` is high the step count is ``ret_step`` + 1, and the PC
+word is always the PC of the next event the retire port will report, an
+instruction or a trap entry. Instructions in flight are not part of the
+state, because CSRs, the reservation, ``minstret`` and the trap CSRs change
+only when an event completes in writeback. ``mcycle`` is the one word that
+moves without an event. During a restore the words change one a cycle. Until
+the core first leaves the boot hold, the PC word is ``BOOT_ADDR``. With
+``ctl_tap`` low the checkpoint tap is unchanged.
+
 Lockstep and comparison
 -----------------------
 
