@@ -1,5 +1,5 @@
 BUILD ?= build
-BUILDS := default no_split no_rollback no_periodic_selftest
+BUILDS := default no_split no_rollback no_periodic_selftest no_triple
 UNITS := leaf core tcm bus axi lockstep recovery/ckpt recovery/logs recovery/rb
 TOP := cw_dcls_top
 SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)

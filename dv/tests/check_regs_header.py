@@ -10,7 +10,9 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
-LOCALPARAM = re.compile(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);", re.S)
+LOCALPARAM = re.compile(r"localparam\s+(?:\[([^\]]*)\]\s*)?(\w+)\s*=\s*([^;]+);", re.S)
+FIELD_RANGE = re.compile(r"\s*(\w+_W)\s*-\s*1\s*:\s*0\s*")
+WORD_WIDTHS = ("CW_REG_DATA_W", "CW_REG_OFFSET_W")
 DEFINE = re.compile(r"^\s*#\s*define\s+(\w+)(\(?)\s*(.*?)\s*$")
 SIZED = re.compile(r"(?:\d+)?'([hdbo])([0-9a-fA-F_]+)")
 C_SUFFIX = re.compile(r"\b(0[xX][0-9a-fA-F]+|\d+)[uUlL]+\b")
@@ -48,12 +50,16 @@ def verilog_value(text, known):
 def read_verilog(path):
     values = {}
     raw = {}
-    for name, text in LOCALPARAM.findall(strip_comments(path.read_text())):
+    codes = set()
+    for width, name, text in LOCALPARAM.findall(strip_comments(path.read_text())):
         raw[name] = text.strip()
         value = verilog_value(text, values)
         if value is not None:
             values[name] = value
-    return values, raw
+        field = FIELD_RANGE.fullmatch(width)
+        if field and field.group(1) not in WORD_WIDTHS:
+            codes.add(name)
+    return values, raw, codes
 
 
 def c_value(text, known):
@@ -121,9 +127,9 @@ def main():
     args = parser.parse_args()
 
     include = args.root / "rtl" / "include"
-    regmap, _ = read_verilog(include / "cw_regmap.vh")
-    params, _ = read_verilog(include / "cw_params.vh")
-    fault, fault_raw = read_verilog(include / "cw_fault.vh")
+    regmap, _, regmap_codes = read_verilog(include / "cw_regmap.vh")
+    params, _, _ = read_verilog(include / "cw_params.vh")
+    fault, fault_raw, _ = read_verilog(include / "cw_fault.vh")
     header = read_header(args.root / "include" / "cw_dcls_regs.h")
     check = Checker()
 
@@ -172,6 +178,9 @@ def main():
             if name.startswith(skip) or name.endswith(("_W", "_RESET", "_VALUE", "_MIN", "_MAX")):
                 continue
             if "_KEY" in name or name.startswith("CW_CLASS_"):
+                continue
+            if source == "cw_regmap.vh" and name in regmap_codes:
+                check.equal("%s value %s" % (source, name), value, header.get(name))
                 continue
             if name.endswith("_LSB"):
                 base = name[:-len("_LSB")]

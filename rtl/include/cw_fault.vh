@@ -1,7 +1,7 @@
 // every module that includes this file gets all of its constants, and most use only some
 // verilator lint_off UNUSEDPARAM
 // fault sources, bit positions in FAULT_STATUS
-localparam CW_FAULT_SRC_W = 19;
+localparam CW_FAULT_SRC_W = 21;
 localparam CW_FAULT_TCM_CORR = 0;
 localparam CW_FAULT_LOG_CORR = 1;
 localparam CW_FAULT_ALARM = 2;
@@ -21,6 +21,8 @@ localparam CW_FAULT_SAFE_REQ = 15;
 localparam CW_FAULT_RB_WINDOW = 16;
 localparam CW_FAULT_RB_LIMIT = 17;
 localparam CW_FAULT_RB_MISMATCH = 18;
+localparam CW_FAULT_ALARM_THIRD = 19;
+localparam CW_FAULT_FORWARD = 20;
 
 // fault classes
 localparam CW_FAULT_CLASS_W = 2;
@@ -31,6 +33,8 @@ localparam [CW_FAULT_CLASS_W-1:0] CW_CLASS_FATAL = 2'd3;
 
 // class of each source, one two-bit field per source
 localparam [2*CW_FAULT_SRC_W-1:0] CW_FAULT_CLASS_MAP = {
+  CW_CLASS_RECOVERED,  // forward recovery
+  CW_CLASS_NONE,  // third-core alarm detected
   CW_CLASS_FATAL,  // replay or gate record mismatch
   CW_CLASS_FATAL,  // rollback cycle limit
   CW_CLASS_FATAL,  // alarm inside the recovery window

@@ -11,6 +11,13 @@ localparam CW_HAS_ROLLBACK = 0;
 `else
 localparam CW_HAS_ROLLBACK = 1;
 `endif
+`ifdef CW_NO_TRIPLE
+localparam CW_HAS_TRIPLE = 0;
+`elsif CW_NO_ROLLBACK
+localparam CW_HAS_TRIPLE = 0;
+`else
+localparam CW_HAS_TRIPLE = 1;
+`endif
 `ifdef CW_NO_PERIODIC_SELFTEST
 localparam CW_HAS_PERIODIC_SELFTEST = 0;
 `else
@@ -70,6 +77,8 @@ localparam [CW_SIZE_W-1:0] CW_SIZE_D = 2'd3;
 localparam CW_HARTS = 2;
 localparam CW_SKEW_CYCLES = 2;
 localparam CW_ALARM_LATENCY = 4;
+localparam CW_THIRD_DELAY_CYCLES = 4;
+localparam CW_THIRD_ALARM_LATENCY = 2;
 
 // apb
 localparam CW_APB_ADDR_W = 18;

@@ -38,6 +38,10 @@ localparam [CW_REG_OFFSET_W-1:0] CW_REG_SELFTEST_STATUS = 12'h07C;
 localparam [CW_REG_OFFSET_W-1:0] CW_REG_SELFTEST_PERIOD = 12'h080;
 localparam [CW_REG_OFFSET_W-1:0] CW_REG_ECC_INJECT = 12'h084;
 localparam [CW_REG_OFFSET_W-1:0] CW_REG_SAFE_REQ = 12'h088;
+localparam [CW_REG_OFFSET_W-1:0] CW_REG_FORWARD_STATUS = 12'h08C;
+localparam [CW_REG_OFFSET_W-1:0] CW_REG_FORWARD_COUNT_MAIN = 12'h090;
+localparam [CW_REG_OFFSET_W-1:0] CW_REG_FORWARD_COUNT_CHECK = 12'h094;
+localparam [CW_REG_OFFSET_W-1:0] CW_REG_FORWARD_COUNT_THIRD = 12'h098;
 
 // reset values
 localparam [31:0] CW_ID_VALUE = 32'h4357_0100;
@@ -73,11 +77,19 @@ localparam CW_STATUS_REPLAY = 4;
 localparam CW_STATUS_SAFE_STATE = 5;
 localparam CW_STATUS_SELFTEST_BUSY = 6;
 localparam CW_STATUS_LOCKED = 7;
+localparam CW_STATUS_TRIPLE = 8;
+localparam CW_STATUS_FORWARD = 9;
+
+// MODE fields
+localparam CW_MODE_W = 2;
+localparam CW_MODE_SPLIT = 0;
+localparam CW_MODE_TRIPLE = 1;
 
 // BUILD fields
 localparam CW_BUILD_SPLIT = 0;
 localparam CW_BUILD_ROLLBACK = 1;
 localparam CW_BUILD_PERIODIC_SELFTEST = 2;
+localparam CW_BUILD_TRIPLE = 3;
 
 // FAULT_IRQ_EN fields
 localparam CW_IRQ_EN_W = 2;
@@ -94,6 +106,23 @@ localparam CW_SELFTEST_FAIL_SIDE = 7;
 localparam CW_SELFTEST_NEXT_LANE_LSB = 8;
 localparam CW_SELFTEST_NEXT_SIDE = 11;
 localparam CW_SELFTEST_PASS_LSB = 16;
+
+// FORWARD_STATUS fields and codes
+localparam CW_FORWARD_MINORITY_LSB = 0;
+localparam CW_FORWARD_MINORITY_W = 2;
+localparam CW_FORWARD_FALLBACK_LSB = 4;
+localparam CW_FORWARD_FALLBACK_W = 3;
+localparam [CW_FORWARD_MINORITY_W-1:0] CW_MINORITY_MAIN = 2'd0;
+localparam [CW_FORWARD_MINORITY_W-1:0] CW_MINORITY_CHECK = 2'd1;
+localparam [CW_FORWARD_MINORITY_W-1:0] CW_MINORITY_THIRD = 2'd2;
+localparam [CW_FORWARD_MINORITY_W-1:0] CW_MINORITY_NONE = 2'd3;
+localparam [CW_FORWARD_FALLBACK_W-1:0] CW_FALLBACK_NONE = 3'd0;
+localparam [CW_FORWARD_FALLBACK_W-1:0] CW_FALLBACK_NO_MAJORITY = 3'd1;
+localparam [CW_FORWARD_FALLBACK_W-1:0] CW_FALLBACK_BOTH_ALARMS = 3'd2;
+localparam [CW_FORWARD_FALLBACK_W-1:0] CW_FALLBACK_LANES_SPLIT = 3'd3;
+localparam [CW_FORWARD_FALLBACK_W-1:0] CW_FALLBACK_SIGNATURE = 3'd4;
+localparam [CW_FORWARD_FALLBACK_W-1:0] CW_FALLBACK_MAIN_WRITE = 3'd5;
+localparam [CW_REG_DATA_W-1:0] CW_FORWARD_STATUS_RESET = 32'h0000_0003;
 
 // ECC_INJECT fields, applied to the next TCM window write
 localparam CW_INJECT_W = 2;

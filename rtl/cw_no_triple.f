@@ -1,0 +1,3 @@
++incdir+rtl/include
++define+CW_NO_TRIPLE
+-f rtl/island.f
