@@ -108,9 +108,15 @@ module cw_bus_regs (
     stat_recovery_cycles,
     stat_selftest_busy,
     stat_selftest_status,
+    stat_forward,
+    stat_forward_event,
+    stat_forward_minority,
+    stat_fallback_event,
+    stat_forward_fallback,
     cfg_run,
     cfg_scrub_en,
     cfg_split,
+    cfg_triple,
     cfg_boot_addr,
     cfg_boot_addr1,
     cfg_debug_addr,
@@ -130,7 +136,9 @@ module cw_bus_regs (
     src_rb_window,
     src_rb_limit,
     src_rb_mismatch,
-    src_rb_interrupted
+    src_rb_interrupted,
+    flt_alarm_third,
+    flt_forward
 );
 
   `include "cw_params.vh"
@@ -278,11 +286,17 @@ module cw_bus_regs (
   input wire [CW_REG_DATA_W-1:0] stat_recovery_cycles;
   input wire stat_selftest_busy;
   input wire [CW_REG_DATA_W-1:0] stat_selftest_status;
+  input wire stat_forward;
+  input wire stat_forward_event;
+  input wire [CW_FORWARD_MINORITY_W-1:0] stat_forward_minority;
+  input wire stat_fallback_event;
+  input wire [CW_FORWARD_FALLBACK_W-1:0] stat_forward_fallback;
 
   // configuration
   output wire cfg_run;
   output wire cfg_scrub_en;
   output wire cfg_split;
+  output wire cfg_triple;
   output wire [CW_ADDR_W-1:0] cfg_boot_addr;
   output wire [CW_ADDR_W-1:0] cfg_boot_addr1;
   output wire [CW_ADDR_W-1:0] cfg_debug_addr;
@@ -305,6 +319,8 @@ module cw_bus_regs (
   input wire src_rb_limit;
   input wire src_rb_mismatch;
   input wire src_rb_interrupted;
+  input wire flt_alarm_third;
+  input wire flt_forward;
 
   // commit gate
   wire gate_rec_done;
@@ -702,73 +718,79 @@ module cw_bus_regs (
   );
 
   cw_regs u_regs (
-      .clk                 (clk),
-      .por_n               (por_rst_n),
-      .rst_n               (rst_n),
-      .apb_reg_valid       (apb_reg_valid),
-      .apb_reg_write       (apb_reg_write),
-      .apb_reg_addr        (apb_reg_addr),
-      .apb_reg_wdata       (apb_reg_wdata),
-      .apb_reg_strb        (apb_reg_strb),
-      .apb_reg_rdata       (apb_reg_rdata),
-      .apb_reg_err         (apb_reg_err),
-      .reg0_req_valid      (gate_reg_req_valid),
-      .reg0_req_ready      (gate_reg_req_ready),
-      .reg0_req_addr       (gate_reg_req_addr),
-      .reg0_req_write      (gate_reg_req_write),
-      .reg0_req_wdata      (gate_reg_req_wdata),
-      .reg0_rsp_valid      (gate_reg_rsp_valid),
-      .reg0_rsp_rdata      (gate_reg_rsp_rdata),
-      .reg0_rsp_err        (gate_reg_rsp_err),
-      .reg1_req_valid      (gate1_reg_req_valid),
-      .reg1_req_ready      (gate1_reg_req_ready),
-      .reg1_req_addr       (gate1_reg_req_addr),
-      .reg1_req_write      (gate1_reg_req_write),
-      .reg1_req_wdata      (gate1_reg_req_wdata),
-      .reg1_rsp_valid      (gate1_reg_rsp_valid),
-      .reg1_rsp_rdata      (gate1_reg_rsp_rdata),
-      .reg1_rsp_err        (gate1_reg_rsp_err),
-      .stat_init_done      (stat_init_done),
-      .stat_rollback       (stat_rollback),
-      .stat_replay         (stat_replay),
-      .stat_safe_state     (safe_state),
-      .stat_selftest_busy  (stat_selftest_busy),
-      .stat_ckpt_valid     (stat_ckpt_valid),
-      .stat_ckpt_hold      (stat_ckpt_hold),
-      .stat_recovery_valid (stat_recovery_valid),
-      .stat_recovery_cycles(stat_recovery_cycles),
-      .stat_selftest_valid (1'b1),
-      .stat_selftest_value (stat_selftest_status),
-      .flt_status          (flt_status),
-      .flt_first           (flt_first),
-      .flt_alarm_count     (flt_alarm_count),
-      .flt_rollback_count  (flt_rollback_count),
-      .flt_corr_count      (flt_corr_count),
-      .flt_ecc_addr        (flt_ecc_addr),
-      .flt_bus_addr        (flt_bus_addr),
-      .flt_clear           (flt_clear),
-      .flt_ack             (flt_ack),
-      .flt_safe_req        (flt_safe_req),
-      .wdg_kick            (wdg_kick),
-      .win_inject_clear    (win_inject_clear),
-      .cfg_run             (cfg_run),
-      .cfg_scrub_en        (cfg_scrub_en),
-      .cfg_split           (cfg_split),
-      .cfg_locked          (cfg_locked),
-      .cfg_boot_addr       (cfg_boot_addr),
-      .cfg_boot_addr1      (cfg_boot_addr1),
-      .cfg_debug_addr      (cfg_debug_addr),
-      .cfg_ckpt_interval   (cfg_ckpt_interval),
-      .cfg_bus_timeout     (cfg_bus_timeout),
-      .cfg_scrub_interval  (cfg_scrub_interval),
-      .cfg_wdg_en          (cfg_wdg_en),
-      .cfg_wdg_min         (cfg_wdg_min),
-      .cfg_wdg_max         (cfg_wdg_max),
-      .cfg_react_timeout   (cfg_react_timeout),
-      .cfg_errpin_period   (cfg_errpin_period),
-      .cfg_irq_en          (cfg_irq_en),
-      .cfg_selftest_period (cfg_selftest_period),
-      .cfg_ecc_inject      (cfg_ecc_inject)
+      .clk                  (clk),
+      .por_n                (por_rst_n),
+      .rst_n                (rst_n),
+      .apb_reg_valid        (apb_reg_valid),
+      .apb_reg_write        (apb_reg_write),
+      .apb_reg_addr         (apb_reg_addr),
+      .apb_reg_wdata        (apb_reg_wdata),
+      .apb_reg_strb         (apb_reg_strb),
+      .apb_reg_rdata        (apb_reg_rdata),
+      .apb_reg_err          (apb_reg_err),
+      .reg0_req_valid       (gate_reg_req_valid),
+      .reg0_req_ready       (gate_reg_req_ready),
+      .reg0_req_addr        (gate_reg_req_addr),
+      .reg0_req_write       (gate_reg_req_write),
+      .reg0_req_wdata       (gate_reg_req_wdata),
+      .reg0_rsp_valid       (gate_reg_rsp_valid),
+      .reg0_rsp_rdata       (gate_reg_rsp_rdata),
+      .reg0_rsp_err         (gate_reg_rsp_err),
+      .reg1_req_valid       (gate1_reg_req_valid),
+      .reg1_req_ready       (gate1_reg_req_ready),
+      .reg1_req_addr        (gate1_reg_req_addr),
+      .reg1_req_write       (gate1_reg_req_write),
+      .reg1_req_wdata       (gate1_reg_req_wdata),
+      .reg1_rsp_valid       (gate1_reg_rsp_valid),
+      .reg1_rsp_rdata       (gate1_reg_rsp_rdata),
+      .reg1_rsp_err         (gate1_reg_rsp_err),
+      .stat_init_done       (stat_init_done),
+      .stat_rollback        (stat_rollback),
+      .stat_replay          (stat_replay),
+      .stat_safe_state      (safe_state),
+      .stat_selftest_busy   (stat_selftest_busy),
+      .stat_ckpt_valid      (stat_ckpt_valid),
+      .stat_ckpt_hold       (stat_ckpt_hold),
+      .stat_recovery_valid  (stat_recovery_valid),
+      .stat_recovery_cycles (stat_recovery_cycles),
+      .stat_selftest_valid  (1'b1),
+      .stat_selftest_value  (stat_selftest_status),
+      .stat_forward         (stat_forward),
+      .stat_forward_event   (stat_forward_event && !quiesce),
+      .stat_forward_minority(stat_forward_minority),
+      .stat_fallback_event  (stat_fallback_event && !quiesce),
+      .stat_forward_fallback(stat_forward_fallback),
+      .flt_status           (flt_status),
+      .flt_first            (flt_first),
+      .flt_alarm_count      (flt_alarm_count),
+      .flt_rollback_count   (flt_rollback_count),
+      .flt_corr_count       (flt_corr_count),
+      .flt_ecc_addr         (flt_ecc_addr),
+      .flt_bus_addr         (flt_bus_addr),
+      .flt_clear            (flt_clear),
+      .flt_ack              (flt_ack),
+      .flt_safe_req         (flt_safe_req),
+      .wdg_kick             (wdg_kick),
+      .win_inject_clear     (win_inject_clear),
+      .cfg_run              (cfg_run),
+      .cfg_scrub_en         (cfg_scrub_en),
+      .cfg_split            (cfg_split),
+      .cfg_triple           (cfg_triple),
+      .cfg_locked           (cfg_locked),
+      .cfg_boot_addr        (cfg_boot_addr),
+      .cfg_boot_addr1       (cfg_boot_addr1),
+      .cfg_debug_addr       (cfg_debug_addr),
+      .cfg_ckpt_interval    (cfg_ckpt_interval),
+      .cfg_bus_timeout      (cfg_bus_timeout),
+      .cfg_scrub_interval   (cfg_scrub_interval),
+      .cfg_wdg_en           (cfg_wdg_en),
+      .cfg_wdg_min          (cfg_wdg_min),
+      .cfg_wdg_max          (cfg_wdg_max),
+      .cfg_react_timeout    (cfg_react_timeout),
+      .cfg_errpin_period    (cfg_errpin_period),
+      .cfg_irq_en           (cfg_irq_en),
+      .cfg_selftest_period  (cfg_selftest_period),
+      .cfg_ecc_inject       (cfg_ecc_inject)
   );
 
   // fault sources, where the watchdog, the interrupted rollback, the reaction timer and the
@@ -792,6 +814,8 @@ module cw_bus_regs (
   assign flt_src_func[CW_FAULT_RB_WINDOW] = src_rb_window;
   assign flt_src_func[CW_FAULT_RB_LIMIT] = src_rb_limit;
   assign flt_src_func[CW_FAULT_RB_MISMATCH] = src_rb_mismatch;
+  assign flt_src_func[CW_FAULT_ALARM_THIRD] = flt_alarm_third;
+  assign flt_src_func[CW_FAULT_FORWARD] = flt_forward;
 
   // functional sources are ignored from the quiesce cycle until the reset ends, so
   // the asynchronous clear never reaches a power-on flop

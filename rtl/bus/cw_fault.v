@@ -78,6 +78,9 @@ module cw_fault (
   wire src_ecc;
   wire src_bus;
   wire src_corr_count;
+  wire src_alarm_any;
+  wire src_recovered_any;
+  wire [CW_REG_DATA_W:0] alarm_count_sum;
   wire [CW_REG_DATA_W-1:0] errpin_count_next;
 
   genvar source;
@@ -113,6 +116,15 @@ module cw_fault (
   assign src_bus = src_fault[CW_FAULT_BUS_TIMEOUT] || src_fault[CW_FAULT_BUS_ERROR];
   assign src_corr_count = src_fault[CW_FAULT_TCM_CORR] || src_fault[CW_FAULT_LOG_CORR];
 
+  // both alarms in one cycle count twice
+  assign src_alarm_any = src_fault[CW_FAULT_ALARM] || src_fault[CW_FAULT_ALARM_THIRD];
+  assign alarm_count_sum = {1'b0, flt_alarm_count} +
+      {{CW_REG_DATA_W{1'b0}}, src_fault[CW_FAULT_ALARM]} +
+      {{CW_REG_DATA_W{1'b0}}, src_fault[CW_FAULT_ALARM_THIRD]};
+
+  // a rollback and a forward recovery both start the reaction timer
+  assign src_recovered_any = |(src_fault & class_recovered);
+
   assign flt_halt = safe_state;
   assign flt_quiesce = safe_state;
 
@@ -140,8 +152,9 @@ module cw_fault (
         end
       end
 
-      if (src_fault[CW_FAULT_ALARM] && !(&flt_alarm_count)) begin
-        flt_alarm_count <= flt_alarm_count + 1'b1;
+      if (src_alarm_any) begin
+        flt_alarm_count <= alarm_count_sum[CW_REG_DATA_W] ? {CW_REG_DATA_W{1'b1}} :
+            alarm_count_sum[CW_REG_DATA_W-1:0];
       end
       if (src_fault[CW_FAULT_RECOVERED] && !(&flt_rollback_count)) begin
         flt_rollback_count <= flt_rollback_count + 1'b1;
@@ -167,7 +180,7 @@ module cw_fault (
       react_expire_q <= 1'b0;
     end else begin
       react_expire_q <= 1'b0;
-      if (src_fault[CW_FAULT_RECOVERED] && (!react_active_q || flt_ack)) begin
+      if (src_recovered_any && (!react_active_q || flt_ack)) begin
         react_active_q <= 1'b1;
         react_left_q   <= cfg_react_timeout;
       end else if (react_active_q) begin

@@ -36,6 +36,11 @@ module cw_regs (
     stat_recovery_cycles,
     stat_selftest_valid,
     stat_selftest_value,
+    stat_forward,
+    stat_forward_event,
+    stat_forward_minority,
+    stat_fallback_event,
+    stat_forward_fallback,
     flt_status,
     flt_first,
     flt_alarm_count,
@@ -51,6 +56,7 @@ module cw_regs (
     cfg_run,
     cfg_scrub_en,
     cfg_split,
+    cfg_triple,
     cfg_locked,
     cfg_boot_addr,
     cfg_boot_addr1,
@@ -121,6 +127,13 @@ module cw_regs (
   input wire stat_selftest_valid;
   input wire [CW_REG_DATA_W-1:0] stat_selftest_value;
 
+  // forward recovery
+  input wire stat_forward;
+  input wire stat_forward_event;
+  input wire [CW_FORWARD_MINORITY_W-1:0] stat_forward_minority;
+  input wire stat_fallback_event;
+  input wire [CW_FORWARD_FALLBACK_W-1:0] stat_forward_fallback;
+
   // fault collection
   input wire [CW_FAULT_SRC_W-1:0] flt_status;
   input wire [CW_FAULT_SRC_W-1:0] flt_first;
@@ -140,6 +153,7 @@ module cw_regs (
   output reg cfg_run;
   output reg cfg_scrub_en;
   output reg cfg_split;
+  output reg cfg_triple;
   output reg cfg_locked;
   output reg [CW_ADDR_W-1:0] cfg_boot_addr;
   output reg [CW_ADDR_W-1:0] cfg_boot_addr1;
@@ -163,6 +177,11 @@ module cw_regs (
   reg [CW_REG_DATA_W-1:0] last_recovery_q;
   reg [CW_REG_DATA_W-1:0] selftest_status_q;
   reg core_prio_q;
+  reg [CW_FORWARD_MINORITY_W-1:0] forward_minority_q;
+  reg [CW_FORWARD_FALLBACK_W-1:0] forward_fallback_q;
+  reg [CW_REG_DATA_W-1:0] forward_count_main_q;
+  reg [CW_REG_DATA_W-1:0] forward_count_check_q;
+  reg [CW_REG_DATA_W-1:0] forward_count_third_q;
 
   wire core_conflict;
   wire core0_grant;
@@ -181,6 +200,9 @@ module cw_regs (
 
   wire [CW_REG_DATA_W-1:0] build_value;
   wire [CW_REG_DATA_W-1:0] status_value;
+  wire [CW_REG_DATA_W-1:0] mode_value;
+  wire [CW_REG_DATA_W-1:0] forward_status_value;
+  wire mode_both;
 
   // one access a cycle: apb first, then the gates in turn
   assign core_conflict = reg0_req_valid && reg1_req_valid && !apb_reg_valid;
@@ -203,8 +225,9 @@ module cw_regs (
   assign build_value[CW_BUILD_SPLIT] = (CW_HAS_SPLIT != 0);
   assign build_value[CW_BUILD_ROLLBACK] = (CW_HAS_ROLLBACK != 0);
   assign build_value[CW_BUILD_PERIODIC_SELFTEST] = (CW_HAS_PERIODIC_SELFTEST != 0);
-  assign build_value[CW_REG_DATA_W-1:CW_BUILD_PERIODIC_SELFTEST+1] =
-      {(CW_REG_DATA_W - CW_BUILD_PERIODIC_SELFTEST - 1) {1'b0}};
+  assign build_value[CW_BUILD_TRIPLE] = (CW_HAS_TRIPLE != 0);
+  assign build_value[CW_REG_DATA_W-1:CW_BUILD_TRIPLE+1] =
+      {(CW_REG_DATA_W - CW_BUILD_TRIPLE - 1) {1'b0}};
 
   assign status_value[CW_STATUS_INIT_DONE] = stat_init_done;
   assign status_value[CW_STATUS_RUN] = cfg_run;
@@ -214,8 +237,20 @@ module cw_regs (
   assign status_value[CW_STATUS_SAFE_STATE] = stat_safe_state;
   assign status_value[CW_STATUS_SELFTEST_BUSY] = stat_selftest_busy;
   assign status_value[CW_STATUS_LOCKED] = cfg_locked;
-  assign status_value[CW_REG_DATA_W-1:CW_STATUS_LOCKED+1] =
-      {(CW_REG_DATA_W - CW_STATUS_LOCKED - 1) {1'b0}};
+  assign status_value[CW_STATUS_TRIPLE] = cfg_triple;
+  assign status_value[CW_STATUS_FORWARD] = stat_forward;
+  assign status_value[CW_REG_DATA_W-1:CW_STATUS_FORWARD+1] =
+      {(CW_REG_DATA_W - CW_STATUS_FORWARD - 1) {1'b0}};
+
+  assign mode_value = {{(CW_REG_DATA_W - CW_MODE_W) {1'b0}}, cfg_triple, cfg_split};
+  assign mode_both = acc_wdata[CW_MODE_SPLIT] && acc_wdata[CW_MODE_TRIPLE];
+
+  assign forward_status_value = {
+    {(CW_REG_DATA_W - CW_FORWARD_FALLBACK_LSB - CW_FORWARD_FALLBACK_W) {1'b0}},
+    forward_fallback_q,
+    {(CW_FORWARD_FALLBACK_LSB - CW_FORWARD_MINORITY_W) {1'b0}},
+    forward_minority_q
+  };
 
   // read data and refusal
   always @(*) begin
@@ -242,8 +277,8 @@ module cw_regs (
         acc_err   = acc_err || !acc_func || acc_write;
       end
       CW_REG_MODE: begin
-        acc_rdata = {{(CW_REG_DATA_W - 1) {1'b0}}, cfg_split};
-        acc_err   = acc_err || (acc_write && (cfg_locked || cfg_run));
+        acc_rdata = mode_value;
+        acc_err   = acc_err || (acc_write && (cfg_locked || cfg_run || mode_both));
       end
       CW_REG_BOOT_ADDR: begin
         acc_rdata = cfg_boot_addr;
@@ -358,6 +393,22 @@ module cw_regs (
       CW_REG_SAFE_REQ: begin
         acc_rdata = {CW_REG_DATA_W{1'b0}};
       end
+      CW_REG_FORWARD_STATUS: begin
+        acc_rdata = forward_status_value;
+        acc_err   = acc_err || acc_write;
+      end
+      CW_REG_FORWARD_COUNT_MAIN: begin
+        acc_rdata = forward_count_main_q;
+        acc_err   = acc_err || acc_write;
+      end
+      CW_REG_FORWARD_COUNT_CHECK: begin
+        acc_rdata = forward_count_check_q;
+        acc_err   = acc_err || acc_write;
+      end
+      CW_REG_FORWARD_COUNT_THIRD: begin
+        acc_rdata = forward_count_third_q;
+        acc_err   = acc_err || acc_write;
+      end
       default: begin
         acc_err = 1'b1;
       end
@@ -402,6 +453,7 @@ module cw_regs (
       lock_armed_q <= 1'b0;
       cfg_locked <= 1'b0;
       cfg_split <= 1'b0;
+      cfg_triple <= 1'b0;
       cfg_boot_addr <= CW_BOOT_ADDR_RESET;
       cfg_boot_addr1 <= CW_BOOT_ADDR1_RESET;
       cfg_debug_addr <= CW_DEBUG_ADDR_RESET;
@@ -442,7 +494,10 @@ module cw_regs (
 
       if (acc_do_write) begin
         case (acc_addr)
-          CW_REG_MODE: cfg_split <= acc_wdata[0] && (CW_HAS_SPLIT != 0);
+          CW_REG_MODE: begin
+            cfg_split  <= acc_wdata[CW_MODE_SPLIT] && (CW_HAS_SPLIT != 0);
+            cfg_triple <= acc_wdata[CW_MODE_TRIPLE] && (CW_HAS_TRIPLE != 0);
+          end
           CW_REG_BOOT_ADDR: cfg_boot_addr <= {acc_wdata[CW_ADDR_W-1:1], 1'b0};
           CW_REG_BOOT_ADDR1: cfg_boot_addr1 <= {acc_wdata[CW_ADDR_W-1:1], 1'b0};
           CW_REG_DEBUG_ADDR: cfg_debug_addr <= {acc_wdata[CW_ADDR_W-1:1], 1'b0};
@@ -461,6 +516,37 @@ module cw_regs (
           default: begin
           end
         endcase
+      end
+    end
+  end
+
+  // forward recovery status and counters
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      forward_minority_q <= CW_MINORITY_NONE;
+      forward_fallback_q <= CW_FALLBACK_NONE;
+      forward_count_main_q <= {CW_REG_DATA_W{1'b0}};
+      forward_count_check_q <= {CW_REG_DATA_W{1'b0}};
+      forward_count_third_q <= {CW_REG_DATA_W{1'b0}};
+    end else begin
+      if (stat_forward_event) begin
+        forward_minority_q <= stat_forward_minority;
+      end
+      if (stat_fallback_event) begin
+        forward_fallback_q <= stat_forward_fallback;
+      end
+
+      if (stat_forward_event && (stat_forward_minority == CW_MINORITY_MAIN) &&
+          !(&forward_count_main_q)) begin
+        forward_count_main_q <= forward_count_main_q + 1'b1;
+      end
+      if (stat_forward_event && (stat_forward_minority == CW_MINORITY_CHECK) &&
+          !(&forward_count_check_q)) begin
+        forward_count_check_q <= forward_count_check_q + 1'b1;
+      end
+      if (stat_forward_event && (stat_forward_minority == CW_MINORITY_THIRD) &&
+          !(&forward_count_third_q)) begin
+        forward_count_third_q <= forward_count_third_q + 1'b1;
       end
     end
   end
