@@ -44,11 +44,17 @@ module cw_bus_regs_tb (
     stat_ckpt_hold,
     stat_recovery_valid,
     stat_recovery_cycles,
+    stat_forward,
+    stat_forward_event,
+    stat_forward_minority,
+    stat_fallback_event,
+    stat_forward_fallback,
     src_fault,
     src_ecc_addr,
     src_bus_addr,
     cfg_run,
     cfg_split,
+    cfg_triple,
     cfg_boot_addr,
     cfg_ckpt_interval,
     cfg_bus_timeout,
@@ -115,12 +121,18 @@ module cw_bus_regs_tb (
   input wire stat_ckpt_hold;
   input wire stat_recovery_valid;
   input wire [31:0] stat_recovery_cycles;
+  input wire stat_forward;
+  input wire stat_forward_event;
+  input wire [CW_FORWARD_MINORITY_W-1:0] stat_forward_minority;
+  input wire stat_fallback_event;
+  input wire [CW_FORWARD_FALLBACK_W-1:0] stat_forward_fallback;
   input wire [CW_FAULT_SRC_W-1:0] src_fault;
   input wire [CW_ADDR_W-1:0] src_ecc_addr;
   input wire [CW_ADDR_W-1:0] src_bus_addr;
 
   output wire cfg_run;
   output wire cfg_split;
+  output wire cfg_triple;
   output wire [CW_ADDR_W-1:0] cfg_boot_addr;
   output wire [31:0] cfg_ckpt_interval;
   output wire [31:0] cfg_bus_timeout;
@@ -250,6 +262,11 @@ module cw_bus_regs_tb (
       .stat_recovery_cycles(stat_recovery_cycles),
       .stat_selftest_valid(1'b0),
       .stat_selftest_value(32'd0),
+      .stat_forward(stat_forward),
+      .stat_forward_event(stat_forward_event),
+      .stat_forward_minority(stat_forward_minority),
+      .stat_fallback_event(stat_fallback_event),
+      .stat_forward_fallback(stat_forward_fallback),
       .flt_status(flt_status),
       .flt_first(flt_first),
       .flt_alarm_count(flt_alarm_count),
@@ -265,6 +282,7 @@ module cw_bus_regs_tb (
       .cfg_run(cfg_run),
       .cfg_scrub_en(cfg_scrub_en),
       .cfg_split(cfg_split),
+      .cfg_triple(cfg_triple),
       .cfg_locked(cfg_locked),
       .cfg_boot_addr(cfg_boot_addr),
       .cfg_boot_addr1(cfg_boot_addr1),

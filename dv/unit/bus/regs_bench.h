@@ -68,6 +68,7 @@ class RegsBench {
     log->check(dut->cfg_run == model.run, "cycle %lu cfg_run %d expected %d", cycle, dut->cfg_run,
                model.run);
     log->check(dut->cfg_split == model.split, "cycle %lu cfg_split", cycle);
+    log->check(dut->cfg_triple == model.triple, "cycle %lu cfg_triple", cycle);
     log->check(dut->cfg_boot_addr == model.boot, "cycle %lu cfg_boot_addr", cycle);
     log->check(dut->cfg_ckpt_interval == model.ckpt_interval, "cycle %lu cfg_ckpt_interval", cycle);
     log->check(dut->cfg_bus_timeout == model.bus_timeout, "cycle %lu cfg_bus_timeout", cycle);
@@ -106,6 +107,11 @@ class RegsBench {
     dut->stat_ckpt_hold = in.ckpt_hold;
     dut->stat_recovery_valid = in.recovery_valid;
     dut->stat_recovery_cycles = in.recovery_cycles;
+    dut->stat_forward = in.forward;
+    dut->stat_forward_event = in.forward_event;
+    dut->stat_forward_minority = in.forward_minority;
+    dut->stat_fallback_event = in.fallback_event;
+    dut->stat_forward_fallback = in.forward_fallback;
     dut->src_fault = in.src;
     dut->src_ecc_addr = in.ecc_addr;
     dut->src_bus_addr = in.bus_addr;
@@ -219,6 +225,8 @@ class RegsBench {
     in.src = 0;
     in.ckpt_valid = false;
     in.recovery_valid = false;
+    in.forward_event = false;
+    in.fallback_event = false;
   }
 
   regs::Result apb_expected;

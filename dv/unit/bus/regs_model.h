@@ -41,6 +41,10 @@ enum Offset : uint32_t {
   kSelftestPeriod = 0x080,
   kEccInject = 0x084,
   kSafeReq = 0x088,
+  kForwardStatus = 0x08C,
+  kForwardCountMain = 0x090,
+  kForwardCountCheck = 0x094,
+  kForwardCountThird = 0x098,
 };
 
 const uint32_t kAllOffsets[] = {
@@ -49,7 +53,8 @@ const uint32_t kAllOffsets[] = {
     kWdgCtrl,     kWdgMin,        kWdgMax,        kWdgKick,       kReactTimeout,  kErrpinPeriod,
     kFaultIrqEn,  kFaultStatus,   kFaultAck,      kFaultFirst,    kAlarmCount,    kRollbackCount,
     kCorrCount,   kEccAddr,       kBusErrAddr,    kCkptCount,     kCkptHold,      kRunCycles,
-    kLastRecovery, kSelftestStatus, kSelftestPeriod, kEccInject,   kSafeReq};
+    kLastRecovery, kSelftestStatus, kSelftestPeriod, kEccInject,   kSafeReq,       kForwardStatus,
+    kForwardCountMain, kForwardCountCheck, kForwardCountThird};
 
 const uint32_t kIdValue = 0x43570100;
 const uint32_t kLockKey1 = 0x4C4F434B;
@@ -58,14 +63,20 @@ const uint32_t kKickKey = 0x4B49434B;
 const uint32_t kSafeKey = 0x53414645;
 
 // fault sources and classes
-const int kSources = 19;
+const int kSources = 21;
 const uint32_t kSourceMask = (1u << kSources) - 1;
 const int kTcmCorr = 0, kLogCorr = 1, kAlarm = 2, kRecovered = 3, kEscalated = 4, kTcmUncorr = 7, kLogUncorr = 8;
 const int kWatchdog = 9, kReaction = 10, kBusTimeout_ = 11, kBusError = 12, kSafeReqSrc = 15;
-const int kRbWindow = 16, kRbLimit = 17, kRbMismatch = 18;
+const int kRbWindow = 16, kRbLimit = 17, kRbMismatch = 18, kAlarmThird = 19, kForward = 20;
 const uint32_t kCorrectedMask = (1u << 0) | (1u << 1) | (1u << 11) | (1u << 12);
-const uint32_t kRecoveredMask = (1u << 3);
-const uint32_t kFatalMask = kSourceMask & ~kCorrectedMask & ~kRecoveredMask & ~(1u << kAlarm);
+const uint32_t kRecoveredMask = (1u << kRecovered) | (1u << kForward);
+const uint32_t kFatalMask =
+    kSourceMask & ~kCorrectedMask & ~kRecoveredMask & ~(1u << kAlarm) & ~(1u << kAlarmThird);
+
+// MODE, BUILD and FORWARD_STATUS
+const uint32_t kModeSplit = 1, kModeTriple = 2;
+const uint32_t kBuildAll = 0xF;
+const uint32_t kMinorityMain = 0, kMinorityCheck = 1, kMinorityThird = 2, kMinorityNone = 3;
 // escalation rules that report a cause of their own, each also reports ESCALATED
 const uint32_t kEscalationCauses = (1u << kRbWindow) | (1u << kRbLimit) | (1u << kRbMismatch);
 
@@ -94,7 +105,8 @@ inline bool is_read_only(uint32_t off) {
   switch (off) {
     case kId: case kBuild: case kStatus: case kFaultFirst: case kAlarmCount: case kRollbackCount:
     case kCorrCount: case kEccAddr: case kBusErrAddr: case kCkptCount: case kCkptHold:
-    case kRunCycles: case kLastRecovery: case kSelftestStatus:
+    case kRunCycles: case kLastRecovery: case kSelftestStatus: case kForwardStatus:
+    case kForwardCountMain: case kForwardCountCheck: case kForwardCountThird:
       return true;
     default:
       return false;
@@ -117,14 +129,20 @@ struct Cycle {
   bool ckpt_hold = false;
   bool recovery_valid = false;
   uint32_t recovery_cycles = 0;
+  bool forward = false;
+  bool forward_event = false;
+  uint32_t forward_minority = 0;
+  bool fallback_event = false;
+  uint32_t forward_fallback = 0;
 };
 
 class Model {
  public:
   // power-on domain
-  bool locked, lock_armed, split, wdg_en;
+  bool locked, lock_armed, split, triple, wdg_en;
   uint32_t boot, boot1, debug, ckpt_interval, bus_timeout, wdg_min, wdg_max, react_timeout;
   uint32_t errpin_period, irq_en, selftest_period, last_recovery, selftest_status;
+  uint32_t forward_minority, forward_fallback, forward_count[3];
   // functional domain
   bool run, scrub_en;
   uint32_t scrub_interval, ecc_inject, ckpt_count, ckpt_hold, run_cycles;
@@ -139,7 +157,7 @@ class Model {
   bool ack_pulse, safe_pulse, kick_pulse;
 
   void power_on() {
-    locked = lock_armed = split = wdg_en = false;
+    locked = lock_armed = split = triple = wdg_en = false;
     boot = 0x80000000;
     boot1 = 0x80008000;
     debug = 0x80000800;
@@ -152,6 +170,9 @@ class Model {
     irq_en = 0;
     selftest_period = 0x10000;
     last_recovery = selftest_status = 0;
+    forward_minority = kMinorityNone;
+    forward_fallback = 0;
+    forward_count[0] = forward_count[1] = forward_count[2] = 0;
     status = first = alarm_count = rollback_count = corr_count = ecc_addr = bus_addr = 0;
     irq = safe = err_pin = react_active = react_expire = false;
     react_left = errpin_count = 0;
@@ -168,9 +189,10 @@ class Model {
     ckpt_count = ckpt_hold = run_cycles = 0;
   }
 
-  uint32_t status_word(bool init_done) const {
-    return (init_done ? 1u : 0u) | (run ? 2u : 0u) | (split ? 4u : 0u) |
-           ((safe || wdg_safe) ? 32u : 0u) | (locked ? 128u : 0u);
+  uint32_t status_word(const Cycle& in) const {
+    return (in.init_done ? 1u : 0u) | (run ? 2u : 0u) | (split ? 4u : 0u) |
+           ((safe || wdg_safe) ? 32u : 0u) | (locked ? 128u : 0u) | (triple ? 256u : 0u) |
+           (in.forward ? 512u : 0u);
   }
 
   // read value and refusal of one access, without side effects
@@ -189,6 +211,7 @@ class Model {
     if (write) {
       r.err = strb != 0xF || is_read_only(off) || (locked && is_locked_config(off));
       if (off == kMode && run) r.err = true;
+      if (off == kMode && (wdata & (kModeSplit | kModeTriple)) == (kModeSplit | kModeTriple)) r.err = true;
       if (off == kCtrl && (wdata & 1) && !in.init_done) r.err = true;
       if (off == kCkptInterval && (wdata < 256 || wdata > 4096)) r.err = true;
       if (off == kBusTimeout && wdata < 16) r.err = true;
@@ -196,11 +219,11 @@ class Model {
     }
     switch (off) {
       case kId: r.rdata = kIdValue; break;
-      case kBuild: r.rdata = 7; break;
+      case kBuild: r.rdata = kBuildAll; break;
       case kLock: r.rdata = locked; break;
       case kCtrl: r.rdata = (run ? 1 : 0) | (scrub_en ? 2 : 0); break;
-      case kStatus: r.rdata = status_word(in.init_done); break;
-      case kMode: r.rdata = split; break;
+      case kStatus: r.rdata = status_word(in); break;
+      case kMode: r.rdata = (split ? kModeSplit : 0) | (triple ? kModeTriple : 0); break;
       case kBootAddr: r.rdata = boot; break;
       case kBootAddr1: r.rdata = boot1; break;
       case kDebugAddr: r.rdata = debug; break;
@@ -227,6 +250,10 @@ class Model {
       case kSelftestStatus: r.rdata = selftest_status; break;
       case kSelftestPeriod: r.rdata = selftest_period; break;
       case kEccInject: r.rdata = ecc_inject; break;
+      case kForwardStatus: r.rdata = forward_minority | (forward_fallback << 4); break;
+      case kForwardCountMain: r.rdata = forward_count[kMinorityMain]; break;
+      case kForwardCountCheck: r.rdata = forward_count[kMinorityCheck]; break;
+      case kForwardCountThird: r.rdata = forward_count[kMinorityThird]; break;
       default: r.rdata = 0; break;
     }
     return r;
@@ -251,7 +278,9 @@ class Model {
     uint32_t first_next = (fatal && !safe) ? fatal : first;
     bool safe_next = safe || fatal;
     auto bump = [](uint32_t v) { return v == 0xFFFFFFFFu ? v : v + 1; };
+    // each of the two alarms counts, so both in one cycle add two
     uint32_t alarm_next = (in.src >> kAlarm) & 1 ? bump(alarm_count) : alarm_count;
+    alarm_next = (in.src >> kAlarmThird) & 1 ? bump(alarm_next) : alarm_next;
     uint32_t rollback_next = (in.src >> kRecovered) & 1 ? bump(rollback_count) : rollback_count;
     uint32_t corr_next = (in.src & 3) ? bump(corr_count) : corr_count;
     uint32_t ecc_next = (in.src & ((1u << kTcmCorr) | (1u << kTcmUncorr))) ? in.ecc_addr : ecc_addr;
@@ -261,7 +290,7 @@ class Model {
     bool react_active_next = react_active;
     uint32_t react_left_next = react_left;
     bool react_expire_next = false;
-    bool recovered = (in.src >> kRecovered) & 1;
+    bool recovered = (in.src & kRecoveredMask) != 0;
     if (recovered && (!react_active || ack_pulse)) {
       react_active_next = true;
       react_left_next = react_timeout;
@@ -321,6 +350,11 @@ class Model {
     uint32_t ckpt_count_next = in.ckpt_valid ? ckpt_count + 1 : ckpt_count;
     uint32_t ckpt_hold_next = in.ckpt_hold ? ckpt_hold + 1 : ckpt_hold;
     if (in.recovery_valid) last_recovery = in.recovery_cycles;
+    if (in.forward_event) {
+      forward_minority = in.forward_minority & 3;
+      if (forward_minority < 3) forward_count[forward_minority] = bump(forward_count[forward_minority]);
+    }
+    if (in.fallback_event) forward_fallback = in.forward_fallback & 7;
 
     // write effects
     ack_pulse = safe_pulse = kick_pulse = false;
@@ -337,7 +371,10 @@ class Model {
           run = run || (wdata & 1);
           scrub_en = (wdata >> 1) & 1;
           break;
-        case kMode: split = wdata & 1; break;
+        case kMode:
+          split = wdata & kModeSplit;
+          triple = wdata & kModeTriple;
+          break;
         case kBootAddr: boot = wdata & ~1u; break;
         case kBootAddr1: boot1 = wdata & ~1u; break;
         case kDebugAddr: debug = wdata & ~1u; break;

@@ -159,6 +159,24 @@ void test_reaction_timer(TestLog& log, uint32_t seed) {
     int safe_after = cycles_to_safe(b, 200);
     log.check(safe_after == int(timeout) - 20, "second fault moved the deadline (%d)", safe_after);
   }
+  // a forward recovery starts the timer like a rollback, and a rollback after it keeps the deadline
+  {
+    RegsBench b(&log, seed);
+    b.power_on_reset();
+    b.reg_write(regs::kReactTimeout, timeout);
+    b.reg_write(regs::kFaultIrqEn, 2);
+    b.in.src = 1u << regs::kForward;
+    b.tick();
+    b.idle(5);
+    b.in.src = 1u << regs::kRecovered;
+    b.tick();
+    int safe_after = cycles_to_safe(b, 200);
+    log.check(safe_after == int(timeout) - 5, "forward recovery deadline (%d)", safe_after);
+    b.idle(2);
+    b.reg_read(regs::kFaultStatus);
+    b.reg_read(regs::kFaultFirst);
+    b.reg_read(regs::kRollbackCount);
+  }
   log.end();
 }
 
@@ -233,6 +251,35 @@ void test_counters_saturate(TestLog& log, uint32_t seed) {
     b.reg_read(regs::kCorrCount);
   }
   log.check(b.model.alarm_count == 0xFFFFFFFF, "model alarm count %08x", b.model.alarm_count);
+
+  // both alarms in one cycle count twice, up to the saturation
+  const uint32_t starts[] = {0, 0xFFFFFFFD, 0xFFFFFFFE};
+  for (uint32_t start : starts) {
+    root->cw_bus_regs_tb__DOT__u_fault__DOT__flt_alarm_count = start;
+    b.model.alarm_count = start;
+    for (int i = 0; i < 3; i++) {
+      b.in.src = (1u << regs::kAlarm) | (1u << regs::kAlarmThird);
+      b.tick();
+      b.reg_read(regs::kAlarmCount);
+      b.in.src = 1u << regs::kAlarmThird;
+      b.tick();
+      b.reg_read(regs::kAlarmCount);
+    }
+  }
+
+  // forward recovery counters
+  root->cw_bus_regs_tb__DOT__u_regs__DOT__forward_count_main_q = 0xFFFFFFFE;
+  root->cw_bus_regs_tb__DOT__u_regs__DOT__forward_count_check_q = 0xFFFFFFFE;
+  root->cw_bus_regs_tb__DOT__u_regs__DOT__forward_count_third_q = 0xFFFFFFFE;
+  for (uint32_t minority = 0; minority < 3; minority++) b.model.forward_count[minority] = 0xFFFFFFFE;
+  for (int i = 0; i < 9; i++) {
+    b.in.forward_event = true;
+    b.in.forward_minority = i % 3;
+    b.tick();
+    b.reg_read(regs::kForwardCountMain + 4 * (i % 3));
+  }
+  log.check(b.model.forward_count[2] == 0xFFFFFFFF, "model forward count %08x",
+            b.model.forward_count[2]);
   log.end();
 }
 

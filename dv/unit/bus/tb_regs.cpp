@@ -11,7 +11,7 @@ void test_reset_values(TestLog& log, uint32_t seed) {
   b.idle(2);
   for (uint32_t off : kAllOffsets) b.reg_read(off);
   // holes in the register space and addresses outside every region
-  const uint32_t holes[] = {0x20000 + 0x08C, 0x20000 + 0x100, 0x20000 + 0xFFC, 0x20002,
+  const uint32_t holes[] = {0x20000 + 0x09C, 0x20000 + 0x100, 0x20000 + 0xFFC, 0x20002,
                             0x21000, 0x30000, 0x3FFFC};
   for (uint32_t addr : holes) {
     RegsBench::ApbResult r = b.apb(false, addr);
@@ -120,6 +120,90 @@ void test_ranges_and_run(TestLog& log, uint32_t seed) {
   b.reg_read(regs::kCtrl);
   b.reg_write(regs::kMode, 0);
   b.reg_read(regs::kMode);
+  log.end();
+}
+
+// MODE.TRIPLE: written like SPLIT, never together with it, locked, power-on domain
+void test_mode_triple(TestLog& log, uint32_t seed) {
+  log.begin("mode_triple");
+  RegsBench b(&log, seed);
+  b.power_on_reset();
+  const uint32_t values[] = {regs::kModeTriple, regs::kModeSplit | regs::kModeTriple, regs::kModeSplit,
+                             0xFFFFFFFF, 0xFFFFFFFC, regs::kModeTriple | 0x100, 0};
+  for (uint32_t v : values) {
+    b.reg_write(regs::kMode, v);
+    b.reg_read(regs::kMode);
+    b.reg_read(regs::kStatus);
+  }
+  // a refused write of both bits leaves triple-core mode set
+  b.reg_write(regs::kMode, regs::kModeTriple);
+  RegsBench::ApbResult r = b.reg_write(regs::kMode, regs::kModeSplit | regs::kModeTriple);
+  log.check(r.err, "MODE write with both bits accepted");
+  regs::Result c = b.core(true, regs::kMode, regs::kModeSplit | regs::kModeTriple);
+  log.check(c.err, "MODE write with both bits accepted from the core");
+  b.reg_read(regs::kMode);
+  // the mode survives a functional reset and is refused while running and once locked
+  b.functional_reset();
+  b.reg_read(regs::kMode);
+  b.reg_read(regs::kStatus);
+  b.start_run();
+  log.check(b.reg_write(regs::kMode, 0).err, "MODE write while running accepted");
+  b.reg_read(regs::kMode);
+  b.functional_reset();
+  b.reg_write(regs::kLock, regs::kLockKey1);
+  b.reg_write(regs::kLock, regs::kLockKey2);
+  log.check(b.reg_write(regs::kMode, regs::kModeSplit).err, "locked MODE written");
+  b.reg_read(regs::kMode);
+  b.reg_read(regs::kStatus);
+  b.power_on_reset();
+  b.reg_read(regs::kMode);
+  b.reg_read(regs::kStatus);
+  log.end();
+}
+
+// forward recovery status, counters by minority, and the fallback reason
+void test_forward_status(TestLog& log, uint32_t seed) {
+  log.begin("forward_status");
+  RegsBench b(&log, seed);
+  b.power_on_reset();
+  b.reg_read(regs::kForwardStatus);
+  b.in.forward = true;
+  b.reg_read(regs::kStatus);
+  b.in.forward = false;
+  b.reg_read(regs::kStatus);
+  for (int i = 0; i < 40; i++) {
+    if (b.rand(3)) {
+      b.in.forward_event = true;
+      b.in.forward_minority = b.rand(3);
+    }
+    if (b.rand(3) == 0) {
+      b.in.fallback_event = true;
+      b.in.forward_fallback = 1 + b.rand(5);
+    }
+    b.in.forward = b.rand(2);
+    b.tick();
+    b.reg_read(regs::kForwardStatus);
+    b.reg_read(regs::kStatus);
+    b.reg_read(regs::kForwardCountMain + 4 * b.rand(3));
+  }
+  // read-only, and kept through a functional reset
+  for (uint32_t off : {regs::kForwardStatus, regs::kForwardCountMain, regs::kForwardCountCheck,
+                       regs::kForwardCountThird}) {
+    log.check(b.reg_write(off, 0).err, "write of %03x accepted", off);
+  }
+  b.in.rst_n = false;
+  b.idle(2);
+  for (uint32_t off : {regs::kForwardStatus, regs::kForwardCountMain, regs::kForwardCountCheck,
+                       regs::kForwardCountThird}) {
+    b.reg_read(off);
+  }
+  b.in.rst_n = true;
+  b.idle(1);
+  b.power_on_reset();
+  for (uint32_t off : {regs::kForwardStatus, regs::kForwardCountMain, regs::kForwardCountCheck,
+                       regs::kForwardCountThird}) {
+    b.reg_read(off);
+  }
   log.end();
 }
 
@@ -470,6 +554,13 @@ void test_random_traffic(TestLog& log, uint32_t seed) {
       b.in.init_done = !b.in.init_done;
     } else if (pick < 87) {
       b.reg_write(regs::kLock, b.rand(2) ? regs::kLockKey1 : regs::kLockKey2);
+    } else if (pick < 90) {
+      b.in.forward = b.rand(2);
+      b.in.forward_event = b.rand(2);
+      b.in.forward_minority = b.rand(4);
+      b.in.fallback_event = b.rand(2);
+      b.in.forward_fallback = b.rand(8);
+      b.tick();
     } else {
       b.in.ckpt_valid = b.rand(2);
       b.in.ckpt_hold = b.rand(2);
@@ -489,6 +580,8 @@ int main(int argc, char** argv) {
   test_access_types(log, seed);
   test_lock(log, seed);
   test_ranges_and_run(log, seed);
+  test_mode_triple(log, seed);
+  test_forward_status(log, seed);
   test_window(log, seed);
   test_functional_reset(log, seed);
   test_reset_mid_window(log, seed);
