@@ -177,6 +177,7 @@ module cw_regs (
   reg [CW_REG_DATA_W-1:0] last_recovery_q;
   reg [CW_REG_DATA_W-1:0] selftest_status_q;
   reg core_prio_q;
+  reg mode_triple_q;
   reg [CW_FORWARD_MINORITY_W-1:0] forward_minority_q;
   reg [CW_FORWARD_FALLBACK_W-1:0] forward_fallback_q;
   reg [CW_REG_DATA_W-1:0] forward_count_main_q;
@@ -242,7 +243,7 @@ module cw_regs (
   assign status_value[CW_REG_DATA_W-1:CW_STATUS_FORWARD+1] =
       {(CW_REG_DATA_W - CW_STATUS_FORWARD - 1) {1'b0}};
 
-  assign mode_value = {{(CW_REG_DATA_W - CW_MODE_W) {1'b0}}, cfg_triple, cfg_split};
+  assign mode_value = {{(CW_REG_DATA_W - CW_MODE_W) {1'b0}}, mode_triple_q, cfg_split};
   assign mode_both = acc_wdata[CW_MODE_SPLIT] && acc_wdata[CW_MODE_TRIPLE];
 
   assign forward_status_value = {
@@ -453,6 +454,7 @@ module cw_regs (
       lock_armed_q <= 1'b0;
       cfg_locked <= 1'b0;
       cfg_split <= 1'b0;
+      mode_triple_q <= 1'b0;
       cfg_triple <= 1'b0;
       cfg_boot_addr <= CW_BOOT_ADDR_RESET;
       cfg_boot_addr1 <= CW_BOOT_ADDR1_RESET;
@@ -479,6 +481,12 @@ module cw_regs (
       if (stat_recovery_valid) begin
         last_recovery_q <= stat_recovery_cycles;
       end
+
+      // The third core must leave reset four cycles after the main core to match it, so a new
+      // MODE.TRIPLE takes effect only at the release of the next functional reset.
+      if (!acc_func) begin
+        cfg_triple <= mode_triple_q;
+      end
       if (stat_selftest_valid) begin
         selftest_status_q <= stat_selftest_value;
       end
@@ -495,8 +503,8 @@ module cw_regs (
       if (acc_do_write) begin
         case (acc_addr)
           CW_REG_MODE: begin
-            cfg_split  <= acc_wdata[CW_MODE_SPLIT] && (CW_HAS_SPLIT != 0);
-            cfg_triple <= acc_wdata[CW_MODE_TRIPLE] && (CW_HAS_TRIPLE != 0);
+            cfg_split <= acc_wdata[CW_MODE_SPLIT] && (CW_HAS_SPLIT != 0);
+            mode_triple_q <= acc_wdata[CW_MODE_TRIPLE] && (CW_HAS_TRIPLE != 0);
           end
           CW_REG_BOOT_ADDR: cfg_boot_addr <= {acc_wdata[CW_ADDR_W-1:1], 1'b0};
           CW_REG_BOOT_ADDR1: cfg_boot_addr1 <= {acc_wdata[CW_ADDR_W-1:1], 1'b0};

@@ -105,7 +105,15 @@ localparam CW_SELFTEST_FAIL_LANE_LSB = 4;
 localparam CW_SELFTEST_FAIL_SIDE = 7;
 localparam CW_SELFTEST_NEXT_LANE_LSB = 8;
 localparam CW_SELFTEST_NEXT_SIDE = 11;
+localparam CW_SELFTEST_FAIL_SET_LSB = 12;
+localparam CW_SELFTEST_NEXT_SET_LSB = 14;
 localparam CW_SELFTEST_PASS_LSB = 16;
+
+// compare sets of a comparator, as in SELFTEST_STATUS
+localparam CW_CMP_SET_W = 2;
+localparam [CW_CMP_SET_W-1:0] CW_CMP_SET_MAIN_CHECK = 2'd0;
+localparam [CW_CMP_SET_W-1:0] CW_CMP_SET_THIRD_CHECK = 2'd1;
+localparam [CW_CMP_SET_W-1:0] CW_CMP_SET_THIRD_MAIN = 2'd2;
 
 // FORWARD_STATUS fields and codes
 localparam CW_FORWARD_MINORITY_LSB = 0;

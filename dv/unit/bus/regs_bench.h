@@ -68,7 +68,8 @@ class RegsBench {
     log->check(dut->cfg_run == model.run, "cycle %lu cfg_run %d expected %d", cycle, dut->cfg_run,
                model.run);
     log->check(dut->cfg_split == model.split, "cycle %lu cfg_split", cycle);
-    log->check(dut->cfg_triple == model.triple, "cycle %lu cfg_triple", cycle);
+    log->check(dut->cfg_triple == model.triple_active, "cycle %lu cfg_triple %d expected %d", cycle,
+               dut->cfg_triple, model.triple_active);
     log->check(dut->cfg_boot_addr == model.boot, "cycle %lu cfg_boot_addr", cycle);
     log->check(dut->cfg_ckpt_interval == model.ckpt_interval, "cycle %lu cfg_ckpt_interval", cycle);
     log->check(dut->cfg_bus_timeout == model.bus_timeout, "cycle %lu cfg_bus_timeout", cycle);

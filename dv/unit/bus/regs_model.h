@@ -139,7 +139,7 @@ struct Cycle {
 class Model {
  public:
   // power-on domain
-  bool locked, lock_armed, split, triple, wdg_en;
+  bool locked, lock_armed, split, triple, triple_active, wdg_en;
   uint32_t boot, boot1, debug, ckpt_interval, bus_timeout, wdg_min, wdg_max, react_timeout;
   uint32_t errpin_period, irq_en, selftest_period, last_recovery, selftest_status;
   uint32_t forward_minority, forward_fallback, forward_count[3];
@@ -157,7 +157,7 @@ class Model {
   bool ack_pulse, safe_pulse, kick_pulse;
 
   void power_on() {
-    locked = lock_armed = split = triple = wdg_en = false;
+    locked = lock_armed = split = triple = triple_active = wdg_en = false;
     boot = 0x80000000;
     boot1 = 0x80008000;
     debug = 0x80000800;
@@ -191,7 +191,7 @@ class Model {
 
   uint32_t status_word(const Cycle& in) const {
     return (in.init_done ? 1u : 0u) | (run ? 2u : 0u) | (split ? 4u : 0u) |
-           ((safe || wdg_safe) ? 32u : 0u) | (locked ? 128u : 0u) | (triple ? 256u : 0u) |
+           ((safe || wdg_safe) ? 32u : 0u) | (locked ? 128u : 0u) | (triple_active ? 256u : 0u) |
            (in.forward ? 512u : 0u);
   }
 
@@ -350,6 +350,8 @@ class Model {
     uint32_t ckpt_count_next = in.ckpt_valid ? ckpt_count + 1 : ckpt_count;
     uint32_t ckpt_hold_next = in.ckpt_hold ? ckpt_hold + 1 : ckpt_hold;
     if (in.recovery_valid) last_recovery = in.recovery_cycles;
+    // the mode in effect is taken from MODE in every cycle of the functional reset
+    if (!in.rst_n) triple_active = triple;
     if (in.forward_event) {
       forward_minority = in.forward_minority & 3;
       if (forward_minority < 3) forward_count[forward_minority] = bump(forward_count[forward_minority]);

@@ -142,10 +142,24 @@ void test_mode_triple(TestLog& log, uint32_t seed) {
   regs::Result c = b.core(true, regs::kMode, regs::kModeSplit | regs::kModeTriple);
   log.check(c.err, "MODE write with both bits accepted from the core");
   b.reg_read(regs::kMode);
-  // the mode survives a functional reset and is refused while running and once locked
+  // the mode takes effect at the release of a functional reset, and survives it
+  b.idle(3);
+  log.check(!b.model.triple_active, "triple-core mode in effect before a functional reset");
   b.functional_reset();
+  log.check(b.model.triple_active, "triple-core mode not in effect after a functional reset");
   b.reg_read(regs::kMode);
   b.reg_read(regs::kStatus);
+  // a write during the reset takes effect at its release
+  b.in.rst_n = false;
+  b.idle(2);
+  b.reg_write(regs::kMode, regs::kModeSplit);
+  b.in.rst_n = true;
+  b.reg_read(regs::kMode);
+  b.in.rst_n = false;
+  b.idle(1);
+  b.reg_write(regs::kMode, regs::kModeTriple);
+  b.in.rst_n = true;
+  b.idle(1);
   b.start_run();
   log.check(b.reg_write(regs::kMode, 0).err, "MODE write while running accepted");
   b.reg_read(regs::kMode);
