@@ -113,7 +113,7 @@ top:
 # the builds without an option, each running its subset of the list; shares the testbenches of top
 top-builds:
 	rm -rf $(COVERAGE_DATA)/top-builds
-	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --builds no_split,no_rollback,no_periodic_selftest \
+	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --builds no_split,no_rollback,no_periodic_selftest,no_triple \
 	  --coverage $(COVERAGE_DATA)/top-builds
 
 safety:

@@ -35,14 +35,17 @@ PLUSARGS = {"seed", "lat", "ready", "slow", "irq_ext", "irq_soft", "debug_req", 
             "pulse", "expect_tap_at", "expect_reuse", "expect_invalid_tap",
             "expect_quiet_replay"}
 
-# BUILD register of each build, 0x7 with the bit of each omitted option cleared
+# BUILD register of each build, 0xF with the bit of each omitted option cleared (a build without the
+# rollback path leaves out triple-core mode too)
 BUILDS = {
-    "default": ("rtl/cw_default.f", 0x7, {"split", "rollback", "periodic_selftest"}),
-    "no_split": ("rtl/cw_no_split.f", 0x6, {"rollback", "periodic_selftest"}),
+    "default": ("rtl/cw_default.f", 0xF, {"split", "rollback", "periodic_selftest", "triple"}),
+    "no_split": ("rtl/cw_no_split.f", 0xE, {"rollback", "periodic_selftest", "triple"}),
     "no_rollback": ("rtl/cw_no_rollback.f", 0x5, {"split", "periodic_selftest"}),
-    "no_periodic_selftest": ("rtl/cw_no_periodic_selftest.f", 0x3, {"split", "rollback"}),
+    "no_periodic_selftest": ("rtl/cw_no_periodic_selftest.f", 0xB, {"split", "rollback", "triple"}),
+    "no_triple": ("rtl/cw_no_triple.f", 0x7, {"split", "rollback", "periodic_selftest"}),
 }
-FEATURES = {"split": "split mode", "rollback": "the rollback path", "periodic_selftest": "the periodic self-test"}
+FEATURES = {"split": "split mode", "rollback": "the rollback path", "periodic_selftest": "the periodic self-test",
+            "triple": "triple-core mode"}
 
 EXCEPTIONS = {
     "trap_instruction_address_misaligned": 0, "trap_instruction_access_fault": 1, "trap_illegal_instruction": 2,

@@ -13,7 +13,7 @@ here=dv/unit/lockstep
 cd "$root"
 
 . dv/unit/select.sh
-declare -A build_value=([default]=7 [no_split]=6 [no_rollback]=5 [no_periodic_selftest]=3)
+declare -A build_value=([default]=15 [no_split]=14 [no_rollback]=5 [no_periodic_selftest]=11 [no_triple]=7)
 smoke_tests=()
 for build in "${!build_value[@]}"; do
   smoke_tests+=("smoke_$build")
