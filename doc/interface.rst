@@ -11,7 +11,10 @@ island, on the AXI4 master or to the island registers, are held in the commit
 gate until they have been compared. A mismatch raises an alarm exactly four
 cycles after the main core drove the divergent output. In the full design the
 alarm starts a rollback to the last verified checkpoint, and the island goes to
-its safe state only when recovery fails.
+its safe state only when recovery fails. In triple-core mode a third core runs
+the same program four cycles behind the main core, and after most single
+faults the island recovers forward from the state that two cores agree on,
+without re-executing verified work.
 
 The island has 64 KiB of instruction TCM (ITCM) and 64 KiB of data TCM (DTCM),
 both protected by SECDED with the word address folded into the check bits, a
@@ -428,7 +431,8 @@ either input is low, so the power-on domain is never reset alone.
        TCMs are initialized again after release.
      - TCM contents until the initialization sweep overwrites them.
    * - ``rst_n`` alone
-     - Cores, skew, comparators and self-test, commit gate, checkpoint
+     - Cores (the third core included), skew and the third core's input
+       delay, comparators and self-test, commit gate, checkpoint
        engine, undo and replay logs, rollback controller, TCM controllers and
        scrubbers, AXI master, and the functional registers (``CTRL``,
        ``SCRUB_INTERVAL``, ``ECC_INJECT``, ``CKPT_COUNT``, ``CKPT_HOLD``,
@@ -437,8 +441,9 @@ either input is low, so the power-on domain is never reset alone.
      - Fault collection (``FAULT_STATUS``, ``FAULT_FIRST``, fault counters,
        ``ECC_ADDR``, ``BUS_ERR_ADDR``), reaction timer, watchdog, error pin
        level, ``safe_state``, ``fault_irq``, the configuration registers of
-       the power-on domain, ``LOCK``, ``LAST_RECOVERY``, the TCM init-done
-       flag, and TCM contents.
+       the power-on domain (``MODE`` among them), ``LOCK``,
+       ``LAST_RECOVERY``, ``FORWARD_STATUS`` and the ``FORWARD_COUNT``
+       registers, the TCM init-done flag, and TCM contents.
 
 The domain of each register is given in the `Register summary`_.
 
@@ -698,7 +703,7 @@ to set) and W1C (write one to clear). No read has a side effect.
      - constant
      - no
      - RO
-     - 0x0000_0007
+     - 0x0000_000F
    * - 0x008
      - ``LOCK``
      - power-on
@@ -897,8 +902,32 @@ to set) and W1C (write one to clear). No read has a side effect.
      - no
      - WO, key
      - 0x0000_0000
+   * - 0x08C
+     - ``FORWARD_STATUS``
+     - power-on
+     - no
+     - RO
+     - 0x0000_0003
+   * - 0x090
+     - ``FORWARD_COUNT_MAIN``
+     - power-on
+     - no
+     - RO
+     - 0x0000_0000
+   * - 0x094
+     - ``FORWARD_COUNT_CHECK``
+     - power-on
+     - no
+     - RO
+     - 0x0000_0000
+   * - 0x098
+     - ``FORWARD_COUNT_THIRD``
+     - power-on
+     - no
+     - RO
+     - 0x0000_0000
 
-Offsets from 0x08C to 0xFFF hold no register. ``BUILD`` reads 0x7 in the
+Offsets from 0x09C to 0xFFF hold no register. ``BUILD`` reads 0xF in the
 default build and has the bit of each omitted option cleared (see `Build
 options`_). ``STATUS.SELFTEST_BUSY`` follows the comparators, whose boot
 self-test is pending from reset until it completes, so it is part of the reset
@@ -951,6 +980,9 @@ table holds one 32-bit value.
    * - 2
      - ``PERIODIC_SELFTEST``
      - The periodic comparator self-test is built.
+   * - 3
+     - ``TRIPLE``
+     - Triple-core mode is built.
 
 .. list-table:: ``LOCK``
    :header-rows: 1
@@ -1000,7 +1032,8 @@ table holds one 32-bit value.
      - ``MODE.SPLIT`` is set.
    * - 3
      - ``ROLLBACK``
-     - A rollback is in progress.
+     - A rollback is in progress, including one that a triple-core alarm
+       fell back to.
    * - 4
      - ``REPLAY``
      - Replay is active after a rollback.
@@ -1013,6 +1046,13 @@ table holds one 32-bit value.
    * - 7
      - ``LOCKED``
      - Equals ``LOCK.LOCKED``.
+   * - 8
+     - ``TRIPLE``
+     - Triple-core mode is in effect (see `Triple-core mode`_). Follows
+       ``MODE.TRIPLE`` at the release of every functional reset.
+   * - 9
+     - ``FORWARD``
+     - A forward recovery is in progress.
 
 .. list-table:: ``MODE``
    :header-rows: 1
@@ -1024,6 +1064,13 @@ table holds one 32-bit value.
    * - 0
      - ``SPLIT``
      - Selects split mode. Read-only zero in a build without split mode.
+   * - 1
+     - ``TRIPLE``
+     - Selects triple-core mode. Read-only zero in a build without
+       triple-core mode.
+
+A write to ``MODE`` with both ``SPLIT`` and ``TRIPLE`` set fails in every
+build and leaves ``MODE`` unchanged.
 
 ``BOOT_ADDR`` is the first PC of the lockstep pair, or of core 0 in split
 mode, and ``BOOT_ADDR1`` that of core 1 in split mode. ``DEBUG_ADDR`` is the
@@ -1069,8 +1116,8 @@ at its position. The sources are listed in `Fault sources`_. Any write to
 sources recorded in the cycle in which the safe state was entered.
 
 ``ALARM_COUNT``, ``ROLLBACK_COUNT``, ``CORR_COUNT``, ``CKPT_COUNT``,
-``CKPT_HOLD``, ``RUN_CYCLES`` and ``LAST_RECOVERY`` are counters (see
-`Counters`_). ``ECC_ADDR`` holds the core-view byte address of the TCM word of
+``CKPT_HOLD``, ``RUN_CYCLES``, ``LAST_RECOVERY`` and the three
+``FORWARD_COUNT`` registers are counters (see `Counters`_). ``ECC_ADDR`` holds the core-view byte address of the TCM word of
 the most recent TCM ECC report, with bits 2 to 0 zero. ``BUS_ERR_ADDR`` holds
 the address of the most recent device access that ended in an AXI error
 response or a bus timeout.
@@ -1109,12 +1156,15 @@ response or a bus timeout.
    * - 11
      - ``NEXT_SIDE``
      - Comparator of the next step.
-   * - 15:12
-     -
-     - Zero.
+   * - 13:12
+     - ``FAIL_SET``
+     - Compare set of the first failed step (see `Comparator lanes`_).
+   * - 15:14
+     - ``NEXT_SET``
+     - Compare set of the next step.
    * - 31:16
      - ``PASS``
-     - Completed rounds over all 14 lanes. The boot round counts as 1.
+     - Completed rounds (see `Self-test`_). The boot round counts as 1.
        Stops at 0xFFFF.
 
 ``SELFTEST_PERIOD`` is the number of cycles between two periodic self-test
@@ -1137,6 +1187,37 @@ steps (see `Self-test`_).
 
 A write of ``CW_SAFE_REQ_KEY`` to ``SAFE_REQ`` records the software safe-state
 request fault. Other values are ignored.
+
+.. list-table:: ``FORWARD_STATUS``
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bits
+     - Field
+     - Description
+   * - 1:0
+     - ``MINORITY``
+     - Core that disagreed in the most recent completed forward recovery:
+       0 the main core, 1 the checker, 2 the third core, 3 none since the
+       power-on reset.
+   * - 6:4
+     - ``FALLBACK``
+     - Why the most recent triple-core alarm that did not recover forward
+       rolled back instead: 0 none since the power-on reset, 1 no majority
+       (the third core agrees with neither core), 2 a main/checker alarm and
+       a third-core alarm in the same cycle, 3 the lanes split between the
+       two cores, 4 the signature check after the restore failed, 5 a DTCM
+       write of the main core for an instruction at or before the recovery
+       point. Values 6 and 7 are not used.
+
+``MINORITY`` is loaded in the cycle in which ``FAULT_STATUS.FORWARD`` is set,
+and ``FALLBACK`` when the rollback that a triple-core alarm fell back to
+starts (see `Forward recovery`_). The two fields change independently, so
+``MINORITY`` keeps the minority of an earlier forward recovery after a
+fallback. ``FORWARD_COUNT_MAIN``, ``FORWARD_COUNT_CHECK`` and
+``FORWARD_COUNT_THIRD`` count completed forward recoveries with that core as
+the minority. A build without triple-core mode keeps all four at their reset
+values.
 
 Keys
 ~~~~
@@ -1185,18 +1266,19 @@ core takes as a load or store access fault. A failing write has no effect.
 
    * - Case
      - Fails
-   * - Offset with no register (0x08C to 0xFFF), offset not a multiple of
+   * - Offset with no register (0x09C to 0xFFF), offset not a multiple of
        four, or APB address 0x2_1000 and above
      - Read and write.
    * - Register write with ``apb_pstrb`` other than 0xF
      - Write.
    * - Write to a read-only register (``ID``, ``BUILD``, ``STATUS``,
        ``FAULT_FIRST``, the counters, ``ECC_ADDR``, ``BUS_ERR_ADDR``,
-       ``SELFTEST_STATUS``)
+       ``SELFTEST_STATUS``, ``FORWARD_STATUS``)
      - Write.
    * - Write to a locked register while ``STATUS.LOCKED`` is set
      - Write.
-   * - Write to ``MODE`` while ``CTRL.RUN`` is set
+   * - Write to ``MODE`` while ``CTRL.RUN`` is set, or with both ``SPLIT``
+       and ``TRIPLE`` set
      - Write.
    * - Write of ``CTRL`` with ``RUN`` set while ``STATUS.INIT_DONE`` is clear
      - Write.
@@ -1288,7 +1370,8 @@ After ``por_n`` the host brings the island up in this order:
 The first watchdog window opens with step 4. After a functional reset alone
 the power-on registers, the lock, the init-done flag and the TCM contents are
 kept, so only the TCM reload that the application needs and step 4 are
-repeated.
+repeated. Triple-core mode needs a functional reset between the write of
+``MODE.TRIPLE`` and step 4 (see `Triple-core mode`_).
 
 TCM window
 ~~~~~~~~~~
@@ -1328,8 +1411,9 @@ is cleared when that write is passed to the TCM.
 Core
 ----
 
-Both cores are the same RV64IMAC design with Zicsr and Zifencei, machine and
-user modes, eight PMP entries and a minimal debug entry. Each is an in-order
+Both cores, and the third core of triple-core mode, are the same RV64IMAC
+design with Zicsr and Zifencei, machine and user modes, eight PMP entries and a
+minimal debug entry. Each is an in-order
 five-stage pipeline. The core is not visible at the island ports, but its
 architectural behaviour and its retire port are observed by the testbench and
 must match the reference simulator (Spike with ``--isa=rv64imac_zicsr_zifencei
@@ -1603,12 +1687,48 @@ The interrupt inputs, ``debug_req`` and ``mtime`` are registered once at the
 island boundary, so the main core sees them one cycle after they are sampled
 and both cores see the same sampled value.
 
+In triple-core mode every input of the third core is the main core's input
+delayed by four cycles, the reset release included, through a four-stage
+delay of its own that shares no flop with the checker's skew. A flip in a
+shared stage would give the checker and the third core the same wrong value,
+and the two would outvote a healthy main core. The third core's requests are
+never served, and its outputs go only to the comparators. For the vote
+compares the main core's outputs are delayed by four cycles and the checker's
+by two. In lockstep and split mode the third core is held in reset.
+
+Every core input in cycle c depends only on main-core outputs of cycles
+before c, because the memories, the commit gate and the register block answer
+one cycle or more after a request. A core that has executed up to cycle c has
+therefore consumed nothing derived from the main core's output of cycle c.
+Forward recovery relies on this rule.
+
 Comparator lanes
 ~~~~~~~~~~~~~~~~
 
 Two comparators, A and B, compare the same signals independently. Each is
 split into seven lanes. The lane numbers are used by the self-test and in
-``SELFTEST_STATUS``.
+``SELFTEST_STATUS``. In triple-core mode each comparator compares the same
+seven lanes in two more compare sets, so it holds three sets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Set
+     - Name
+     - Compares
+   * - 0
+     - main/checker
+     - The checker's outputs with the main core's outputs delayed by two
+       cycles. Raises the alarm.
+   * - 1
+     - third/checker
+     - The third core's outputs with the checker's outputs delayed by two
+       cycles. Triple-core mode only.
+   * - 2
+     - third/main
+     - The third core's outputs with the main core's outputs delayed by four
+       cycles. Triple-core mode only.
 
 .. list-table::
    :header-rows: 1
@@ -1652,7 +1772,16 @@ split into seven lanes. The lane numbers are used by the self-test and in
 
 The state tap is compared as a fold rather than bit by bit, and the state
 signature of the tap cycle covers the same words. The checker core leaves
-reset two cycles after the main core, like every other checker input.
+reset two cycles after the main core, like every other checker input, and the
+third core four cycles after it.
+
+From sets 1 and 2 each comparator derives three vote results for each
+compared cycle: the third core agrees with the main core on every lane, it
+agrees with the checker on every lane, and the lanes are split (every lane
+agrees with one of the two cores, but not every lane with the same one). The
+third-core alarm is raised when either of the first two results is false,
+that is when the third core's output differs from the main core's or the
+checker's on any lane.
 
 State tap fold
 ~~~~~~~~~~~~~~
@@ -1704,7 +1833,36 @@ core or in the checker.
 
 A fault in the checker core shows first on the checker's output, two cycles
 after the main core drove the matching value, so the alarm follows two cycles
-after the checker's divergence.
+after the checker's divergence. The alarm and its timing are the same in
+triple-core mode.
+
+In triple-core mode the third core drives its value for the same output in
+cycle t+4, and a divergent output of the third core alone raises the
+third-core alarm exactly two cycles after the third core drives it, six
+cycles after the main core drove the matching value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Event
+   * - t+4
+     - The third core drives its value. The main value leaves its four-cycle
+       delay and the checker value its two-cycle delay.
+   * - t+5
+     - Each lane of sets 1 and 2 registers its mismatch, in comparator A and
+       in comparator B.
+   * - t+6
+     - Each comparator registers its vote results, and the third-core alarm
+       is high.
+   * - t+7
+     - ``FAULT_STATUS.ALARM_THIRD`` is set.
+
+When the main core or the checker diverges, the main/checker alarm in cycle
+t+4 starts the recovery, and the vote results registered in cycle t+6 for the
+same cycle t decide whether it recovers forward. The third-core alarm that
+these results carry is not reported (see `Forward recovery`_).
 
 Dual-rail alarm
 ~~~~~~~~~~~~~~~
@@ -1716,6 +1874,12 @@ mismatch. An invalid pair, (0, 0) or (1, 1), means the comparators disagree.
 It is registered in cycle t+5 and reported as a comparator pair fault, which
 is fatal, so ``FAULT_STATUS.CMP_PAIR`` and ``safe_state`` are set in cycle
 t+6.
+
+The vote results and the third-core alarm are dual-rail in the same way,
+comparator A driving each on a true rail and comparator B on an inverted rail,
+in cycle t+6. An invalid pair on any of them is a comparator pair fault,
+registered in cycle t+7, so ``FAULT_STATUS.CMP_PAIR`` and ``safe_state`` are
+set in cycle t+8.
 
 A compare has passed only when both rails read no mismatch, the true rail low
 and the inverted rail high. During the checked cycle of a self-test step the
@@ -1736,6 +1900,14 @@ disarmed in split mode, where a device access does not wait for a compare. In
 lockstep mode the commit gate waits while they are disarmed (see
 `Commit gate`_).
 
+Sets 1 and 2 are armed only in triple-core mode, from cycle 4 on, when the
+third core's first outputs meet the delayed outputs of the other two. In
+lockstep and split mode they stay disarmed, so the third-core alarm and the
+pair check of the vote results never fire there. The device accesses commit
+on the main/checker compare alone in every mode, so the third core adds no
+wait to them. When the sets are masked and re-armed during a recovery is
+given in `Forward recovery`_.
+
 Self-test
 ~~~~~~~~~
 
@@ -1746,27 +1918,37 @@ passes when the lane and the comparator's rail both fire. A lane that fails to
 fire records ``FAULT_STATUS.SELFTEST``, which is fatal, and
 ``SELFTEST_STATUS.FAIL_LANE`` and ``FAIL_SIDE``.
 
-A round is 14 steps, lanes 0 to 6 of comparator A and then of comparator B.
-The bit flipped in a lane is the number of completed rounds, the boot round
-included, modulo the width of that lane given in `Comparator lanes`_. The boot
-round therefore flips bit 0 of every lane, and the count starts again from
-bit 0 after every functional reset.
+A round is 14 steps in lockstep and split mode, lanes 0 to 6 of comparator A
+and then of comparator B, all in set 0. In triple-core mode a round is 42
+steps: the same 14 in set 0, then the same 14 in set 1 and then in set 2. A
+step in set 1 or 2 injects into the comparator's own copy of the third core's
+value and passes when the lane fires and the comparator's rail of the vote
+result of that set (agreement with the checker or with the main core) shows
+a disagreement. The mode is fixed between functional resets, so every round
+after a reset has the same length. The bit flipped in a lane is the number of
+completed rounds, the boot round included, modulo the width of that lane given
+in `Comparator lanes`_. The boot round therefore flips bit 0 of every lane,
+and the count starts again from bit 0 after every functional reset.
 
 * The boot self-test runs one round as soon as the comparators are armed
   after every functional reset. Counting the first cycle after the release as
-  cycle 0, ``STATUS.SELFTEST_BUSY`` clears in cycle 58 unless a step was void,
-  and ``SELFTEST_STATUS``, which is a registered copy, shows ``BOOT_DONE`` one
+  cycle 0, ``STATUS.SELFTEST_BUSY`` clears in cycle 58 in lockstep and split
+  mode and in cycle 170 in triple-core mode, unless a step was void, and
+  ``SELFTEST_STATUS``, which is a registered copy, shows ``BOOT_DONE`` one
   cycle later.
 * The periodic self-test, when built and ``SELFTEST_PERIOD`` is not zero,
-  runs in lockstep mode with its steps exactly ``SELFTEST_PERIOD`` cycles
-  apart, so a full round takes 14 periods. Values 1 to 3 act as 4, because a
-  step takes four cycles. Zero stops the periodic steps.
+  runs in lockstep and triple-core mode with its steps exactly
+  ``SELFTEST_PERIOD`` cycles apart, so a full round takes 14 periods, or 42
+  in triple-core mode. Values 1 to 3 act as 4, because a step takes four
+  cycles. Zero stops the periodic steps.
 
-In the cycle in which the rail under test is checked, the alarm is taken from
-the other comparator alone and the pair check is suspended. A real mismatch
-in that cycle is therefore still flagged by the covering comparator, and the
-alarm comes exactly four cycles after the main core drove the divergent
-output, as always. A step whose compare is masked, or whose covering
+In the cycle in which the rail under test is checked, the alarm, or for a step
+in set 1 or 2 the vote results and the third-core alarm, are taken from the
+other comparator alone and the pair check of those results is suspended. A
+real mismatch in that cycle is therefore still flagged by the covering
+comparator, and the alarm comes exactly four cycles after the main core drove
+the divergent output, or the third-core alarm two cycles after the third core
+drove it, as always. A step whose compare is masked, or whose covering
 comparator fires in the same cycle, is void. A void step is issued again as
 soon as possible, and the next periodic step follows one period after that
 reissue.
@@ -2043,7 +2225,8 @@ Fault sources
    * - 3
      - ``RECOVERED``
      - recovered
-     - A rollback that completed.
+     - A rollback that completed, including one that a triple-core alarm
+       fell back to.
    * - 4
      - ``ESCALATED``
      - fatal
@@ -2085,7 +2268,8 @@ Fault sources
    * - 13
      - ``RB_INTERRUPTED``
      - fatal
-     - A functional reset that arrived during a rollback.
+     - A functional reset that arrived during a rollback or a forward
+       recovery.
    * - 14
      - ``ALARM_FATAL``
      - fatal
@@ -2098,7 +2282,8 @@ Fault sources
    * - 16
      - ``RB_WINDOW``
      - fatal
-     - An alarm inside the recovery window, escalation rule 1.
+     - An alarm of either kind inside the recovery window, escalation
+       rule 1.
    * - 17
      - ``RB_LIMIT``
      - fatal
@@ -2107,22 +2292,31 @@ Fault sources
      - ``RB_MISMATCH``
      - fatal
      - A replay or gate record mismatch, escalation rules 7 to 10.
+   * - 19
+     - ``ALARM_THIRD``
+     - none
+     - A third-core alarm, recorded at detection like ``ALARM``.
+   * - 20
+     - ``FORWARD``
+     - recovered
+     - A forward recovery that completed.
 
 Fault interrupt
 ~~~~~~~~~~~~~~~
 
 ``fault_irq`` is high while a corrected-class bit of ``FAULT_STATUS`` is set
-and ``FAULT_IRQ_EN.CORRECTED`` is set, or while ``FAULT_STATUS.RECOVERED`` is
-set and ``FAULT_IRQ_EN.RECOVERED`` is set. It changes in the same cycle as the
+and ``FAULT_IRQ_EN.CORRECTED`` is set, or while ``FAULT_STATUS.RECOVERED`` or
+``FAULT_STATUS.FORWARD`` is set and ``FAULT_IRQ_EN.RECOVERED`` is set. It changes in the same cycle as the
 ``FAULT_STATUS`` bits it depends on. A change of ``FAULT_IRQ_EN`` reaches
 ``fault_irq`` one cycle after the new value can be read. The ``ALARM`` bit and
-the fatal bits do not raise it, because a fatal fault is signalled by
-``safe_state``.
+``ALARM_THIRD`` bits and the fatal bits do not raise it, because a fatal
+fault is signalled by ``safe_state``.
 
 Reaction timer
 ~~~~~~~~~~~~~~
 
-A recovered fault starts the reaction timer. A write to ``FAULT_ACK`` that
+A recovered fault, a rollback or a forward recovery, starts the reaction
+timer. A write to ``FAULT_ACK`` that
 takes effect in cycle w acknowledges it in cycle w + 1 and stops the timer.
 If a recovered fault is reported in cycle c and no acknowledge arrives in
 cycles c + 1 to c + ``REACT_TIMEOUT``, ``FAULT_STATUS.REACTION`` is set in
@@ -2195,10 +2389,15 @@ Counters
      - Counts
    * - ``ALARM_COUNT``
      - stops
-     - Alarm reports.
+     - Alarm reports of both kinds. A main/checker alarm and a third-core
+       alarm reported in the same cycle count two.
    * - ``ROLLBACK_COUNT``
      - stops
      - Rollbacks that completed.
+   * - ``FORWARD_COUNT_MAIN``, ``FORWARD_COUNT_CHECK``,
+       ``FORWARD_COUNT_THIRD``
+     - stops
+     - Forward recoveries that completed with that core as the minority.
    * - ``CORR_COUNT``
      - stops
      - Cycles in which at least one ``TCM_CORR`` or ``LOG_CORR`` report is
@@ -2216,8 +2415,8 @@ Counters
      - Cycles with ``CTRL.RUN`` set.
    * - ``LAST_RECOVERY``
      -
-     - Recovery time of the most recent completed rollback (see
-       `Recovery time`_).
+     - Recovery time of the most recent completed rollback or forward
+       recovery (see `Recovery time`_).
 
 Checkpoint overhead is ``CKPT_HOLD`` divided by ``RUN_CYCLES``.
 
@@ -2325,6 +2524,96 @@ rollback are inactive, so ``CKPT_COUNT`` and ``CKPT_HOLD`` stay zero and
 fault collection and the watchdog stay active, and the safe state halts both
 cores.
 
+Triple-core mode
+----------------
+
+In triple-core mode a third instance of the core runs the same program four
+cycles behind the main core (see `Skew`_), and the comparators vote among the
+three cores. The mode is selected by ``MODE.TRIPLE``, which is locked, can be
+written only while ``CTRL.RUN`` is clear and cannot be set together with
+``MODE.SPLIT``. Unlike split mode it takes effect at the release of the next
+functional reset. The register block takes the mode from ``MODE.TRIPLE`` in
+every cycle in which the functional reset is asserted and keeps it until the
+next one, and ``STATUS.TRIPLE`` shows the mode in effect. This is because the
+third core must leave reset exactly four cycles after the main core to match
+it in every flop (``mcycle`` counts from the release), and a third core
+released later would differ from it. After ``por_n`` the host therefore
+writes ``MODE.TRIPLE``, asserts ``rst_n`` and then continues the start-up. A
+functional reset keeps ``MODE``, so the mode stays in effect after every later
+functional reset, and ``por_n`` returns the island to lockstep mode.
+
+In lockstep and split mode the third core is held in reset and compare sets 1
+and 2 stay disarmed, so the island behaves as it does without a third core.
+
+In triple-core mode the island otherwise runs as in lockstep mode. The main
+core drives the memories and the bus, device accesses commit on the
+main/checker compare, and checkpoints are taken and validated as in lockstep
+mode. After an alarm the island recovers forward from the state that two cores
+agree on when there is a majority, and rolls back as in lockstep mode when
+there is none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 16 32
+
+   * - Alarm and vote
+     - Minority
+     - Donor
+     - Outcome
+   * - Main/checker alarm, the third core agrees with the checker on every
+       lane
+     - main core
+     - third core
+     - Forward recovery.
+   * - Main/checker alarm, the third core agrees with the main core on every
+       lane
+     - checker
+     - third core
+     - Forward recovery.
+   * - Third-core alarm, the main/checker compare made in the alarm cycle
+       passes
+     - third core
+     - checker
+     - Forward recovery.
+   * - Main/checker alarm, the third core agrees with neither core
+     -
+     -
+     - Rollback, ``FALLBACK`` 1.
+   * - A main/checker alarm and a third-core alarm in the same cycle
+     -
+     -
+     - Rollback, ``FALLBACK`` 2.
+   * - Main/checker alarm, every lane agrees with one of the two cores but
+       not every lane with the same one
+     -
+     -
+     - Rollback, ``FALLBACK`` 3.
+
+The donor is frozen at the alarm, and its retired architectural state is the
+recovery point. The three cores are restored to it and resume from it, so
+verified work is not re-executed and nothing is replayed. A forward recovery
+still falls back to a rollback when the restored cores' signatures differ
+from the donor's (``FALLBACK`` 4) or when the main core is the minority and
+wrote the DTCM for an instruction at or before the recovery point
+(``FALLBACK`` 5). The sequence, its cycles and its fallbacks are given in
+`Forward recovery`_.
+
+``STATUS.FORWARD`` is set while a forward recovery is in progress. When it
+completes, ``FAULT_STATUS.FORWARD`` is set, ``FORWARD_STATUS.MINORITY`` and
+``LAST_RECOVERY`` are loaded, the ``FORWARD_COUNT`` register of the minority
+increments and the reaction timer starts, all in the same cycle. A fallback
+loads ``FORWARD_STATUS.FALLBACK`` and continues as a rollback, which sets
+``STATUS.ROLLBACK``, and ``RECOVERED`` and ``ROLLBACK_COUNT`` record its
+completion. The recovery window, the cycle limit and escalation apply to a
+forward recovery as to a rollback, and an alarm of either kind inside the
+window escalates.
+
+A functional reset during a forward recovery sets
+``FAULT_STATUS.RB_INTERRUPTED``, which is fatal, as during a rollback, and the
+DTCM can hold stores that were not unwound. ``MODE`` and the mode in effect,
+``FORWARD_STATUS`` and the ``FORWARD_COUNT`` registers are kept. A power-on
+reset clears them all and returns the island to lockstep mode.
+
 Build options
 -------------
 
@@ -2343,14 +2632,21 @@ and the same register map.
      - The second core's private paths, the bank split and the AXI arbiter.
        ``MODE.SPLIT`` reads zero and writes to it are ignored.
    * - ``CW_NO_ROLLBACK``
-     - 1 cleared
+     - 1 and 3 cleared
      - The checkpoint engine, undo log, replay log, rollback controller and
        gate record. ``CKPT_INTERVAL`` has no effect and ``CKPT_COUNT``,
        ``CKPT_HOLD``, ``ROLLBACK_COUNT`` and ``LAST_RECOVERY`` stay zero.
+       Triple-core mode is left out too, because it needs them.
    * - ``CW_NO_PERIODIC_SELFTEST``
      - 2 cleared
      - The periodic self-test. The boot self-test remains, and
        ``SELFTEST_PERIOD`` keeps its value but has no effect.
+   * - ``CW_NO_TRIPLE``
+     - 3 cleared
+     - The third core, its input delay, compare sets 1 and 2 and the donor
+       path. ``MODE.TRIPLE`` reads zero and writes to it are ignored, the
+       self-test round is 14 steps, and ``FORWARD_STATUS`` and the
+       ``FORWARD_COUNT`` registers keep their reset values.
 
 .. list-table:: Outcome of an alarm
    :header-rows: 1
@@ -2362,6 +2658,11 @@ and the same register map.
      - Rollback. ``FAULT_STATUS.ALARM`` at detection, then ``RECOVERED``
        when the rollback completes or ``ESCALATED`` and the safe state when
        it fails.
+   * - With the rollback path, in triple-core mode
+     - Forward recovery, or a rollback when there is no majority (see
+       `Triple-core mode`_). ``ALARM`` or ``ALARM_THIRD`` at detection, then
+       ``FORWARD`` or ``RECOVERED`` when the recovery completes, or
+       ``ESCALATED`` and the safe state when it fails.
    * - Without the rollback path
      - Fatal. ``FAULT_STATUS.ALARM`` and ``ALARM_FATAL`` are set in cycle t+5
        with ``safe_state``, the cores are halted and the AXI master is
@@ -2393,6 +2694,27 @@ the outcome is as follows.
      - The APB access is served first, as above. A write to a locked
        register fails when it is served after the second key, and succeeds
        when it is served before it.
+   * - A ``MODE`` write with both ``SPLIT`` and ``TRIPLE`` set
+     - The write fails in every build and ``MODE`` keeps its value.
+   * - A ``MODE`` write and the second lock key
+     - As for any locked register, the APB access is served first. A
+       ``MODE`` write served after the key fails. One served before it
+       succeeds, and a new ``MODE.TRIPLE`` still takes effect only at the
+       release of the next functional reset.
+   * - A ``MODE`` write and a functional reset
+     - ``MODE`` is in the power-on domain and the write succeeds. The mode in
+       effect is taken from ``MODE.TRIPLE`` in the last cycle of the reset,
+       so a write that takes effect in that cycle or later waits for the next
+       functional reset.
+   * - A main/checker alarm and a third-core alarm
+     - Both are recorded, ``ALARM_COUNT`` counts two, and the island rolls
+       back with ``FORWARD_STATUS.FALLBACK`` 2.
+   * - A third-core alarm and a self-test step in set 1 or 2
+     - The covering comparator raises the third-core alarm at the usual
+       cycle, and the step is void and repeated (see `Self-test`_).
+   * - A functional reset and a forward recovery
+     - The reset goes ahead and sets ``FAULT_STATUS.RB_INTERRUPTED`` (see
+       `Triple-core mode`_).
    * - A write clearing a ``FAULT_STATUS`` bit and a new fault of the same
        source
      - The fault wins and the bit stays set.
