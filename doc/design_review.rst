@@ -6,12 +6,14 @@ only the requirements and the plan. Each finding is a concrete case that fails
 under the plan as it stood. The plan was changed for every finding before the
 units were designed, except where the table gives the reason for no change. A
 second review of the plan found six more cases, listed after the first. A
-review of the RTL against the specification found eleven more, which were
-fixed in the RTL and are listed last, followed by seven from later readings of
-the gate record and the rollback controller. Serious findings lose data, let an
-uncompared access out, issue an I/O access twice, break a stated target or
-turn a recoverable fault into a fatal one. Minor findings break a corner case
-or a budget and have a local fix.
+review of the RTL against the specification found eleven more, which were fixed
+in the RTL and are listed next, followed by seven from later readings of the
+gate record and the rollback controller. Triple-core mode changed the
+architecture after release 1.0 and had a review of its own before its design
+work, listed last. Serious findings lose data, let an uncompared access out,
+issue an I/O access twice, break a stated target or turn a recoverable fault
+into a fatal one. Minor findings break a corner case or a budget and have a
+local fix.
 
 Unit tests run under ``make unit``, top-level tests under ``make top``,
 safety tests under ``make safety`` and the campaign sample and measured
@@ -516,3 +518,86 @@ Review of the RTL
      - Safety test ``rb_record_unarmed_data_double``, which fails and is
        listed in ``dv/tests/safety_known_issues.txt``, and
        ``rb_record_armed_data_double`` for the armed record.
+
+Review of the triple-core mode
+------------------------------
+
+One reviewer, who had only the requirements, the plan and the recovery
+specification, worked cases through the triple-core section of the plan. Each
+fix below is in the plan and in the interface specification. No test covers
+these cases yet, so the last column names the planned test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 9 37 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TC-1
+     - The first divergent output of the main core is its AMO merge write in
+       cycle w. The merge lands after the AMO has retired, so the donor's
+       recovery point includes the AMO. Unwinding only the stores past the
+       recovery point leaves the wrong sum in the DTCM with valid check bits,
+       and unwinding the merge as well loses a retired AMO. A step tag in
+       each undo entry does not help, because the core that diverged writes
+       it.
+     - serious
+     - When the main core is the minority, a DTCM write that it made in or
+       after the divergent cycle for an instruction at or before the
+       recovery point sends the island to a rollback
+       (``FORWARD_STATUS.FALLBACK`` 5). The unwind position and this test are
+       derived from the cycle of each append and the compared retire stream.
+     - Planned: directed triple-mode tests that flip the main core's AMO
+       result, its merge address and its merge enable, each ending rolled
+       back with the DTCM of the fault-free run as the reference model
+       predicts.
+   * - TC-2
+     - The third core takes its inputs from the checker's skew. A flip in a
+       shared stage that carries a device load's response gives the checker
+       and the third core the same wrong value, they outvote the healthy main
+       core, and all three resume with the wrong register.
+     - serious
+     - The third core has a four-stage delay of the main core's inputs of its
+       own, sharing no flop with the checker's skew.
+     - Planned: directed test flipping each stage of the checker's skew and
+       of the third core's delay while it carries load data, each ending in
+       a forward recovery from a correct core or a rollback, never a wrong
+       final state.
+   * - TC-3
+     - After a third-core alarm the frozen checker meets the main core's next
+       outputs in the unchanged main/checker compare, and the false alarm
+       inside the recovery window escalates a fault of the spare core.
+       Masking that compare at the alarm instead drops from the shadow a
+       retirement that is verified only in the next cycle.
+     - serious
+     - The verified stream and the main/checker compare go on for the
+       compares made up to the alarm cycle T, and the compare is masked from
+       T+1.
+     - Planned: directed test with third-core flips at several points, one
+       of them a retirement just before the alarm that writes a GPR, ending
+       in a forward recovery from the checker without escalation and with
+       the final state of the fault-free run.
+   * - TC-4
+     - Validating the recovery point before the resume closed the recovery
+       window, so a permanent fault hit once per loop iteration recovers
+       forward in every iteration and never escalates.
+     - serious
+     - The window stays open until a checkpoint from an ordinary tap after
+       the resume has been validated.
+     - Planned: directed test with a stuck fault in one core, hit in every
+       loop iteration, escalating at the second alarm.
+   * - TC-5
+     - The third core drives the outputs of a program cycle four cycles after
+       the main core, so its own alarm cannot come four cycles after the main
+       core drove that cycle.
+     - minor
+     - The 4-cycle target holds for every divergent main or checker output in
+       both modes. The third-core alarm comes exactly two cycles after the
+       third core drives the divergent output, a separate figure of the
+       interface specification that is measured on its own.
+       No requirement is eased.
+     - Planned: triple-mode fault campaign with a latency histogram split by
+       core.
