@@ -1117,10 +1117,10 @@ sources recorded in the cycle in which the safe state was entered.
 
 ``ALARM_COUNT``, ``ROLLBACK_COUNT``, ``CORR_COUNT``, ``CKPT_COUNT``,
 ``CKPT_HOLD``, ``RUN_CYCLES``, ``LAST_RECOVERY`` and the three
-``FORWARD_COUNT`` registers are counters (see `Counters`_). ``ECC_ADDR`` holds the core-view byte address of the TCM word of
-the most recent TCM ECC report, with bits 2 to 0 zero. ``BUS_ERR_ADDR`` holds
-the address of the most recent device access that ended in an AXI error
-response or a bus timeout.
+``FORWARD_COUNT`` registers are counters (see `Counters`_). ``ECC_ADDR`` holds
+the core-view byte address of the TCM word of the most recent TCM ECC report,
+with bits 2 to 0 zero. ``BUS_ERR_ADDR`` holds the address of the most recent
+device access that ended in an AXI error response or a bus timeout.
 
 .. list-table:: ``SELFTEST_STATUS``
    :header-rows: 1
@@ -1905,7 +1905,7 @@ third core's first outputs meet the delayed outputs of the other two. In
 lockstep and split mode they stay disarmed, so the third-core alarm and the
 pair check of the vote results never fire there. The device accesses commit
 on the main/checker compare alone in every mode, so the third core adds no
-wait to them. When the sets are masked and re-armed during a recovery is
+wait to them. The masking and re-arming of the sets during a recovery are
 given in `Forward recovery`_.
 
 Self-test
@@ -2306,18 +2306,18 @@ Fault interrupt
 
 ``fault_irq`` is high while a corrected-class bit of ``FAULT_STATUS`` is set
 and ``FAULT_IRQ_EN.CORRECTED`` is set, or while ``FAULT_STATUS.RECOVERED`` or
-``FAULT_STATUS.FORWARD`` is set and ``FAULT_IRQ_EN.RECOVERED`` is set. It changes in the same cycle as the
-``FAULT_STATUS`` bits it depends on. A change of ``FAULT_IRQ_EN`` reaches
-``fault_irq`` one cycle after the new value can be read. The ``ALARM`` bit and
-``ALARM_THIRD`` bits and the fatal bits do not raise it, because a fatal
-fault is signalled by ``safe_state``.
+``FAULT_STATUS.FORWARD`` is set and ``FAULT_IRQ_EN.RECOVERED`` is set. It
+changes in the same cycle as the ``FAULT_STATUS`` bits it depends on. A change
+of ``FAULT_IRQ_EN`` reaches ``fault_irq`` one cycle after the new value can be
+read. The ``ALARM`` and ``ALARM_THIRD`` bits and the fatal bits do not raise
+it, because a fatal fault is signalled by ``safe_state``.
 
 Reaction timer
 ~~~~~~~~~~~~~~
 
-A recovered fault, a rollback or a forward recovery, starts the reaction
-timer. A write to ``FAULT_ACK`` that
-takes effect in cycle w acknowledges it in cycle w + 1 and stops the timer.
+A recovered fault (a completed rollback or forward recovery) starts the
+reaction timer. A write to ``FAULT_ACK`` that takes effect in cycle w
+acknowledges it in cycle w + 1 and stops the timer.
 If a recovered fault is reported in cycle c and no acknowledge arrives in
 cycles c + 1 to c + ``REACT_TIMEOUT``, ``FAULT_STATUS.REACTION`` is set in
 cycle c + ``REACT_TIMEOUT`` + 2, which is fatal. A value of zero acts as one.
