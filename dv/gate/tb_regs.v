@@ -44,6 +44,11 @@ module tb_regs;
   reg [DATA_W-1:0] stat_recovery_cycles;
   reg stat_selftest_valid;
   reg [DATA_W-1:0] stat_selftest_value;
+  reg stat_forward;
+  reg stat_forward_event;
+  reg [CW_FORWARD_MINORITY_W-1:0] stat_forward_minority;
+  reg stat_fallback_event;
+  reg [CW_FORWARD_FALLBACK_W-1:0] stat_forward_fallback;
   reg [CW_FAULT_SRC_W-1:0] flt_status;
   reg [CW_FAULT_SRC_W-1:0] flt_first;
   reg [DATA_W-1:0] flt_alarm_count;
@@ -71,6 +76,7 @@ module tb_regs;
   wire cfg_run;
   wire cfg_scrub_en;
   wire cfg_split;
+  wire cfg_triple;
   wire cfg_locked;
   wire [CW_ADDR_W-1:0] cfg_boot_addr;
   wire [CW_ADDR_W-1:0] cfg_boot_addr1;
@@ -115,6 +121,11 @@ module tb_regs;
       .stat_recovery_cycles(stat_recovery_cycles),
       .stat_selftest_valid(stat_selftest_valid),
       .stat_selftest_value(stat_selftest_value),
+      .stat_forward(stat_forward),
+      .stat_forward_event(stat_forward_event),
+      .stat_forward_minority(stat_forward_minority),
+      .stat_fallback_event(stat_fallback_event),
+      .stat_forward_fallback(stat_forward_fallback),
       .flt_status(flt_status),
       .flt_first(flt_first),
       .flt_alarm_count(flt_alarm_count),
@@ -140,6 +151,7 @@ module tb_regs;
       .cfg_run(cfg_run),
       .cfg_scrub_en(cfg_scrub_en),
       .cfg_split(cfg_split),
+      .cfg_triple(cfg_triple),
       .cfg_locked(cfg_locked),
       .cfg_boot_addr(cfg_boot_addr),
       .cfg_boot_addr1(cfg_boot_addr1),
@@ -158,7 +170,7 @@ module tb_regs;
   );
 
   // handshakes, the configuration and the apb read of address zero
-  wire [DATA_W+CW_FAULT_SRC_W+CW_ADDR_W+CW_ADDR_W+CW_ADDR_W+DATA_W+DATA_W+DATA_W+DATA_W+DATA_W+DATA_W+DATA_W+IRQ_EN_W+DATA_W+INJECT_W+15-1:0] control = {
+  wire [DATA_W+CW_FAULT_SRC_W+CW_ADDR_W+CW_ADDR_W+CW_ADDR_W+DATA_W+DATA_W+DATA_W+DATA_W+DATA_W+DATA_W+DATA_W+IRQ_EN_W+DATA_W+INJECT_W+16-1:0] control = {
     apb_reg_rdata,
     apb_reg_err,
     reg0_req_ready,
@@ -174,6 +186,7 @@ module tb_regs;
     cfg_run,
     cfg_scrub_en,
     cfg_split,
+    cfg_triple,
     cfg_locked,
     cfg_boot_addr,
     cfg_boot_addr1,
@@ -224,6 +237,11 @@ module tb_regs;
       stat_recovery_cycles = {DATA_W{value}};
       stat_selftest_valid = value;
       stat_selftest_value = {DATA_W{value}};
+      stat_forward = value;
+      stat_forward_event = value;
+      stat_forward_minority = {CW_FORWARD_MINORITY_W{value}};
+      stat_fallback_event = value;
+      stat_forward_fallback = {CW_FORWARD_FALLBACK_W{value}};
       flt_status = {CW_FAULT_SRC_W{value}};
       flt_first = {CW_FAULT_SRC_W{value}};
       flt_alarm_count = {DATA_W{value}};
