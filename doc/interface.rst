@@ -934,9 +934,9 @@ self-test is pending from reset until it completes, so it is part of the reset
 value of ``STATUS``. ``SELFTEST_STATUS`` is a copy of the comparator status
 taken every cycle in the power-on domain. It reads zero in the first cycle
 after the power-on reset and then follows the comparators. While the boot
-self-test is pending it reads 0x0000_0004 except for ``NEXT_LANE`` and
-``NEXT_SIDE``, which advance with every step, and during a functional reset
-it reads 0x0000_0004.
+self-test is pending it reads 0x0000_0004 except for ``NEXT_LANE``,
+``NEXT_SIDE`` and ``NEXT_SET``, which advance with every step, and during a
+functional reset it reads 0x0000_0004.
 
 Register fields
 ~~~~~~~~~~~~~~~

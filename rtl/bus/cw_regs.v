@@ -481,14 +481,14 @@ module cw_regs (
       if (stat_recovery_valid) begin
         last_recovery_q <= stat_recovery_cycles;
       end
-
-      // The third core must leave reset four cycles after the main core to match it, so a new
-      // MODE.TRIPLE takes effect only at the release of the next functional reset.
-      if (!acc_func) begin
-        cfg_triple <= mode_triple_q;
-      end
       if (stat_selftest_valid) begin
         selftest_status_q <= stat_selftest_value;
+      end
+
+      // the third core matches the main core only when it leaves reset four cycles after it, so
+      // the mode in effect follows MODE.TRIPLE only while the functional domain is in reset
+      if (!acc_func) begin
+        cfg_triple <= mode_triple_q;
       end
 
       // lock keys must be the two writes in a row, any other write disarms
