@@ -1,5 +1,5 @@
 BUILD ?= build
-BUILDS := default no_split no_rollback no_periodic_selftest
+BUILDS := default no_split no_rollback no_periodic_selftest no_triple
 UNITS := leaf core tcm bus axi lockstep recovery/ckpt recovery/logs recovery/rb
 TOP := cw_dcls_top
 SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
@@ -113,7 +113,7 @@ top:
 # the builds without an option, each running its subset of the list; shares the testbenches of top
 top-builds:
 	rm -rf $(COVERAGE_DATA)/top-builds
-	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --builds no_split,no_rollback,no_periodic_selftest \
+	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --builds no_split,no_rollback,no_periodic_selftest,no_triple \
 	  --coverage $(COVERAGE_DATA)/top-builds
 
 safety:
