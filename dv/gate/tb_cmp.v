@@ -11,6 +11,7 @@ module tb_cmp;
   localparam SIG_W = 64;
   localparam CKPT_W = 66;
   localparam STATUS_W = 5;
+  localparam OUT_W = FETCH_W + DATA_W + DEV_W + RETIRE_W + SIG_W + CKPT_W + STATUS_W;
   localparam PERIOD_W = 32;
   localparam SELFTEST_STATUS_W = 32;
   localparam HALF_PERIOD = 1.3;
@@ -37,6 +38,11 @@ module tb_cmp;
   reg [STATUS_W-1:0] cmp_main_status;
   reg [STATUS_W-1:0] cmp_check_status;
   reg [PERIOD_W-1:0] cmp_selftest_period;
+  reg cmp_triple;
+  reg cmp_third_mask;
+  reg [OUT_W-1:0] cmp_third_out;
+  reg [OUT_W-1:0] cmp_check_out_d2;
+  reg [OUT_W-1:0] cmp_main_out_d4;
 
   // outputs
   wire cmp_armed;
@@ -49,6 +55,10 @@ module tb_cmp;
   wire cmp_selftest_fault;
   wire cmp_selftest_busy;
   wire [SELFTEST_STATUS_W-1:0] cmp_selftest_status;
+  wire cmp_third_alarm;
+  wire cmp_vote_main;
+  wire cmp_vote_check;
+  wire cmp_vote_split;
 
   cw_cmp u_dut (
       .clk(clk),
@@ -68,6 +78,11 @@ module tb_cmp;
       .cmp_check_ckpt(cmp_check_ckpt),
       .cmp_main_status(cmp_main_status),
       .cmp_check_status(cmp_check_status),
+      .cmp_triple(cmp_triple),
+      .cmp_third_mask(cmp_third_mask),
+      .cmp_third_out(cmp_third_out),
+      .cmp_check_out_d2(cmp_check_out_d2),
+      .cmp_main_out_d4(cmp_main_out_d4),
       .cmp_selftest_period(cmp_selftest_period),
       .cmp_armed(cmp_armed),
       .cmp_rail_a(cmp_rail_a),
@@ -76,13 +91,21 @@ module tb_cmp;
       .cmp_window_a(cmp_window_a),
       .cmp_window_b(cmp_window_b),
       .cmp_pair_fault(cmp_pair_fault),
+      .cmp_third_alarm(cmp_third_alarm),
+      .cmp_vote_main(cmp_vote_main),
+      .cmp_vote_check(cmp_vote_check),
+      .cmp_vote_split(cmp_vote_split),
       .cmp_selftest_fault(cmp_selftest_fault),
       .cmp_selftest_busy(cmp_selftest_busy),
       .cmp_selftest_status(cmp_selftest_status)
   );
 
   // every output
-  wire [SELFTEST_STATUS_W+9-1:0] control = {
+  wire [SELFTEST_STATUS_W+13-1:0] control = {
+    cmp_third_alarm,
+    cmp_vote_main,
+    cmp_vote_check,
+    cmp_vote_split,
     cmp_armed,
     cmp_rail_a,
     cmp_rail_b_n,
@@ -116,6 +139,11 @@ module tb_cmp;
       cmp_main_status = {STATUS_W{value}};
       cmp_check_status = {STATUS_W{value}};
       cmp_selftest_period = {PERIOD_W{value}};
+      cmp_triple = value;
+      cmp_third_mask = value;
+      cmp_third_out = {OUT_W{value}};
+      cmp_check_out_d2 = {OUT_W{value}};
+      cmp_main_out_d4 = {OUT_W{value}};
     end
   endtask
 
@@ -152,6 +180,7 @@ module tb_cmp;
       if (cycle == RESET_CYCLES - 1) begin
         set_inputs(1'b0);
         cmp_selftest_period = 32'd64;
+        cmp_triple = 1'b1;
       end
     end
 
