@@ -317,6 +317,23 @@ module cw_dcls_top (
   wire [CW_RESTORE_CODE_W-1:0] rb_restore_code;
   wire restore_uncorr_main;
   wire restore_uncorr_check;
+
+  // triple-core mode, not yet driven by the registers and the recovery
+  wire restore_uncorr_third;
+  wire cmp_third_alarm;
+  wire cmp_vote_main;
+  wire cmp_vote_check;
+  wire cmp_vote_split;
+  wire donor_tap_valid;
+  wire [CW_TAP_W-1:0] donor_tap_data;
+  wire donor_ret_valid;
+  wire [CW_STEP_W-1:0] donor_ret_step;
+  wire [CW_REG_IDX_W-1:0] donor_ret_rd;
+  wire donor_ret_rd_we;
+  wire [CW_XLEN-1:0] donor_ret_rd_data;
+  wire [CW_XLEN-1:0] main_sig_value;
+  wire [CW_XLEN-1:0] check_sig_value;
+  wire [CW_XLEN-1:0] third_sig_value;
   wire stat_rollback;
   wire stat_replay;
   wire stat_ckpt_valid;
@@ -427,6 +444,27 @@ module cw_dcls_top (
       .cmp_selftest_fault   (cmp_selftest_fault),
       .cmp_selftest_busy    (cmp_selftest_busy),
       .cmp_selftest_status  (cmp_selftest_status),
+      .cfg_triple           (1'b0),
+      .rb_freeze_third      (1'b0),
+      .rb_freeze_check      (1'b0),
+      .rb_tap_donor         (1'b0),
+      .rb_donor_sel         (1'b0),
+      .restore_uncorr_third (restore_uncorr_third),
+      .cmp_third_mask       (1'b0),
+      .cmp_third_alarm      (cmp_third_alarm),
+      .cmp_vote_main        (cmp_vote_main),
+      .cmp_vote_check       (cmp_vote_check),
+      .cmp_vote_split       (cmp_vote_split),
+      .donor_tap_valid      (donor_tap_valid),
+      .donor_tap_data       (donor_tap_data),
+      .donor_ret_valid      (donor_ret_valid),
+      .donor_ret_step       (donor_ret_step),
+      .donor_ret_rd         (donor_ret_rd),
+      .donor_ret_rd_we      (donor_ret_rd_we),
+      .donor_ret_rd_data    (donor_ret_rd_data),
+      .main_sig_value       (main_sig_value),
+      .check_sig_value      (check_sig_value),
+      .third_sig_value      (third_sig_value),
       .cfg_split            (cfg_split),
       .cfg_boot_addr1       (cfg_boot_addr1),
       .core1_ctl_halt       (core1_ctl_halt),
@@ -460,6 +498,25 @@ module cw_dcls_top (
       .core1_dev_rsp_rdata  (core1_dev_rsp_rdata),
       .core1_dev_rsp_err    (core1_dev_rsp_err)
   );
+
+  wire unused_triple = &{
+    1'b0,
+    restore_uncorr_third,
+    cmp_third_alarm,
+    cmp_vote_main,
+    cmp_vote_check,
+    cmp_vote_split,
+    donor_tap_valid,
+    donor_tap_data,
+    donor_ret_valid,
+    donor_ret_step,
+    donor_ret_rd,
+    donor_ret_rd_we,
+    donor_ret_rd_data,
+    main_sig_value,
+    check_sig_value,
+    third_sig_value
+  };
 
   // an alarm that persists over several cycles is one event
   always @(posedge clk or negedge func_rst_n) begin

@@ -78,6 +78,27 @@ module cw_lockstep_pair (
     cmp_selftest_fault,
     cmp_selftest_busy,
     cmp_selftest_status,
+    cfg_triple,
+    rb_freeze_third,
+    rb_freeze_check,
+    rb_tap_donor,
+    rb_donor_sel,
+    restore_uncorr_third,
+    cmp_third_mask,
+    cmp_third_alarm,
+    cmp_vote_main,
+    cmp_vote_check,
+    cmp_vote_split,
+    donor_tap_valid,
+    donor_tap_data,
+    donor_ret_valid,
+    donor_ret_step,
+    donor_ret_rd,
+    donor_ret_rd_we,
+    donor_ret_rd_data,
+    main_sig_value,
+    check_sig_value,
+    third_sig_value,
     cfg_split,
     cfg_boot_addr1,
     core1_ctl_halt,
@@ -215,6 +236,35 @@ module cw_lockstep_pair (
   output wire cmp_selftest_busy;
   output wire [CW_REG_DATA_W-1:0] cmp_selftest_status;
 
+  // triple-core mode, freeze and state tap of the donor
+  input wire cfg_triple;
+  input wire rb_freeze_third;
+  input wire rb_freeze_check;
+  input wire rb_tap_donor;
+  input wire rb_donor_sel;
+  output wire restore_uncorr_third;
+
+  // third-core alarm and vote, two cycles after the main/checker alarm of the same cycle
+  input wire cmp_third_mask;
+  output wire cmp_third_alarm;
+  output wire cmp_vote_main;
+  output wire cmp_vote_check;
+  output wire cmp_vote_split;
+
+  // donor state tap and retire port, undelayed
+  output wire donor_tap_valid;
+  output wire [CW_TAP_W-1:0] donor_tap_data;
+  output wire donor_ret_valid;
+  output wire [CW_STEP_W-1:0] donor_ret_step;
+  output wire [CW_REG_IDX_W-1:0] donor_ret_rd;
+  output wire donor_ret_rd_we;
+  output wire [CW_XLEN-1:0] donor_ret_rd_data;
+
+  // state signatures of the three cores, undelayed
+  output wire [CW_XLEN-1:0] main_sig_value;
+  output wire [CW_XLEN-1:0] check_sig_value;
+  output wire [CW_XLEN-1:0] third_sig_value;
+
   // split mode, the checker core runs as core 1 on its own inputs
   input wire cfg_split;
   input wire [CW_ADDR_W-1:0] cfg_boot_addr1;
@@ -266,6 +316,17 @@ module cw_lockstep_pair (
   localparam CORE_IN_W = 2 * CW_ADDR_W + CW_XLEN + 4 + (3 + CW_XLEN) + (3 + CW_XLEN) +
       (2 + CW_XLEN) + (4 + CW_XLEN) + (3 + CW_STEP_W + CW_REPLAY_KIND_W + CW_CAUSE_W + CW_XLEN) +
       1 + (1 + CW_ARCH_IDX_W + CW_RESTORE_CODE_W);
+
+  // triple-core mode needs the rollback path
+`ifdef CW_NO_TRIPLE
+  localparam HAS_TRIPLE = 0;
+`else
+  localparam HAS_TRIPLE = CW_HAS_ROLLBACK;
+`endif
+
+  // the third core runs four cycles behind the main core
+  localparam THIRD_SKEW = 2 * CW_SKEW_CYCLES;
+  localparam DONOR_THIRD = 1'b0;
 
   wire check_rst_n;
 
@@ -324,7 +385,7 @@ module cw_lockstep_pair (
   wire main_ret_rd_we;
   wire [CW_XLEN-1:0] main_ret_rd_data;
   wire [CW_XLEN-1:0] main_ret_trap_tval;
-  wire [CW_XLEN-1:0] main_sig_value;
+  wire [CW_XLEN-1:0] main_sig;
   wire [CW_PRIV_W-1:0] main_stat_priv;
   wire main_stat_debug_mode;
   wire [CW_XLEN-1:0] main_tap_fold;
@@ -370,6 +431,8 @@ module cw_lockstep_pair (
   wire check_restore_single;
   wire check_restore_double;
   wire [CW_TCM_CHECK_W-1:0] check_restore_syndrome;
+  wire check_ctl_freeze;
+  wire check_ctl_tap;
 
   // checker core outputs
   wire check_imem_req_valid;
@@ -400,12 +463,18 @@ module cw_lockstep_pair (
   wire [CW_TRAP_KIND_W-1:0] check_ret_trap_kind;
   wire [CW_CAUSE_W-1:0] check_ret_trap_cause;
   wire [CW_XLEN-1:0] check_ret_trap_tval;
-  wire [CW_XLEN-1:0] check_sig_value;
+  wire [CW_XLEN-1:0] check_sig;
   wire [CW_PRIV_W-1:0] check_stat_priv;
   wire check_stat_debug_mode;
   wire check_stat_wfi;
   wire check_stat_idle;
   wire [CW_XLEN-1:0] check_tap_fold;
+
+  // vote compares
+  wire [MAIN_OUT_W-1:0] check_out_bus;
+  wire [MAIN_OUT_W-1:0] third_out_bus;
+  wire [MAIN_OUT_W-1:0] check_out_d2;
+  wire [MAIN_OUT_W-1:0] main_out_d4;
 
   // compared lanes
   wire [MAIN_OUT_W-1:0] main_out_bus;
@@ -515,6 +584,8 @@ module cw_lockstep_pair (
       .ctl_halt          (main_ctl_halt),
       .ctl_flush         (main_ctl_flush),
       .ctl_input_hold    (main_ctl_input_hold),
+      .ctl_freeze        (1'b0),
+      .ctl_tap           (1'b0),
       .imem_req_valid    (main_imem_req_valid),
       .imem_req_addr     (main_imem_req_addr),
       .imem_req_ready    (main_imem_req_ready),
@@ -570,7 +641,7 @@ module cw_lockstep_pair (
       .ret_trap_kind     (main_ret_trap_kind),
       .ret_trap_cause    (main_ret_trap_cause),
       .ret_trap_tval     (main_ret_trap_tval),
-      .sig_value         (main_sig_value),
+      .sig_value         (main_sig),
       .stat_priv         (main_stat_priv),
       .stat_debug_mode   (main_stat_debug_mode),
       .stat_wfi          (main_stat_wfi),
@@ -685,6 +756,8 @@ module cw_lockstep_pair (
       .ctl_halt          (check_ctl_halt),
       .ctl_flush         (check_ctl_flush),
       .ctl_input_hold    (check_ctl_input_hold),
+      .ctl_freeze        (check_ctl_freeze),
+      .ctl_tap           (check_ctl_tap),
       .imem_req_valid    (check_imem_req_valid),
       .imem_req_addr     (check_imem_req_addr),
       .imem_req_ready    (check_imem_req_ready),
@@ -740,7 +813,7 @@ module cw_lockstep_pair (
       .ret_trap_kind     (check_ret_trap_kind),
       .ret_trap_cause    (check_ret_trap_cause),
       .ret_trap_tval     (check_ret_trap_tval),
-      .sig_value         (check_sig_value),
+      .sig_value         (check_sig),
       .stat_priv         (check_stat_priv),
       .stat_debug_mode   (check_stat_debug_mode),
       .stat_wfi          (check_stat_wfi),
@@ -785,7 +858,7 @@ module cw_lockstep_pair (
     main_ret_trap_kind,
     main_ret_trap_cause,
     main_ret_trap_tval,
-    main_sig_value,
+    main_sig,
     main_ckpt_hold,
     main_ckpt_tap_valid,
     main_tap_fold,
@@ -813,6 +886,43 @@ module cw_lockstep_pair (
     cmp_main_ckpt,
     cmp_main_status
   } = main_out_d2;
+
+  // checker outputs as the main bus, for the vote
+  assign check_out_bus = {
+    check_imem_req_valid,
+    check_imem_req_addr,
+    check_dmem_req_valid,
+    check_dmem_req_addr,
+    check_dmem_req_size,
+    check_dmem_req_write,
+    check_dmem_req_amo,
+    check_dmem_req_wdata,
+    check_dev_req_valid,
+    check_dev_req_addr,
+    check_dev_req_size,
+    check_dev_req_write,
+    check_dev_req_wdata,
+    check_dev_req_priv,
+    check_ret_valid,
+    check_ret_pc,
+    check_ret_insn,
+    check_ret_step,
+    check_ret_rd,
+    check_ret_rd_we,
+    check_ret_rd_data,
+    check_ret_input_read,
+    check_ret_trap_kind,
+    check_ret_trap_cause,
+    check_ret_trap_tval,
+    check_sig,
+    check_ckpt_hold,
+    check_ckpt_tap_valid,
+    check_tap_fold,
+    check_stat_priv,
+    check_stat_debug_mode,
+    check_stat_wfi,
+    check_stat_idle
+  };
 
   assign {
     cmp_ret_valid,
@@ -860,7 +970,7 @@ module cw_lockstep_pair (
     check_ret_trap_cause,
     check_ret_trap_tval
   };
-  assign cmp_check_sig = cmp_split ? cmp_main_sig : check_sig_value;
+  assign cmp_check_sig = cmp_split ? cmp_main_sig : check_sig;
   assign cmp_check_ckpt = cmp_split ? cmp_main_ckpt :
       {check_ckpt_hold, check_ckpt_tap_valid, check_tap_fold};
   assign cmp_check_status = cmp_split ? cmp_main_status : {
@@ -878,7 +988,8 @@ module cw_lockstep_pair (
       .RETIRE_W(RETIRE_W),
       .SIG_W   (SIG_W),
       .CKPT_W  (CKPT_W),
-      .STATUS_W(STATUS_W)
+      .STATUS_W(STATUS_W),
+      .TRIPLE  (HAS_TRIPLE)
   ) u_cmp (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -897,6 +1008,11 @@ module cw_lockstep_pair (
       .cmp_check_ckpt     (cmp_check_ckpt),
       .cmp_main_status    (cmp_main_status),
       .cmp_check_status   (cmp_check_status),
+      .cmp_triple         (cfg_triple),
+      .cmp_third_mask     (cmp_third_mask),
+      .cmp_third_out      (third_out_bus),
+      .cmp_check_out_d2   (check_out_d2),
+      .cmp_main_out_d4    (main_out_d4),
       .cmp_selftest_period(cmp_selftest_period),
       .cmp_armed          (cmp_armed),
       .cmp_rail_a         (cmp_rail_a),
@@ -905,6 +1021,10 @@ module cw_lockstep_pair (
       .cmp_window_a       (cmp_window_a),
       .cmp_window_b       (cmp_window_b),
       .cmp_pair_fault     (cmp_pair_fault),
+      .cmp_third_alarm    (cmp_third_alarm),
+      .cmp_vote_main      (cmp_vote_main),
+      .cmp_vote_check     (cmp_vote_check),
+      .cmp_vote_split     (cmp_vote_split),
       .cmp_selftest_fault (cmp_selftest_fault),
       .cmp_selftest_busy  (cmp_selftest_busy),
       .cmp_selftest_status(cmp_selftest_status)
@@ -1059,6 +1179,361 @@ module cw_lockstep_pair (
       assign core1_dev_req_write = 1'b0;
       assign core1_dev_req_wdata = {CW_XLEN{1'b0}};
       assign core1_dev_req_priv = 1'b0;
+    end
+  endgenerate
+
+  // third core in triple-core mode
+  generate
+    if (HAS_TRIPLE != 0) begin : g_third
+      reg third_park_q;
+      wire third_rst_n;
+      wire [CORE_IN_W-1:0] third_in_bus;
+      wire third_ctl_tap;
+
+      // third core inputs, the main inputs four cycles late
+      wire [CW_ADDR_W-1:0] third_cfg_boot_addr;
+      wire [CW_ADDR_W-1:0] third_cfg_debug_addr;
+      wire [CW_XLEN-1:0] third_cfg_hart_id;
+      wire third_cfg_split;
+      wire third_ctl_halt;
+      wire third_ctl_flush;
+      wire third_ctl_input_hold;
+      wire third_imem_req_ready;
+      wire third_imem_rsp_valid;
+      wire [CW_XLEN-1:0] third_imem_rsp_data;
+      wire third_imem_rsp_err;
+      wire third_dmem_req_ready;
+      wire third_dmem_rsp_valid;
+      wire [CW_XLEN-1:0] third_dmem_rsp_rdata;
+      wire third_dmem_rsp_err;
+      wire third_dev_rsp_valid;
+      wire [CW_XLEN-1:0] third_dev_rsp_rdata;
+      wire third_dev_rsp_err;
+      wire third_irq_ext;
+      wire third_irq_timer;
+      wire third_irq_soft;
+      wire third_debug_req;
+      wire [CW_XLEN-1:0] third_mtime;
+      wire third_replay_active;
+      wire third_replay_event_valid;
+      wire [CW_STEP_W-1:0] third_replay_event_step;
+      wire [CW_REPLAY_KIND_W-1:0] third_replay_event_kind;
+      wire [CW_CAUSE_W-1:0] third_replay_event_cause;
+      wire third_replay_read_valid;
+      wire [CW_XLEN-1:0] third_replay_read_value;
+      wire third_ckpt_req;
+      wire third_restore_valid;
+      wire [CW_ARCH_IDX_W-1:0] third_restore_index;
+      wire [CW_RESTORE_CODE_W-1:0] third_restore_code;
+      wire [CW_XLEN-1:0] third_restore_data;
+      wire third_restore_single;
+      wire third_restore_double;
+      wire [CW_TCM_CHECK_W-1:0] third_restore_syndrome;
+
+      // third core outputs
+      wire third_imem_req_valid;
+      wire [CW_ADDR_W-1:0] third_imem_req_addr;
+      wire third_dmem_req_valid;
+      wire [CW_ADDR_W-1:0] third_dmem_req_addr;
+      wire [CW_SIZE_W-1:0] third_dmem_req_size;
+      wire third_dmem_req_write;
+      wire [CW_AMO_OP_W-1:0] third_dmem_req_amo;
+      wire [CW_XLEN-1:0] third_dmem_req_wdata;
+      wire third_dev_req_valid;
+      wire [CW_ADDR_W-1:0] third_dev_req_addr;
+      wire [CW_SIZE_W-1:0] third_dev_req_size;
+      wire third_dev_req_write;
+      wire [CW_XLEN-1:0] third_dev_req_wdata;
+      wire third_dev_req_priv;
+      wire third_ckpt_hold;
+      wire third_ckpt_tap_valid;
+      wire [CW_TAP_W-1:0] third_ckpt_tap_data;
+      wire third_ret_valid;
+      wire [CW_XLEN-1:0] third_ret_pc;
+      wire [CW_INSN_W-1:0] third_ret_insn;
+      wire [CW_STEP_W-1:0] third_ret_step;
+      wire [CW_REG_IDX_W-1:0] third_ret_rd;
+      wire third_ret_rd_we;
+      wire [CW_XLEN-1:0] third_ret_rd_data;
+      wire third_ret_input_read;
+      wire [CW_TRAP_KIND_W-1:0] third_ret_trap_kind;
+      wire [CW_CAUSE_W-1:0] third_ret_trap_cause;
+      wire [CW_XLEN-1:0] third_ret_trap_tval;
+      wire [CW_XLEN-1:0] third_sig;
+      wire [CW_PRIV_W-1:0] third_stat_priv;
+      wire third_stat_debug_mode;
+      wire third_stat_wfi;
+      wire third_stat_idle;
+      wire [CW_XLEN-1:0] third_tap_fold;
+
+      // Outside triple-core mode the third core is held in reset from the first cycle out of boot
+      // hold. In boot hold it runs halted, so that MODE.TRIPLE can still be set and its cycle count
+      // stays four cycles behind the main core's.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          third_park_q <= 1'b0;
+        end else if (!ctl_halt && !cfg_triple) begin
+          third_park_q <= 1'b1;
+        end
+      end
+
+      cw_skew #(
+          .WIDTH(1),
+          .DEPTH(THIRD_SKEW)
+      ) u_third_rst (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .skew_in (~third_park_q),
+          .skew_out(third_rst_n)
+      );
+
+      // own delay of the main inputs, sharing no flop with the checker's skew, because a flip in a
+      // shared stage would give two cores the same wrong input and outvote a healthy main core
+      cw_skew #(
+          .WIDTH(CORE_IN_W),
+          .DEPTH(THIRD_SKEW)
+      ) u_third_skew (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .skew_in (main_in_bus),
+          .skew_out(third_in_bus)
+      );
+
+      assign {
+        third_cfg_boot_addr,
+        third_cfg_debug_addr,
+        third_cfg_hart_id,
+        third_cfg_split,
+        third_ctl_halt,
+        third_ctl_flush,
+        third_ctl_input_hold,
+        third_imem_req_ready,
+        third_imem_rsp_valid,
+        third_imem_rsp_data,
+        third_imem_rsp_err,
+        third_dmem_req_ready,
+        third_dmem_rsp_valid,
+        third_dmem_rsp_rdata,
+        third_dmem_rsp_err,
+        third_dev_rsp_valid,
+        third_dev_rsp_rdata,
+        third_dev_rsp_err,
+        third_irq_ext,
+        third_irq_timer,
+        third_irq_soft,
+        third_debug_req,
+        third_mtime,
+        third_replay_active,
+        third_replay_event_valid,
+        third_replay_event_step,
+        third_replay_event_kind,
+        third_replay_event_cause,
+        third_replay_read_valid,
+        third_replay_read_value,
+        third_ckpt_req,
+        third_restore_valid,
+        third_restore_index,
+        third_restore_code
+      } = third_in_bus;
+
+      cw_secded_dec #(
+          .ADDR_W(CW_ARCH_IDX_W)
+      ) u_third_restore_dec (
+          .dec_code    (third_restore_code),
+          .dec_addr    (third_restore_index),
+          .dec_data    (third_restore_data),
+          .dec_single  (third_restore_single),
+          .dec_double  (third_restore_double),
+          .dec_syndrome(third_restore_syndrome)
+      );
+
+      assign restore_uncorr_third = third_restore_valid & third_restore_double;
+
+      // freeze and tap act at once, never through the delay
+      assign third_ctl_tap = rb_tap_donor & (rb_donor_sel == DONOR_THIRD);
+      assign check_ctl_freeze = rb_freeze_check;
+      assign check_ctl_tap = rb_tap_donor & (rb_donor_sel != DONOR_THIRD);
+
+      // the third core's requests are never served
+      cw_core u_third (
+          .clk               (clk),
+          .rst_n             (third_rst_n),
+          .cfg_boot_addr     (third_cfg_boot_addr),
+          .cfg_debug_addr    (third_cfg_debug_addr),
+          .cfg_hart_id       (third_cfg_hart_id),
+          .cfg_split         (third_cfg_split),
+          .ctl_halt          (third_ctl_halt),
+          .ctl_flush         (third_ctl_flush),
+          .ctl_input_hold    (third_ctl_input_hold),
+          .ctl_freeze        (rb_freeze_third),
+          .ctl_tap           (third_ctl_tap),
+          .imem_req_valid    (third_imem_req_valid),
+          .imem_req_addr     (third_imem_req_addr),
+          .imem_req_ready    (third_imem_req_ready),
+          .imem_rsp_valid    (third_imem_rsp_valid),
+          .imem_rsp_data     (third_imem_rsp_data),
+          .imem_rsp_err      (third_imem_rsp_err),
+          .dmem_req_valid    (third_dmem_req_valid),
+          .dmem_req_addr     (third_dmem_req_addr),
+          .dmem_req_size     (third_dmem_req_size),
+          .dmem_req_write    (third_dmem_req_write),
+          .dmem_req_amo      (third_dmem_req_amo),
+          .dmem_req_wdata    (third_dmem_req_wdata),
+          .dmem_req_ready    (third_dmem_req_ready),
+          .dmem_rsp_valid    (third_dmem_rsp_valid),
+          .dmem_rsp_rdata    (third_dmem_rsp_rdata),
+          .dmem_rsp_err      (third_dmem_rsp_err),
+          .dev_req_valid     (third_dev_req_valid),
+          .dev_req_addr      (third_dev_req_addr),
+          .dev_req_size      (third_dev_req_size),
+          .dev_req_write     (third_dev_req_write),
+          .dev_req_wdata     (third_dev_req_wdata),
+          .dev_req_priv      (third_dev_req_priv),
+          .dev_rsp_valid     (third_dev_rsp_valid),
+          .dev_rsp_rdata     (third_dev_rsp_rdata),
+          .dev_rsp_err       (third_dev_rsp_err),
+          .irq_ext           (third_irq_ext),
+          .irq_timer         (third_irq_timer),
+          .irq_soft          (third_irq_soft),
+          .debug_req         (third_debug_req),
+          .mtime             (third_mtime),
+          .replay_active     (third_replay_active),
+          .replay_event_valid(third_replay_event_valid),
+          .replay_event_step (third_replay_event_step),
+          .replay_event_kind (third_replay_event_kind),
+          .replay_event_cause(third_replay_event_cause),
+          .replay_read_valid (third_replay_read_valid),
+          .replay_read_value (third_replay_read_value),
+          .ckpt_req          (third_ckpt_req),
+          .ckpt_hold         (third_ckpt_hold),
+          .ckpt_tap_valid    (third_ckpt_tap_valid),
+          .ckpt_tap_data     (third_ckpt_tap_data),
+          .restore_valid     (third_restore_valid),
+          .restore_index     (third_restore_index),
+          .restore_data      (third_restore_data),
+          .ret_valid         (third_ret_valid),
+          .ret_pc            (third_ret_pc),
+          .ret_insn          (third_ret_insn),
+          .ret_step          (third_ret_step),
+          .ret_rd            (third_ret_rd),
+          .ret_rd_we         (third_ret_rd_we),
+          .ret_rd_data       (third_ret_rd_data),
+          .ret_input_read    (third_ret_input_read),
+          .ret_trap_kind     (third_ret_trap_kind),
+          .ret_trap_cause    (third_ret_trap_cause),
+          .ret_trap_tval     (third_ret_trap_tval),
+          .sig_value         (third_sig),
+          .stat_priv         (third_stat_priv),
+          .stat_debug_mode   (third_stat_debug_mode),
+          .stat_wfi          (third_stat_wfi),
+          .stat_idle         (third_stat_idle)
+      );
+
+      cw_tap_fold u_third_fold (
+          .fold_tap  (third_ckpt_tap_data),
+          .fold_value(third_tap_fold)
+      );
+
+      // vote copies: the checker outputs delayed two cycles, the main outputs two more after the
+      // compare delay
+      assign third_out_bus = {
+        third_imem_req_valid,
+        third_imem_req_addr,
+        third_dmem_req_valid,
+        third_dmem_req_addr,
+        third_dmem_req_size,
+        third_dmem_req_write,
+        third_dmem_req_amo,
+        third_dmem_req_wdata,
+        third_dev_req_valid,
+        third_dev_req_addr,
+        third_dev_req_size,
+        third_dev_req_write,
+        third_dev_req_wdata,
+        third_dev_req_priv,
+        third_ret_valid,
+        third_ret_pc,
+        third_ret_insn,
+        third_ret_step,
+        third_ret_rd,
+        third_ret_rd_we,
+        third_ret_rd_data,
+        third_ret_input_read,
+        third_ret_trap_kind,
+        third_ret_trap_cause,
+        third_ret_trap_tval,
+        third_sig,
+        third_ckpt_hold,
+        third_ckpt_tap_valid,
+        third_tap_fold,
+        third_stat_priv,
+        third_stat_debug_mode,
+        third_stat_wfi,
+        third_stat_idle
+      };
+
+      cw_skew #(
+          .WIDTH(MAIN_OUT_W)
+      ) u_check_vote_skew (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .skew_in (check_out_bus),
+          .skew_out(check_out_d2)
+      );
+
+      cw_skew #(
+          .WIDTH(MAIN_OUT_W)
+      ) u_main_vote_skew (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .skew_in (main_out_d2),
+          .skew_out(main_out_d4)
+      );
+
+      // donor state tap and retire port
+      assign donor_tap_valid = (rb_donor_sel == DONOR_THIRD) ? third_ckpt_tap_valid :
+          check_ckpt_tap_valid;
+      assign donor_tap_data = (rb_donor_sel == DONOR_THIRD) ? third_ckpt_tap_data :
+          check_ckpt_tap_data;
+      assign donor_ret_valid = (rb_donor_sel == DONOR_THIRD) ? third_ret_valid : check_ret_valid;
+      assign donor_ret_step = (rb_donor_sel == DONOR_THIRD) ? third_ret_step : check_ret_step;
+      assign donor_ret_rd = (rb_donor_sel == DONOR_THIRD) ? third_ret_rd : check_ret_rd;
+      assign donor_ret_rd_we = (rb_donor_sel == DONOR_THIRD) ? third_ret_rd_we : check_ret_rd_we;
+      assign donor_ret_rd_data = (rb_donor_sel == DONOR_THIRD) ? third_ret_rd_data :
+          check_ret_rd_data;
+
+      assign main_sig_value = main_sig;
+      assign check_sig_value = check_sig;
+      assign third_sig_value = third_sig;
+
+      wire unused_third = &{1'b0, third_restore_single, third_restore_syndrome};
+    end else begin : g_no_third
+      wire unused_triple = &{
+        1'b0,
+        cfg_triple,
+        rb_freeze_third,
+        rb_freeze_check,
+        rb_tap_donor,
+        rb_donor_sel,
+        check_out_bus
+      };
+
+      assign restore_uncorr_third = 1'b0;
+      assign check_ctl_freeze = 1'b0;
+      assign check_ctl_tap = 1'b0;
+      assign third_out_bus = {MAIN_OUT_W{1'b0}};
+      assign check_out_d2 = {MAIN_OUT_W{1'b0}};
+      assign main_out_d4 = {MAIN_OUT_W{1'b0}};
+      assign donor_tap_valid = 1'b0;
+      assign donor_tap_data = {CW_TAP_W{1'b0}};
+      assign donor_ret_valid = 1'b0;
+      assign donor_ret_step = {CW_STEP_W{1'b0}};
+      assign donor_ret_rd = {CW_REG_IDX_W{1'b0}};
+      assign donor_ret_rd_we = 1'b0;
+      assign donor_ret_rd_data = {CW_XLEN{1'b0}};
+      assign main_sig_value = {CW_XLEN{1'b0}};
+      assign check_sig_value = {CW_XLEN{1'b0}};
+      assign third_sig_value = {CW_XLEN{1'b0}};
     end
   endgenerate
 
