@@ -14,8 +14,17 @@ module cw_lockstep_harness (
     pair_fault,
     selftest_fault,
     selftest_busy,
-    selftest_status
+    selftest_status,
+    triple,
+    third_mask,
+    third_out,
+    third_alarm,
+    vote_main,
+    vote_check,
+    vote_split
 );
+
+  parameter TRIPLE = 1;
 
   localparam FETCH_W = 33;
   localparam DATA_W = 104;
@@ -50,8 +59,68 @@ module cw_lockstep_harness (
   output wire selftest_fault;
   output wire selftest_busy;
   output wire [31:0] selftest_status;
+  input wire triple;
+  input wire third_mask;
+  input wire [TOTAL_W-1:0] third_out;
+  output wire third_alarm;
+  output wire vote_main;
+  output wire vote_check;
+  output wire vote_split;
 
   wire [TOTAL_W-1:0] main_delayed;
+  wire [TOTAL_W-1:0] main_d4;
+  wire [TOTAL_W-1:0] check_d2;
+  wire [TOTAL_W-1:0] third_bus;
+  wire [TOTAL_W-1:0] check_d2_bus;
+  wire [TOTAL_W-1:0] main_d4_bus;
+
+  // vote copies as in the pair
+  cw_skew #(
+      .WIDTH(TOTAL_W)
+  ) u_main_vote_skew (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .skew_in (main_delayed),
+      .skew_out(main_d4)
+  );
+
+  cw_skew #(
+      .WIDTH(TOTAL_W)
+  ) u_check_vote_skew (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .skew_in (check_out),
+      .skew_out(check_d2)
+  );
+
+  // the comparator takes the vote buses with fetch in the top bits
+  assign third_bus = {
+    third_out[FETCH_LSB+:FETCH_W],
+    third_out[DATA_LSB+:DATA_W],
+    third_out[DEV_LSB+:DEV_W],
+    third_out[RETIRE_LSB+:RETIRE_W],
+    third_out[SIG_LSB+:SIG_W],
+    third_out[CKPT_LSB+:CKPT_W],
+    third_out[STATUS_LSB+:STATUS_W]
+  };
+  assign check_d2_bus = {
+    check_d2[FETCH_LSB+:FETCH_W],
+    check_d2[DATA_LSB+:DATA_W],
+    check_d2[DEV_LSB+:DEV_W],
+    check_d2[RETIRE_LSB+:RETIRE_W],
+    check_d2[SIG_LSB+:SIG_W],
+    check_d2[CKPT_LSB+:CKPT_W],
+    check_d2[STATUS_LSB+:STATUS_W]
+  };
+  assign main_d4_bus = {
+    main_d4[FETCH_LSB+:FETCH_W],
+    main_d4[DATA_LSB+:DATA_W],
+    main_d4[DEV_LSB+:DEV_W],
+    main_d4[RETIRE_LSB+:RETIRE_W],
+    main_d4[SIG_LSB+:SIG_W],
+    main_d4[CKPT_LSB+:CKPT_W],
+    main_d4[STATUS_LSB+:STATUS_W]
+  };
 
   cw_skew #(
       .WIDTH(TOTAL_W)
@@ -69,7 +138,8 @@ module cw_lockstep_harness (
       .RETIRE_W(RETIRE_W),
       .SIG_W   (SIG_W),
       .CKPT_W  (CKPT_W),
-      .STATUS_W(STATUS_W)
+      .STATUS_W(STATUS_W),
+      .TRIPLE  (TRIPLE)
   ) u_cmp (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -88,6 +158,11 @@ module cw_lockstep_harness (
       .cmp_check_ckpt     (check_out[CKPT_LSB+:CKPT_W]),
       .cmp_main_status    (main_delayed[STATUS_LSB+:STATUS_W]),
       .cmp_check_status   (check_out[STATUS_LSB+:STATUS_W]),
+      .cmp_triple         (triple),
+      .cmp_third_mask     (third_mask),
+      .cmp_third_out      (third_bus),
+      .cmp_check_out_d2   (check_d2_bus),
+      .cmp_main_out_d4    (main_d4_bus),
       .cmp_selftest_period(selftest_period),
       .cmp_armed          (armed),
       .cmp_rail_a         (rail_a),
@@ -96,6 +171,10 @@ module cw_lockstep_harness (
       .cmp_window_a       (window_a),
       .cmp_window_b       (window_b),
       .cmp_pair_fault     (pair_fault),
+      .cmp_third_alarm    (third_alarm),
+      .cmp_vote_main      (vote_main),
+      .cmp_vote_check     (vote_check),
+      .cmp_vote_split     (vote_split),
       .cmp_selftest_fault (selftest_fault),
       .cmp_selftest_busy  (selftest_busy),
       .cmp_selftest_status(selftest_status)

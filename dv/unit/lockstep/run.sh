@@ -18,7 +18,7 @@ smoke_tests=()
 for build in "${!build_value[@]}"; do
   smoke_tests+=("smoke_$build")
 done
-select_init skew fold rst cmp cmp_seed2 cmp_no_periodic "${smoke_tests[@]}"
+select_init skew skew_third fold rst cmp cmp_seed2 cmp_no_periodic cmp_no_triple pair "${smoke_tests[@]}"
 
 # the build and the tests that use it
 verilate() {
@@ -40,11 +40,18 @@ harness=(-Irtl/include --public-flat-rw --top-module cw_lockstep_harness $here/c
 # one build at a time, compiled in make's job slots or, outside make, on every processor
 status=0
 verilate skew skew -Irtl/include -GWIDTH=100 rtl/lockstep/cw_skew.v $here/tb_skew.cpp -o tb_skew || status=1
+verilate skew_third skew_third -Irtl/include -GWIDTH=100 -GDEPTH=4 -CFLAGS -DCW_SKEW_DEPTH=4 rtl/lockstep/cw_skew.v \
+  $here/tb_skew.cpp -o tb_skew || status=1
 verilate fold fold -Irtl/include rtl/lockstep/cw_tap_fold.v $here/tb_fold.cpp -o tb_fold || status=1
 verilate rst rst rtl/common/cw_rst_sync.v rtl/common/cw_sync.v $here/tb_rst.cpp -o tb_rst || status=1
 verilate cmp "cmp cmp_seed2" "${harness[@]}" || status=1
 verilate cmp_no_periodic cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_NO_PERIODIC_SELFTEST \
   "${harness[@]}" || status=1
+verilate cmp_no_triple cmp_no_triple -GTRIPLE=0 -CFLAGS -DCW_HARNESS_TRIPLE=0 "${harness[@]}" || status=1
+verilate pair pair -Irtl/include --public-flat-rw --top-module cw_lockstep_pair -f rtl/core.f \
+  rtl/common/cw_secded_dec.v rtl/lockstep/cw_skew.v rtl/lockstep/cw_tap_fold.v rtl/lockstep/cw_cmp_lane.v \
+  rtl/lockstep/cw_cmp_selftest.v rtl/lockstep/cw_cmp.v rtl/lockstep/cw_cmp_pass.v rtl/cw_lockstep_pair.v \
+  dv/sva/cw_lockstep_chk.sv $here/tb_pair.cpp -o tb_pair || status=1
 # CW_UNIT_ONLY leaves out the top-level smoke builds, for quick reruns of the unit benches
 smoke_builds=("${!build_value[@]}")
 if [ -n "${CW_UNIT_ONLY:-}" ]; then
@@ -74,11 +81,14 @@ run() {
 }
 
 run skew skew "$out/skew/tb_skew"
+run skew_third skew_third "$out/skew_third/tb_skew"
 run fold fold "$out/fold/tb_fold"
 run rst rst "$out/rst/tb_rst"
 run cmp cmp "$out/cmp/tb_cmp" +seed=1
 run cmp_seed2 cmp "$out/cmp/tb_cmp" +seed=2
 run cmp_no_periodic cmp_no_periodic "$out/cmp_no_periodic/tb_cmp" +seed=1
+run cmp_no_triple cmp_no_triple "$out/cmp_no_triple/tb_cmp" +seed=1
+run pair pair "$out/pair/tb_pair" +seed=1
 for build in "${smoke_builds[@]}"; do
   run "smoke_$build" "smoke_$build" "$out/smoke_$build/tb_smoke" "+build=${build_value[$build]}"
 done

@@ -9,7 +9,11 @@
 
 namespace {
 
-constexpr int kDepth = 2;
+// the skew is built at the checker's depth and at the third core's
+#ifndef CW_SKEW_DEPTH
+#define CW_SKEW_DEPTH 2
+#endif
+constexpr int kDepth = CW_SKEW_DEPTH;
 constexpr int kWords = 4;  // 100 bits
 constexpr uint32_t kTopMask = (1u << 4) - 1;
 
@@ -42,7 +46,7 @@ int main(int argc, char **argv) {
     top.clk = 0;
     top.eval();
 
-    // expected: the input of two cycles ago, or zero where reset intervened
+    // expected: the input of kDepth cycles ago, or zero where reset intervened
     std::vector<uint32_t> expected(kWords, 0);
     if (history.size() == kDepth) expected = history.front();
     if (!top.rst_n) expected.assign(kWords, 0);
