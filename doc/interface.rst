@@ -1603,6 +1603,17 @@ The interrupt inputs, ``debug_req`` and ``mtime`` are registered once at the
 island boundary, so the main core sees them one cycle after they are sampled
 and both cores see the same sampled value.
 
+In triple-core mode a third core receives every input of the main core four
+cycles late, reset release included, through its own four-stage delay. That
+delay shares no register with the checker's, so a flipped delay bit reaches
+one core only. The third core's requests are never served, and its outputs go
+only to the comparators and to the recovery. The freeze and state tap controls
+of the checker and of the third core act in the cycle they are driven and
+never pass through a delay. Outside triple-core mode the third core runs
+halted through boot hold, four cycles behind the main core, so that
+``MODE.TRIPLE`` can be set at any time before ``CTRL.RUN``. It is held in
+reset from the fifth cycle after the cores first leave boot hold.
+
 Comparator lanes
 ~~~~~~~~~~~~~~~~
 
@@ -1653,6 +1664,17 @@ split into seven lanes. The lane numbers are used by the self-test and in
 The state tap is compared as a fold rather than bit by bit, and the state
 signature of the tap cycle covers the same words. The checker core leaves
 reset two cycles after the main core, like every other checker input.
+
+The compare above is set 0. In triple-core mode each comparator has two more
+compare sets over the same seven lanes, so that the three values compared
+belong to one program cycle. Set 1 compares the third core's outputs with the
+checker's outputs delayed by two cycles, and set 2 compares them with the main
+core's outputs delayed by four cycles. A lane is named by its set and its lane
+number in the table, and ``SELFTEST_STATUS`` reports both. The main outputs
+for set 2 pass the two-cycle output delay of set 0 and then two more
+registers. A flipped bit in a shared register makes the main core look
+divergent to both compares. No core has consumed the wrong value, so a
+recovery that restores the main core from a donor is still correct.
 
 State tap fold
 ~~~~~~~~~~~~~~
@@ -1706,6 +1728,49 @@ A fault in the checker core shows first on the checker's output, two cycles
 after the main core drove the matching value, so the alarm follows two cycles
 after the checker's divergence.
 
+In triple-core mode the vote compares add the following events for the same
+output value. The main/checker alarm keeps its cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Event
+   * - t+4
+     - The third core drives its value for the same output. The checker's
+       value leaves its two-cycle vote delay and the main value its four-cycle
+       vote delay.
+   * - t+5
+     - Each lane of sets 1 and 2 registers its mismatch, in comparator A and
+       in comparator B.
+   * - t+6
+     - The third-core alarm (``cmp_third_alarm``) is high if the third core's
+       value differs from the checker's or from the main core's in any lane.
+       The vote results of the same compare are valid.
+
+A divergent output of the third core therefore raises the third-core alarm
+exactly two cycles after the third core drives it. The vote results come two
+cycles after the main/checker alarm of the same program cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Vote result
+     - High in cycle t+6 when
+   * - ``cmp_vote_main``
+     - The third core agreed with the main core on every lane.
+   * - ``cmp_vote_check``
+     - The third core agreed with the checker on every lane.
+   * - ``cmp_vote_split``
+     - Every lane agreed with the main core or with the checker, but not every
+       lane with the same one.
+
+When the three cores agree, ``cmp_vote_main`` and ``cmp_vote_check`` are both
+high. The third-core alarm and the three results are low for a compare that
+is not armed.
+
 Dual-rail alarm
 ~~~~~~~~~~~~~~~
 
@@ -1716,6 +1781,13 @@ mismatch. An invalid pair, (0, 0) or (1, 1), means the comparators disagree.
 It is registered in cycle t+5 and reported as a comparator pair fault, which
 is fatal, so ``FAULT_STATUS.CMP_PAIR`` and ``safe_state`` are set in cycle
 t+6.
+
+The third-core alarm and the vote results are dual-rail in the same way. Each
+comparator registers all four, B inverted. The third-core alarm is high if
+either comparator shows a mismatch, and a vote result is high only when both
+comparators report it. A disagreement between A and B on any of the four is
+registered one cycle later (t+7) and reported as a comparator pair fault like
+an invalid alarm pair.
 
 A compare has passed only when both rails read no mismatch, the true rail low
 and the inverted rail high. During the checked cycle of a self-test step the
@@ -1736,6 +1808,13 @@ disarmed in split mode, where a device access does not wait for a compare. In
 lockstep mode the commit gate waits while they are disarmed (see
 `Commit gate`_).
 
+The vote compares of sets 1 and 2 are armed only in triple-core mode. They
+compare the outputs from cycle 4 on, because the third core leaves reset four
+cycles after the main core. The third mask (``cmp_third_mask``) disarms them
+together with the third-core alarm, and with the first cycle after the masked
+period counted as cycle 0 they compare again from cycle 4. The third mask does
+not affect set 0, and the mask of set 0 does not affect the vote compares.
+
 Self-test
 ~~~~~~~~~
 
@@ -1747,20 +1826,35 @@ fire records ``FAULT_STATUS.SELFTEST``, which is fatal, and
 ``SELFTEST_STATUS.FAIL_LANE`` and ``FAIL_SIDE``.
 
 A round is 14 steps, lanes 0 to 6 of comparator A and then of comparator B.
-The bit flipped in a lane is the number of completed rounds, the boot round
-included, modulo the width of that lane given in `Comparator lanes`_. The boot
-round therefore flips bit 0 of every lane, and the count starts again from
-bit 0 after every functional reset.
+In triple-core mode a round is 42 steps: lanes 0 to 6 of sets 0, 1 and 2 of
+comparator A, and then the same of comparator B. The bit flipped in a lane is
+the number of completed rounds, the boot round included, modulo the width of
+that lane given in `Comparator lanes`_. The boot round therefore flips bit 0
+of every lane, and the count starts again from bit 0 after every functional
+reset.
+
+A step of a vote lane flips the bit in the comparator's own copy of the third
+core's value. It passes when the lane and the comparator's third-core alarm
+rail fire and the comparator's vote result of that set drops
+(``cmp_vote_check`` for set 1, ``cmp_vote_main`` for set 2). In its checked
+cycle the third-core alarm and the vote results are taken from the other
+comparator and their pair check is suspended, and the main/checker alarm is
+not affected. A vote step is issued only while the vote compares are armed.
 
 * The boot self-test runs one round as soon as the comparators are armed
   after every functional reset. Counting the first cycle after the release as
-  cycle 0, ``STATUS.SELFTEST_BUSY`` clears in cycle 58 unless a step was void,
-  and ``SELFTEST_STATUS``, which is a registered copy, shows ``BOOT_DONE`` one
-  cycle later.
+  cycle 0, ``STATUS.SELFTEST_BUSY`` clears in cycle 58, or in cycle 170 in
+  triple-core mode, unless a step was void, and ``SELFTEST_STATUS``, which is
+  a registered copy, shows ``BOOT_DONE`` one cycle later. A change of
+  ``MODE.TRIPLE`` starts the boot round again from lane 0 of set 0 of
+  comparator A, after any step in flight, so the vote lanes are tested before
+  the cores run in triple-core mode. ``BOOT_DONE`` is then clear until the new
+  round completes, and that round is counted in ``PASS`` as well.
 * The periodic self-test, when built and ``SELFTEST_PERIOD`` is not zero,
-  runs in lockstep mode with its steps exactly ``SELFTEST_PERIOD`` cycles
-  apart, so a full round takes 14 periods. Values 1 to 3 act as 4, because a
-  step takes four cycles. Zero stops the periodic steps.
+  runs in lockstep and triple-core mode with its steps exactly
+  ``SELFTEST_PERIOD`` cycles apart, so a full round takes 14 periods, or 42 in
+  triple-core mode. Values 1 to 3 act as 4, because a step takes four cycles.
+  Zero stops the periodic steps.
 
 In the cycle in which the rail under test is checked, the alarm is taken from
 the other comparator alone and the pair check is suspended. A real mismatch
