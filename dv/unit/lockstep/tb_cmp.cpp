@@ -213,6 +213,7 @@ class Bench {
 
   bool rails_checked = true;
   bool votes_checked = true;
+  bool pairs_checked = true;
   bool expect_pair_fault_next = false;
   bool alarm_forced = false;
   int selftest_faults = 0;
@@ -304,8 +305,8 @@ class Bench {
       if (top_->vote_split != vote.split) fail("vote_split wrong", cycle_);
     }
     if (top_->pair_fault) pair_faults++;
-    if (top_->pair_fault && !expect_pair_fault_next) fail("unexpected pair fault", cycle_);
-    if (!top_->pair_fault && expect_pair_fault_next) fail("pair fault missing", cycle_);
+    if (pairs_checked && top_->pair_fault && !expect_pair_fault_next) fail("unexpected pair fault", cycle_);
+    if (pairs_checked && !top_->pair_fault && expect_pair_fault_next) fail("pair fault missing", cycle_);
     if (top_->selftest_fault) selftest_faults++;
     if (top_->alarm) {
       alarms++;
@@ -620,12 +621,14 @@ void test_dead_lane(uint64_t seed, int side, int set, int lane) {
 }
 
 #if CW_HARNESS_TRIPLE
-// a vote result flop stuck at agreement fails every step of its set on its comparator, because a
-// vote step must also drop the agreement that its set reports
+// A vote result flop stuck at agreement fails every step of its set on its comparator, because a
+// vote step must also drop the agreement that its set reports. It also breaks the pair while the
+// vote compares are not armed, where both comparators report no agreement.
 void test_stuck_result(uint64_t seed, int side, int set) {
   Bench bench(seed, true, true);
   bench.set_period(0);
   bench.rails_checked = false;
+  bench.pairs_checked = false;
   int result = set == kSetThirdCheck ? 2 : 1;
   bench.poke = [side, result](Bench &b) {
     auto *root = b.root();
@@ -645,6 +648,7 @@ void test_stuck_result(uint64_t seed, int side, int set) {
   if (!(status & kStFail) || (int)((status >> kStFailSide) & 1) != side || (int)((status >> kStFailSetLsb) & 3) != set ||
       (int)((status >> kStFailLaneLsb) & 7) != 0)
     fail("status does not name the first lane of the stuck result", bench.cycle());
+  if (!bench.pair_faults) fail("stuck vote result not seen by the pair check before arming", bench.cycle());
 }
 #endif
 
