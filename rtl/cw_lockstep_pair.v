@@ -1266,9 +1266,9 @@ module cw_lockstep_pair (
       wire third_stat_idle;
       wire [CW_XLEN-1:0] third_tap_fold;
 
-      // Outside triple-core mode the third core is held in reset from the first cycle out of boot
-      // hold. In boot hold it runs halted, so that MODE.TRIPLE can still be set and its cycle count
-      // stays four cycles behind the main core's.
+      // Outside triple-core mode the third core is put in reset once the cores leave boot hold. In
+      // boot hold it runs halted, so that MODE.TRIPLE can still be set and its cycle count stays
+      // four cycles behind the main core's.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           third_park_q <= 1'b0;
