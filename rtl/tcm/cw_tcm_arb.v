@@ -42,6 +42,8 @@ module cw_tcm_arb (
   `include "cw_params.vh"
   `include "cw_tcm_defs.vh"
 
+  localparam [CW_TCM_WAIT_W-1:0] WAIT_BEFORE_AGED = CW_TCM_WAIT_LIMIT - 1'b1;
+
   input wire clk;
   input wire rst_n;
 
@@ -92,7 +94,9 @@ module cw_tcm_arb (
 
   reg [CW_TCM_WAIT_W-1:0] arb_win_wait_q;
   reg [CW_TCM_WAIT_W-1:0] arb_scrub_wait_q;
+  reg [CW_TCM_BANKS-1:0] arb_win_claim_q;
   wire arb_win_promoted;
+  wire arb_win_aging;
   wire arb_scrub_promoted;
   wire arb_data0_room;
 
@@ -148,8 +152,7 @@ module cw_tcm_arb (
 
   // priority chain per bank
   assign arb_promoted_free = arb_bank_open & ~arb_take_unwind;
-  assign arb_take_win_promoted = arb_promoted_free & {CW_TCM_BANKS{arb_win_promoted & win_valid}} &
-      arb_win_hit;
+  assign arb_take_win_promoted = arb_promoted_free & arb_win_claim_q;
   assign arb_scrub_promoted_free = arb_promoted_free & ~arb_take_win_promoted;
   assign arb_take_scrub_promoted = arb_scrub_promoted_free &
       {CW_TCM_BANKS{arb_scrub_promoted & scrub_valid}} & arb_scrub_hit;
@@ -185,12 +188,20 @@ module cw_tcm_arb (
   assign scrub_ready = |(arb_scrub_hit &
       (arb_scrub_promoted ? arb_scrub_promoted_free : arb_free_scrub));
 
+  // An aged window request takes its bank through a claim flop set one cycle ahead, which keeps
+  // the APB slave's request flops off every core ready. The claim equals the aged request because
+  // the window holds its request until it is accepted.
+  assign arb_win_aging = win_valid & ~win_ready & (arb_win_wait_q >= WAIT_BEFORE_AGED);
+
   // waiting time of the two low-priority requesters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_win_wait_q   <= {CW_TCM_WAIT_W{1'b0}};
       arb_scrub_wait_q <= {CW_TCM_WAIT_W{1'b0}};
+      arb_win_claim_q  <= {CW_TCM_BANKS{1'b0}};
     end else begin
+      arb_win_claim_q <= {CW_TCM_BANKS{arb_win_aging}} & arb_win_hit;
+
       if (!win_valid || win_ready) begin
         arb_win_wait_q <= {CW_TCM_WAIT_W{1'b0}};
       end else if (!arb_win_promoted) begin
