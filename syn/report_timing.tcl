@@ -39,6 +39,18 @@ foreach corner $::env(CORNERS) {
   foreach {check path_delay} {setup max hold min} {
     set slack [expr {[sta::worst_slack_scene $corner $path_delay] * 1e12}]
     puts $summary "$corner $check [format %.1f $slack]"
+
+    # start and end of the worst path
+    set ends [find_timing_paths -scenes $corner -path_delay $path_delay -group_path_count 1 \
+      -sort_by_slack]
+    if {[llength $ends] == 0} {
+      error "no $check path at the $corner corner"
+    }
+    set worst [lindex $ends 0]
+    set from [get_full_name [get_property $worst startpoint]]
+    set to [get_full_name [get_property $worst endpoint]]
+    puts $summary "$corner ${check}_path $from $to"
+
     report_checks -scenes $corner -path_delay $path_delay -group_path_count 20 \
       -format summary > $::env(REPORTS_DIR)/synth_${corner}_${check}_paths.rpt
     report_checks -scenes $corner -path_delay $path_delay -group_path_count 3 \

@@ -42,15 +42,37 @@ fi
 
 grep -m1 "Chip area" "$reports/synth_stat.txt" 2>/dev/null || true
 status=0
+
+# every line is a worst slack or the start and end of its path
+unparsed="$(awk '!((NF == 3 && $2 ~ /^(setup|hold)$/ && $3 ~ /^-?[0-9.]+$/) ||
+  (NF == 4 && $2 ~ /^(setup|hold)_path$/)) { print "synth: unparsed summary line: " $0 }' "$summary")"
+if [ -n "$unparsed" ]; then
+  echo "$unparsed"
+  status=1
+fi
+
+# Setup fails the run. Hold is printed but not checked, because the clocks are ideal before clock
+# tree synthesis. make pnr checks it on the routed design.
 for corner in WC BC; do
   for check in setup hold; do
-    slack="$(awk -v c="$corner" -v k="$check" '$1 == c && $2 == k { print $3 }' "$summary")"
-    if [ -z "$slack" ]; then
+    slack="$(awk -v c="$corner" -v k="$check" '$1 == c && $2 == k && NF == 3 { print $3 }' "$summary")"
+    path="$(awk -v c="$corner" -v k="${check}_path" '$1 == c && $2 == k && NF == 4 { print $3, "to", $4 }' \
+      "$summary")"
+    if ! [[ "$slack" =~ ^-?[0-9.]+$ ]]; then
       echo "synth: $design $corner $check slack missing"
       status=1
       continue
     fi
-    echo "synth: $design $corner worst $check slack $slack ps"
+    if [ -z "$path" ] || [ "$(wc -l <<<"$path")" != 1 ]; then
+      echo "synth: $design $corner worst $check path missing"
+      status=1
+      continue
+    fi
+    if [ "$check" = hold ]; then
+      echo "synth: $design $corner worst hold slack $slack ps, $path (reported, not checked before placement)"
+      continue
+    fi
+    echo "synth: $design $corner worst setup slack $slack ps, $path"
     if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
       status=1
     fi

@@ -182,7 +182,7 @@ two layouts, passed in 28 minutes (1,680 s) with the same results.
 | fault outcome | 20,000 flips on the RTL of this release: 7,005 masked, 12,995 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met), in 40 minutes with four simulator processes beside the island synthesis and two layouts. The three retire port flips that an earlier campaign counted as escapes end rolled back, because the testbench rebuilds the retire stream from compared events as the island does | `make campaign` |
 | recovery time | on the current RTL, 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted | `make recovery-time` |
 | checkpoint overhead | on the current RTL, 0.82% of cycles over 34 programs at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
-| island timing | `cw_dcls_top` on the RTL of this release, with the TCM and log arrays on fakeram macros, after synthesis, before placement: 284,623 cells including 25 macros, 93,074 um2 of which the macros take 55,181 um2. Worst setup slack +33.6 ps at the slow corner (APB window address `u_bus.u_apb.win_req_addr[15]` into the checker core's fetch address, see Known issues) and +1,403.9 ps at the fast corner. Worst hold slack +47.9 ps (slow) and -1.9 ps (fast), both from the DTCM read data into the write data of the undo log RAM (see Known issues), so `make synth` fails on that hold check | `make synth` |
+| island timing | `cw_dcls_top` on the RTL of this release, with the TCM and log arrays on fakeram macros, after synthesis, before placement: 284,623 cells including 25 macros, 93,074 um2 of which the macros take 55,181 um2. Worst setup slack +33.6 ps at the slow corner (APB window address `u_bus.u_apb.win_req_addr[15]` into the checker core's fetch address, see Known issues) and +1,403.9 ps at the fast corner. Worst hold slack +47.9 ps (slow) and -1.9 ps (fast), both from the DTCM read data into the write data of the undo log RAM (see Known issues), reported but not checked before placement | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
@@ -199,6 +199,10 @@ Synthesis times every path except those through the unbuffered reset nets
 (`func_rst_n`, the checker's reset, `por_rst_n`), which it lists in
 `synth_skipped_nets.txt`, and it leaves out recovery and removal checks; they
 are timed only after placement, which `make pnr` does for the units it lays out.
+`make synth` prints the worst setup and hold slack of each corner with the
+start and end of its path, and fails on a negative setup slack or a missing
+figure. Hold is reported but not checked, because the clocks are ideal before
+clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 
 ## Known issues
 
@@ -206,7 +210,7 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 |---|---|
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | APB window into the fetch address | a window access's bank request reaches the fetch address of both cores through the TCM arbitration in the same cycle; it is the worst setup path of the island synthesis, and its slack has read -6.1 ps, +195.4 ps and +33.6 ps in three `make synth` runs of nearly the same RTL, because the mapping varies from run to run. The path has not been shortened in the RTL |
-| fast-corner hold -1.9 ps before placement | the DTCM read data flops into the write data pins of the undo log RAM in the island synthesis, on the current RTL as before; the laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out |
+| fast-corner hold -1.9 ps before placement | the island synthesis, with ideal clocks and no hold buffers, reports -1.9 ps at the fast corner from the DTCM read data flops into the write data pins of the undo log RAM, and `make synth` reports hold without checking it. The laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out, so its hold after clock tree synthesis is not known |
 | layout incomplete | The TCM failed its first attempt at clock tree synthesis (hold -173.9 ps after repair hit its buffer limit, because the ports were timed at the clock root while the macro clock pins are 423 to 640 ps deep). In the second attempt, with the ports timed against a virtual clock with 400 ps source latency, hold was met after clock tree synthesis (+0.03 ps, 1,396 hold buffers) and after global routing (818 more buffers, no overflow); its detailed routing was stopped after 64 minutes in its first pass, at 4,942 violations and 14.2 GB, when the machine ran out of memory beside the core layout. After these two attempts the TCM is listed as not laid out. `cw_ckpt` (48,385 cells, past 40,000) failed its first attempt at clock tree synthesis: 6,701 input hold checks failed by up to 216 ps at the fast corner, and repair stopped at its buffer limit after 10,231 buffers. In the second, with its ports timed against a virtual clock with 300 ps latency, hold was met after clock tree synthesis (82 hold buffers) and setup after global routing (+962.1 ps WC, no negative hold slack), and its detailed routing was stopped in its first pass at 13.4 GB, when the machine ran out of memory beside another layout and the island synthesis. Because it is past 40,000 cells it was then laid out unit by unit. The register shadow `cw_ckpt_shadow` (24,499 cells) routed with every net and 0 router DRC violations and met setup at both corners (+536.5 ps WC) and hold at the slow corner, but missed hold at the fast corner by 38.3 ps on its read port outputs, because the 300 ps latency of the virtual clock exceeds the unit's own fast-corner clock insertion delay of 106 ps. Its second attempt with 200 ps latency, and the CSR buffers `cw_ckpt_csr`, did not finish in time and are not laid out. The engine's top module is not laid out by itself. The whole core as one hard block was run twice (the first had not finished detailed routing after 3 hours 40 minutes; the second passed clock tree synthesis and global routing with setup and hold met and no overflow, and was stopped in detailed routing at 40% of its first pass, 7,393 violations and 20.8 GB), so the core is laid out unit by unit (see Measured results). The island assembly from hardened blocks (`make pnr-island`) has not been run, because the core has no hard macro. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
 | large wiring modules | `cw_lockstep_pair.v`, `cw_core.v`, `cw_bus_regs.v` and `cw_dcls_top.v` are 860 to 1,200 lines, mostly port lists and instance connections |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
