@@ -297,21 +297,21 @@ Tasks
      - Depth
    * - ``prove``
      - Safety properties, default build, without ``u_core_holds``.
-     - ``abc pdr``
+     - ``abc pdr -l``
      - Unbounded.
    * - ``no_rollback``
      - Safety properties, ``CW_NO_ROLLBACK`` build, without
        ``u_core_holds``.
-     - ``abc pdr``
+     - ``abc pdr -l``
      - Unbounded.
    * - ``progress``
      - ``a_issue_bound`` and ``a_answer_bound`` with the responsive
        environment and the record never armed.
-     - ``abc pdr -l`` (without the anytime schedule)
+     - ``abc pdr -l``
      - Unbounded.
    * - ``report``
      - ``a_timeout_report``.
-     - ``abc pdr``
+     - ``abc pdr -l``
      - Unbounded.
    * - ``cover``
      - Cover statements.
@@ -325,7 +325,7 @@ Tasks
    * - ``record_stored``
      - ``a_rec_stored`` and ``a_rec_stored_present``, default build,
        without ``u_core_holds``.
-     - ``abc pdr``
+     - ``abc pdr -l``
      - Unbounded.
    * - ``record_code``
      - ``a_rec_stored_code``.
@@ -334,18 +334,18 @@ Tasks
    * - ``record``
      - The other record and replay properties, with the four lemmas
        assumed, without ``u_core_holds``.
-     - ``abc pdr``
+     - ``abc pdr -l``
      - Unbounded.
    * - ``record_progress``
      - ``a_record_bound`` and its four helpers with the responsive
        environment and the arm free. The record is cut out at its output
        flops, and ``a_rec_view``, ``a_rec_absent``, ``a_rec_done_valid``,
        ``a_rec_double`` and ``a_replay_armed`` are assumed in its place.
-     - ``abc pdr``
+     - ``abc pdr -l``
      - Unbounded.
    * - ``secded``
      - ``a_code_corrected``, combinational.
-     - ``abc pdr``
+     - ``abc pdr -l``
      - Unbounded.
    * - ``cover_record``
      - Cover statements, with the record ones and one flipped record bit.
@@ -383,15 +383,17 @@ used its slice it rebuilds the frames with the clauses found so far. The
 clauses found within a slice therefore depend on the processor time that the
 process got in it, so the number of passes, the search and its length change
 from run to run and grow with the load. This is the likely reason that
-``progress`` once ran past the 900 s limit on a loaded machine. A run past the
-limit was not reproduced in the measurements below. The task now runs ``abc pdr -l``,
-where the second ``-l`` cancels the schedule. Its search is then the same in
-every run (70,764 SAT calls), and its wall time grows only with the share of
-a processor it gets. The other ``abc pdr`` tasks keep the schedule.
+``progress`` once ran past the 900 s limit on a loaded machine. Every ``abc
+pdr`` task therefore runs ``abc pdr -l``, where the second ``-l`` cancels the
+schedule. Its search is then the same in every run, and its wall time grows
+only with the share of a processor it gets. Two runs of ``make formal`` on
+the loaded machine of `Results`_ made the same number of SAT calls in each
+task (70,764 in ``progress``).
 
-The measurements behind this change were taken on one processor, which
-other work on the machine shared, and again with two busy loops pinned to
-that processor as added load. The first four rows run ``yosys-abc`` on the
+The schedule was first removed from ``progress``, and the measurements behind
+that change were taken on one processor, which other work on the machine
+shared, and again with two busy loops pinned to that processor as added
+load. The first four rows run ``yosys-abc`` on the
 task's model, the others the whole task through ``dv/formal/run.sh``. A time
 in parentheses is processor time.
 
@@ -428,7 +430,11 @@ in parentheses is processor time.
 
 The change makes the task slower on an idle machine, from about 8 s to
 about 25 s of processor time, in exchange for a run time that depends only
-on the processor time it gets. Other settings of the plain search were
+on the processor time it gets. For the other eight ``abc pdr`` tasks the
+cost is smaller. Run once with the schedule on the machine of `Results`_,
+they took 100 s of processor time together, against 120 s without it, and most of the
+difference is in ``record`` (21 s against 29 s) and the replay log's
+``prove`` (11 s against 20 s). Other settings of the plain search were
 tried and were no faster or not stable: ``-n`` took
 77 s and ``-r`` 47 s of processor time, ``scorr`` before ``pdr`` took 5 s
 with the default seed but had not finished after 128 s with another, and
@@ -494,15 +500,17 @@ Not covered
 Results
 -------
 
-Measured with ``make -j2 formal``, which runs two tasks at a time through
-the make jobserver, on a loaded eight-core machine, where wall times vary by
-about a factor of two between runs. The whole run took 258 s. The rows of
-``cw_gate_record.sby`` come from a later run of that job alone through
-``dv/formal/run.sh`` under ``make -j2``, which took 188 s, and the rows of
-``cw_gate.sby`` from a run of that kind after ``progress`` left the anytime
-schedule, which took 49 s. There the tasks of one job start together, so a
-wall time includes the time a task waits for a processor. The proofs are unbounded,
-and a cover step is a cycle count from the start of the functional reset.
+Measured in one run of ``make -j2 formal``, which runs two tasks at a time
+through the make jobserver, on an eight-core machine that other work kept at
+a load average of 6 to 15. The run took 221 s and 344 s of processor time.
+The processor time of a task is the user and system time of the Yosys,
+``yosys-abc`` and ``yosys-smtbmc`` processes that SymbiYosys started for it,
+with the solvers they started, taken by ``/usr/bin/time`` around each tool
+(through the ``YOSYS``, ``ABC`` and ``SMTBMC`` variables of SymbiYosys). It
+leaves out about 8 s spent in SymbiYosys itself. Wall times are not given
+per task, because SymbiYosys starts the clock of a task while it still waits
+for a job slot. The proofs are unbounded, and a cover step is a cycle count
+from the start of the functional reset.
 
 .. list-table::
    :header-rows: 1
@@ -511,55 +519,55 @@ and a cover step is a cycle count from the start of the functional reset.
    * - Task
      - Properties
      - Result
-     - Wall time
+     - Processor time
    * - ``prove``
      - 18
      - All proved.
-     - 25 s
+     - 8 s
    * - ``no_rollback``
      - 18
      - All proved.
-     - 18 s
+     - 6 s
    * - ``progress``
      - 3
      - All proved.
-     - 47 s
+     - 21 s
    * - ``report``
      - 2
      - Both proved.
-     - 34 s
+     - 7 s
    * - ``cover``
      - 18
      - All reached, at steps 3 to 7.
-     - 30 s
+     - 4 s
    * - ``cover_progress``
      - 18
      - All reached, at steps 3 to 7.
-     - 39 s
+     - 4 s
    * - ``record_stored``
      - 4
      - All proved.
-     - 56 s
+     - 10 s
    * - ``record_code``
      - 2
      - Both proved.
-     - 23 s
+     - 2 s
    * - ``record``
      - 12
      - All proved.
-     - 186 s
+     - 29 s
    * - ``record_progress``
      - 6
      - All proved.
-     - 150 s
+     - 36 s
    * - ``secded``
      - 2
      - Both proved.
-     - 155 s
+     - 3 s
    * - ``cover_record``
      - 26
      - All reached, at steps 3 to 19.
-     - 178 s
+     - 10 s
 
 Every proof task also proves ``a_reset_quiet``, which the counts include.
 
@@ -689,10 +697,11 @@ checkpoint. The freeze in that trace is requested by the high-water mark
 alone.
 
 The tasks are in ``dv/formal/cw_replay.sby``. In the run of `Results`_,
-``prove`` (``abc pdr``) proved ``a_no_loss`` unbounded in 49 s, and
+``prove`` (``abc pdr -l``) proved ``a_no_loss`` unbounded in 20 s of
+processor time, and
 ``cover`` (``smtbmc yices``, 32 cycles) reached ``c_high`` at step 13,
 ``c_hold`` at step 16, ``c_hold_traps`` at step 17, and ``c_hold_reads`` and
-``c_hold_in_freeze`` at step 20, in 21 s. The proof holds at the bench's
+``c_hold_in_freeze`` at step 20, in 7 s. The proof holds at the bench's
 depth of 8 and is not run at the log's depth of 64.
 
 Rollback sequencing
@@ -976,11 +985,9 @@ the replay prefetch were not carried over to the checker.
 Tasks and results
 ~~~~~~~~~~~~~~~~~
 
-Each task was run alone with ``sby`` on the shared machine while other work
-loaded it. The time is wall-clock, with the processor time (user and
-system) in parentheses. All recovery tasks together took 352 s, or
-265 s of processor time. The ``replay_kept`` row comes from a later run,
-after that task was changed from bounded model checking to k-induction.
+The processor times come from the run of the commit gate's `Results`_ and
+were measured in the same way. All recovery tasks together took 169 s of
+processor time.
 
 .. list-table::
    :header-rows: 1
@@ -990,83 +997,83 @@ after that task was changed from bounded model checking to k-induction.
      - Contents
      - Engine
      - Result
-     - Time (processor)
+     - Processor time
    * - ``sequence``
      - Halt, mask, flush, unwind and restore order (11 properties).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 12 s (10 s)
+     - 6 s
    * - ``target``
      - Validation, target step, undo position and buffer, tap buffer (4).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 12 s (9 s)
+     - 6 s
    * - ``restore``
      - ``a_restore_word`` (1).
      - ``smtbmc yices``, k-induction
      - Proved.
-     - 17 s (13 s)
+     - 10 s
    * - ``undo``
      - Undo head, taps taken, target undo position (4).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 12 s (8 s)
+     - 6 s
    * - ``unwind``
      - Unwind writes against the undo log's stored entries,
        ``a_unwind_stopped`` and the undo properties (10).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 21 s (19 s)
+     - 15 s
    * - ``replay``
      - Verified stream, horizon, end of replay, ``a_replay_stopped`` (6).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 11 s (9 s)
+     - 7 s
    * - ``replay_log``
      - ``a_replay_from`` with the properties of ``replay`` (7).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 13 s (11 s)
+     - 7 s
    * - ``replay_kept``
      - ``a_replay_kept`` with the properties of ``replay_log`` (8).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 17 s (10 s)
+     - 7 s
    * - ``progress``
      - ``a_alarm_taken``, ``a_halt_bound`` (2).
      - ``smtbmc yices``, k-induction
      - Both proved.
-     - 13 s (9 s)
+     - 6 s
    * - ``escalate``
      - Escalation causes and bits, the stopped rollback, with any log read
        corrupted (7).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 15 s (10 s)
+     - 6 s
    * - ``limit``
      - ``a_alarm_taken`` and ``a_halt_bound`` with ``RB_LIMIT`` at 24 (2).
      - ``smtbmc yices``, k-induction
      - Both proved.
-     - 15 s (10 s)
+     - 6 s
    * - ``cover``
      - Alarm during a copy, full undo log, hold level, uncorrectable undo
        entry, restore word and record word, record mismatch, and a record
        mismatch after the armed commit (8), 40 cycles.
      - ``smtbmc yices``
      - All reached, at steps 3 to 14.
-     - 39 s (30 s)
+     - 17 s
    * - ``cover_limit``
      - The limit escalation with ``RB_LIMIT`` at 24 (1), 40 cycles.
      - ``smtbmc yices``
      - Reached at step 27.
-     - 51 s (32 s)
+     - 16 s
    * - ``cover_replay``
      - Completed rollback, replayed interrupt, end of replay, alarm in the
        recovery window, uncorrectable replay entry, replay mismatch (6), with
        the replay log's entries and a quiet environment, 32 cycles.
      - ``smtbmc yices``
      - All reached, at steps 23 to 28.
-     - 105 s (84 s)
+     - 54 s
 
 ``bash dv/formal/run.sh build/formal cw_recovery unwind`` runs one task of
 this proof alone. A run stopped by ``FORMAL_TIME_LIMIT`` exits with 124

@@ -17,12 +17,12 @@ cover_progress: mode cover
 cover_progress: depth 24
 
 [engines]
-prove: abc pdr
-no_rollback: abc pdr
 # -l cancels the anytime schedule that sby adds, whose slices are wall-clock time, so the
 # search no longer changes with the load
+prove: abc pdr -l
+no_rollback: abc pdr -l
 progress: abc pdr -l
-report: abc pdr
+report: abc pdr -l
 cover: smtbmc yices
 cover_progress: smtbmc yices
 

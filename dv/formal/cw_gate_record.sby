@@ -17,11 +17,12 @@ cover_record: mode cover
 cover_record: depth 30
 
 [engines]
-record_stored: abc pdr
+# -l cancels the anytime schedule of sby, as in cw_gate.sby
+record_stored: abc pdr -l
 record_code: smtbmc yices
-record: abc pdr
-record_progress: abc pdr
-secded: abc pdr
+record: abc pdr -l
+record_progress: abc pdr -l
+secded: abc pdr -l
 cover_record: smtbmc yices
 
 [script]

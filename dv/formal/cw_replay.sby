@@ -8,7 +8,8 @@ cover: mode cover
 cover: depth 32
 
 [engines]
-prove: abc pdr
+# -l cancels the anytime schedule of sby, as in cw_gate.sby
+prove: abc pdr -l
 cover: smtbmc yices
 
 [script]

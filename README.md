@@ -190,7 +190,7 @@ two layouts, passed in 28 minutes (1,680 s) with the same results.
 | unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC), `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC) and, on the RTL of this release, `cw_regs` (4,276 cells, setup +419.5 ps WC, hold +13.7 ps WC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged, and the first seven on the RTL before the last changes to the rollback controller | `make pnr` |
 | core unit layouts | the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC. On the RTL of this release, with every net routed, 0 router DRC violations and positive setup and hold slack at both corners, all 15 units: `cw_core_mul` (27,997 cells, setup +537.6 ps WC, hold +34.3 ps WC), `cw_core_regfile` (19,080 cells, 28% utilization, setup +472.1 ps WC, hold +50.7 ps WC), `cw_core_csr` (17,003 cells, 22% utilization, hold +32.8 ps WC), `cw_core_ckpt` (11,530 cells, 6% utilization, setup +894.0 ps WC, hold +73.3 ps BC), `cw_core_mem` (7,886 cells, hold +19.4 ps WC), `cw_core_exec` (6,280 cells, setup +113.1 ps WC), `cw_core_wb` (6,147 cells, hold +15.8 ps WC), `cw_core_fetch` (6,629 cells, hold +22.0 ps WC), `cw_core_pmp` (3,400 cells), `cw_core_alu` (3,293 cells), `cw_core_div` (2,815 cells, hold +17.7 ps WC), `cw_core_ctrl` (1,739 cells, hold +11.8 ps WC), `cw_core_lsu` (1,086 cells, hold +14.9 ps WC), `cw_core_decode` (886 cells) and `cw_core_rvc` (287 cells). The pin-heavy units (`cw_core_ckpt` with about 5,500 pins, `cw_core_csr`, `cw_core_mem`, `cw_core_wb`) have dies sized by their pins, and `cw_core_regfile`, whose detailed routing did not converge at the shared utilization, a larger die (`syn/config.mk`). The core's top module, which holds the pipeline wiring, is not laid out by itself | `make pnr-core` |
 | gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 35 minutes of simulation on a loaded machine), `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 20 minutes), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block left reset with every control output known and stayed known for 64 cycles, and the netlists of the seven units laid out earlier for 200 cycles, in earlier runs. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last changes to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
-| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof, and its tasks took 265 s of processor time together when run one at a time, the longest (`cover_replay`) 84 s | `make formal` |
+| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof, and its tasks took 169 s of processor time together in a `make -j2 formal` run, the longest (`cover_replay`) 54 s | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16) in the final `.ci/run`. M13 runs the top-level test `rb_record_irq_holdoff`, because the gate bench does not compile against it. Each row runs only the named tests that kill it | `make mutants` |
 | code coverage | 98.6% of the RTL's line points and 98.8% of its branch points in the final `.ci/run`, target 90% each, met; all 76 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
@@ -216,6 +216,6 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | second corrected record word | the rollback controller sees one corrected flag for the whole record, so a second word corrected while the first is still in error is not counted in `CORR_COUNT` (safety test `rb_record_two_corrected` fails) |
 | escalation cycle of rule 5 | the specification gives the exact cycle of an escalation by a gate record word and the reference model places it there. `rb_record_armed_data_double` compares it for a word already in error at the arm; for a word that goes bad after the arm the record's safety tests accept `safe_state` from the cycle after the arm up to their bound |
 | uncorrectable data word of a record that is not armed | a record that exists at a rollback but is not armed escalates by rule 5 when one of its data words is uncorrectable, although the specification checks only its request word and the access goes out as a new one; reaching it needs a tag change with valid check bits together with a double error, more than a single fault (safety test `rb_record_unarmed_data_double` fails) |
-| formal run time under load | `abc pdr`, as SymbiYosys starts it, gives each property slices of wall-clock time and restarts its search when they run out, so the search and its length change with the load. The commit gate's `progress` task took 6 s to 11 s alone and up to 85 s beside two busy loops on its processor, and once ran past the 900 s limit in a loaded `.ci/run`. It now runs without that schedule (`abc pdr -l`), which makes the same search in every run at 24 s to 34 s of processor time. The other `abc pdr` tasks keep the schedule and can still slow down under load. The limit stands, so such a run fails instead of passing silently |
+| formal run time under load | every `abc pdr` task runs without the wall-clock schedule that SymbiYosys adds (`abc pdr -l`), so its search is the same in every run and only its wall time grows with the load. The 900 s limit per proof file stands, so a run that gets too small a share of the processors fails instead of passing silently. The longest file, the rollback sequencing, takes about 170 s of processor time |
 | replay proof assumptions checked in simulation only | the six rules that the replay log proof assumes of the core (input read spacing, input hold, trap entry outside the hold and the freeze, refill after a trap, no retirement in the tap cycle, freeze limit) are bound assertions on both cores, checked in every simulation with assertions on, but not proved of the core RTL (`doc/formal.rst`). The closest case that the trap rule allows, an interrupt entry in the release cycle right after a tap, is reached by the top-level test `ckpt_release_irq` and counted by the cover point `c_trap_after_tap` |
 | assertions after random flips | the top-level testbench switches the bound checkers off after a random flip of the campaign (`make campaign`, `make measure`), because the flip may break any invariant of the flipped core, and judges the run by the alarm, the final state and the AXI trace. The safety testbench excuses only the assertions that each test names after its own flip (table in `dv/tests/README.rst`) |
