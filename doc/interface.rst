@@ -1212,8 +1212,8 @@ request fault. Other values are ignored.
 
 ``MINORITY`` is loaded in the cycle in which ``FAULT_STATUS.FORWARD`` is set,
 and ``FALLBACK`` when the rollback that a triple-core alarm fell back to
-starts (see `Forward recovery`_). The two fields change independently, so
-``MINORITY`` keeps the minority of an earlier forward recovery after a
+starts (see the recovery specification, Forward recovery). The two fields
+change independently, so ``MINORITY`` keeps the minority of an earlier forward recovery after a
 fallback. ``FORWARD_COUNT_MAIN``, ``FORWARD_COUNT_CHECK`` and
 ``FORWARD_COUNT_THIRD`` count completed forward recoveries with that core as
 the minority. A build without triple-core mode keeps all four at their reset
@@ -1914,7 +1914,8 @@ cycles after the main core drove the matching value.
 When the main core or the checker diverges, the main/checker alarm in cycle
 t+4 starts the recovery, and the vote results registered in cycle t+6 for the
 same cycle t decide whether it recovers forward. The third-core alarm that
-these results carry is not reported (see `Forward recovery`_).
+these results carry is not reported (see the recovery specification, Forward
+recovery).
 
 In triple-core mode the vote compares add the following events for the same
 output value. The main/checker alarm keeps its cycle.
@@ -2005,7 +2006,8 @@ not affect set 0, and the mask of set 0 does not affect the vote compares.
 In lockstep and split mode they stay disarmed, so the third-core alarm and
 the pair check of the vote results never fire there. Device accesses commit
 on the main/checker compare alone in every mode, so the third core adds no
-wait to them. The masking during a recovery is given in `Forward recovery`_.
+wait to them. The masking during a recovery is given in the recovery specification,
+Forward recovery.
 
 Self-test
 ~~~~~~~~~
@@ -2696,11 +2698,11 @@ there is none.
 The donor is frozen at the alarm, and its retired architectural state is the
 recovery point. The three cores are restored to it and resume from it, so
 verified work is not re-executed and nothing is replayed. A forward recovery
-still falls back to a rollback when the restored cores' signatures differ
-from the donor's (``FALLBACK`` 4) or when the main core is the minority and
+still falls back to a rollback when a restored core's signature differs
+from the fold of the restored words (``FALLBACK`` 4) or when the main core is the minority and
 wrote the DTCM for an instruction at or before the recovery point
-(``FALLBACK`` 5). The sequence, its cycles and its fallbacks are given in
-`Forward recovery`_.
+(``FALLBACK`` 5). The sequence, its cycles and its fallbacks are given in the recovery
+specification, Forward recovery.
 
 ``STATUS.FORWARD`` is set while a forward recovery is in progress. When it
 completes, ``FAULT_STATUS.FORWARD`` is set, ``FORWARD_STATUS.MINORITY`` and
