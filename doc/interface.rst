@@ -1213,8 +1213,8 @@ request fault. Other values are ignored.
 ``MINORITY`` is loaded in the cycle in which ``FAULT_STATUS.FORWARD`` is set,
 and ``FALLBACK`` when the rollback that a triple-core alarm fell back to
 starts (see the recovery specification, Forward recovery). The two fields
-change independently, so ``MINORITY`` keeps the minority of an earlier forward recovery after a
-fallback. ``FORWARD_COUNT_MAIN``, ``FORWARD_COUNT_CHECK`` and
+change independently, so ``MINORITY`` keeps the minority of an earlier forward
+recovery after a fallback. ``FORWARD_COUNT_MAIN``, ``FORWARD_COUNT_CHECK`` and
 ``FORWARD_COUNT_THIRD`` count completed forward recoveries with that core as
 the minority. A build without triple-core mode keeps all four at their reset
 values.
@@ -2002,11 +2002,11 @@ compare the outputs from cycle 4 on, because the third core leaves reset four
 cycles after the main core. The third mask (``cmp_third_mask``) disarms them
 together with the third-core alarm, and with the first cycle after the masked
 period counted as cycle 0 they compare again from cycle 4. The third mask does
-not affect set 0, and the mask of set 0 does not affect the vote compares.
-In lockstep and split mode they stay disarmed, so the third-core alarm and
-the pair check of the vote results never fire there. Device accesses commit
-on the main/checker compare alone in every mode, so the third core adds no
-wait to them. The masking during a recovery is given in the recovery specification,
+not affect set 0, and the mask of set 0 does not affect the vote compares. In
+lockstep and split mode they stay disarmed, so the third-core alarm and the
+pair check of the vote results never fire there. Device accesses commit on the
+main/checker compare alone in every mode, so the third core adds no wait to
+them. The masking during a recovery is given in the recovery specification,
 Forward recovery.
 
 Self-test
@@ -2698,11 +2698,11 @@ there is none.
 The donor is frozen at the alarm, and its retired architectural state is the
 recovery point. The three cores are restored to it and resume from it, so
 verified work is not re-executed and nothing is replayed. A forward recovery
-still falls back to a rollback when a restored core's signature differs
-from the fold of the restored words (``FALLBACK`` 4) or when the main core is the minority and
-wrote the DTCM for an instruction at or before the recovery point
-(``FALLBACK`` 5). The sequence, its cycles and its fallbacks are given in the recovery
-specification, Forward recovery.
+still falls back to a rollback when a restored core's signature differs from
+the fold of the restored words (``FALLBACK`` 4) or when the main core is the
+minority and wrote the DTCM for an instruction at or before the recovery point
+(``FALLBACK`` 5). The sequence, its cycles and its fallbacks are given in the
+recovery specification, Forward recovery.
 
 ``STATUS.FORWARD`` is set while a forward recovery is in progress. When it
 completes, ``FAULT_STATUS.FORWARD`` is set, ``FORWARD_STATUS.MINORITY`` and
