@@ -46,10 +46,18 @@ constexpr uint32_t kRegCkptHold = 0x070;
 constexpr uint32_t kRegRunCycles = 0x074;
 constexpr uint32_t kRegSelftestStatus = 0x07C;
 
+constexpr uint32_t kRegMode = 0x014;
+constexpr uint32_t kRegForwardStatus = 0x08C;
+constexpr uint32_t kRegForwardCount = 0x090;  // main, checker and third core at 0x090, 0x094 and 0x098
+
 constexpr int kStatusInitDone = 0;
 constexpr int kStatusRollback = 3;
 constexpr int kStatusReplay = 4;
+constexpr int kStatusTriple = 8;
+constexpr int kStatusForward = 9;
 constexpr int kBuildRollback = 1;
+constexpr int kBuildTriple = 3;
+constexpr uint32_t kModeTriple = 2;
 
 constexpr int kFaultAlarm = 2;
 constexpr int kFaultRecovered = 3;
@@ -62,6 +70,8 @@ constexpr int kFaultAlarmFatal = 14;
 constexpr int kFaultRbWindow = 16;
 constexpr int kFaultRbLimit = 17;
 constexpr int kFaultRbMismatch = 18;
+constexpr int kFaultAlarmThird = 19;
+constexpr int kFaultForward = 20;
 // escalation, comparator, self-test, tcm and log uncorrectable, watchdog, reaction, interrupted rollback,
 // alarm without rollback path, software request and the three rollback failure causes
 constexpr uint32_t kFatalFaults = 0x0007E7F0u;
@@ -126,6 +136,11 @@ struct Options {
   std::string reset_at;
   std::string apb_setup;
   std::string expect_reg;
+  bool triple = false;
+  int expect_forward = -1;
+  std::string expect_minority;
+  int expect_fallback = -1;
+  int expect_recoveries = -1;
 };
 
 void fail(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
@@ -256,7 +271,12 @@ struct ElfImage {
   bool load(const std::string &path);
 };
 
-// vpi access to the two core instances
+// vpi access to the core instances: main, checker and, in a build with triple-core mode, the third core
+constexpr int kCoreMain = 0;
+constexpr int kCoreChecker = 1;
+constexpr int kCoreThird = 2;
+constexpr int kMaxCores = 3;
+
 struct Probe {
   vpiHandle handle = nullptr;
   std::string name;
@@ -269,19 +289,28 @@ class CoreProbes {
   uint64_t read(const Probe &probe) const;
   void read_words(const Probe &probe, std::vector<uint32_t> &words) const;
   const Probe *find(int core, const std::string &leaf) const;
-  std::vector<Probe> state[2];
-  std::vector<Probe> outputs[2];
-  std::string scope[2];
+  std::vector<Probe> state[kMaxCores];
+  std::vector<Probe> outputs[kMaxCores];
+  std::string scope[kMaxCores];
+  int cores = 0;
+  bool has_third() const { return cores == kMaxCores; }
   Probe alarm;
+  Probe third_alarm;
   bool flip(int core, size_t index, int bit);
   void list(FILE *out) const;
 
  private:
   void walk(vpiHandle module, int core, const std::string &prefix);
-  void find_alarm(vpiHandle module, const std::string &wanted);
-  std::map<std::string, Probe> by_name_[2];
-  std::vector<Probe> named_outputs_[2];
+  void find_alarm(vpiHandle module, const std::string &wanted, Probe &found, bool third);
+  std::map<std::string, Probe> by_name_[kMaxCores];
+  std::vector<Probe> named_outputs_[kMaxCores];
 };
+
+// comparator lane of a core output, by its name: fetch, data, device, retire, signature, checkpoint, status
+int output_lane(const std::string &name);
+constexpr int kLanes = 7;
+const char *core_name(int core);
+int core_index(const std::string &name);
 
 // one retire port event as compared with spike
 struct RetireEvent {
@@ -385,7 +414,7 @@ class Testbench {
   void track_checkpoints();
   void retire_event(RetireEvent &event);
   void apply_event(RetireEvent &event);
-  void begin_rollback();
+  void begin_rollback(bool third_alarm = false);
   void finish_rollback(const RetireEvent &first);
   void take_snapshot(int core);
   void check_restore(int core);
@@ -516,6 +545,7 @@ class Testbench {
   std::vector<Checkpoint> pending_taps_;
   Checkpoint newest_{};
   uint64_t taps_seen_ = 0;
+  // a recovery from an alarm: a rollback, or in triple-core mode a forward recovery from the donor
   struct Rollback {
     uint64_t alarm;
     Checkpoint target;
@@ -524,6 +554,14 @@ class Testbench {
     bool done = false;
     bool first_is_device = false;
     std::set<uint32_t> words;
+    bool third_alarm = false;
+    uint64_t divergence = 0;
+    int minority = -1;       // predicted minority core of a forward recovery, -1 for a rollback
+    int fallback = -1;       // predicted FORWARD_STATUS.FALLBACK of a rollback, -1 when any reason fits
+    bool decided = false;
+    bool forward = false;    // resumed at the donor's state rather than at the newest checkpoint
+    uint64_t donor_step = 0;
+    uint64_t first_step = 0;
   };
   std::vector<Rollback> rollbacks_;
   std::map<uint64_t, RetireEvent> replay_expect_;
@@ -533,8 +571,35 @@ class Testbench {
     std::map<uint32_t, uint64_t> dtcm;
     bool valid = false;
   };
-  Snapshot snapshot_[2];
+  Snapshot snapshot_[kMaxCores];
   uint64_t checker_check_at_ = 0;
+  uint64_t third_check_at_ = 0;
+
+  // triple-core mode: retire streams of every core, the third core's own compare and its alarms
+  bool triple_ = false;
+  bool read_retire(int core, RetireEvent &event);
+  void compare_third(const std::vector<uint32_t> &main, const std::vector<uint32_t> &checker,
+                     const std::vector<uint32_t> &third);
+  void decide_forward(Rollback &recovery, const std::vector<uint32_t> &main, const std::vector<uint32_t> &checker,
+                      const std::vector<uint32_t> &third);
+  void finish_forward(Rollback &recovery, const RetireEvent &first);
+  void check_forward_status();
+  uint32_t expected_fault_status(uint32_t given) const;
+  int donor_of(const Rollback &recovery) const {
+    return recovery.third_alarm ? kCoreChecker : kCoreThird;
+  }
+  std::deque<RetireEvent> recent_[kMaxCores];
+  std::deque<std::vector<uint32_t>> checker_history_;
+  struct ThirdEpisode {
+    uint64_t driven;
+    std::string signal;
+  };
+  std::vector<ThirdEpisode> third_episodes_;
+  std::vector<uint64_t> third_alarm_cycles_;
+  bool third_alarm_high_ = false;
+  bool third_stopped_ = false;
+  uint64_t main_compare_stop_ = 0;
+  bool triple_build_ = false;
   bool halted_last_ = false;
   uint64_t last_fault_ack_ = 0;
 };

@@ -282,6 +282,10 @@ void Testbench::reset_pulse(bool power_on, uint64_t length) {
   presented_[1].clear();
   dev_valid_last_[0] = dev_valid_last_[1] = false;
   main_history_.clear();
+  checker_history_.clear();
+  for (std::deque<RetireEvent> &events : recent_) events.clear();
+  third_stopped_ = false;
+  main_compare_stop_ = 0;
   last_err_pin_ = -1;
   err_toggles_ = 0;
   if (!power_on) {
@@ -298,6 +302,7 @@ bool Testbench::boot() {
   if (slverr || id != 0x43570100u) fail("boot: ID reads 0x%08x (slverr %d), expected 0x43570100", id, slverr);
   uint32_t build = apb_read(kApbRegs + kRegBuild);
   rollback_build_ = (build >> kBuildRollback) & 1;
+  triple_build_ = (build >> kBuildTriple) & 1;
 
   uint64_t start = cycle_;
   while (!((apb_read(kApbRegs + kRegStatus) >> kStatusInitDone) & 1)) {
@@ -309,6 +314,16 @@ bool Testbench::boot() {
   note("boot: TCM init done after %lu cycles, BUILD 0x%x", cycle_ - start, build);
 
   if (!injections_.empty()) calibrate_dtcm();
+
+  // MODE.TRIPLE first, so that a test can lock the registers and then try MODE itself
+  triple_ = options_.triple;
+  if (triple_) {
+    if (!((build >> kBuildTriple) & 1)) fail("boot: triple-core mode requested, but BUILD 0x%x lacks TRIPLE", build);
+    if (!probes_.has_third()) fail("boot: triple-core mode requested, but the design has no third core");
+    if (!apb_write(kApbRegs + kRegMode, kModeTriple)) fail("boot: MODE.TRIPLE write answered PSLVERR");
+    uint32_t mode = apb_read(kApbRegs + kRegMode);
+    if (mode != kModeTriple) fail("boot: MODE reads 0x%x after the MODE.TRIPLE write", mode);
+  }
 
   // register writes of the test, offset:value pairs, ahead of the load so that ECC_INJECT
   // applies to the first window write
@@ -383,18 +398,21 @@ bool Testbench::boot() {
   if (!apb_write(kApbRegs + kRegCtrl, 1)) fail("boot: CTRL.RUN write answered PSLVERR");
   running_ = true;
   run_cycle_ = cycle_;
-  note("run: RUN set");
+  note("run: RUN set%s", triple_ ? " in triple-core mode" : "");
+  uint32_t status = apb_read(kApbRegs + kRegStatus);
+  if (((status >> kStatusTriple) & 1) != (triple_ ? 1u : 0u))
+    fail("boot: STATUS 0x%08x after RUN, TRIPLE expected %d", status, triple_);
   return true;
 }
 
-void Testbench::sample_cores() {
-  static const Probe *ret[11];
-  static bool looked = false;
-  static const Probe *dev[2][7];
-  static const Probe *minstret = nullptr;
-  if (!looked) {
-    looked = true;
-    minstret = probes_.find(0, "u_csr.minstret_q");
+// one retire port event of a core, false in a cycle without one
+bool Testbench::read_retire(int core, RetireEvent &event) {
+  static const Probe *ret[kMaxCores][11];
+  static const Probe *minstret[kMaxCores];
+  static bool looked[kMaxCores] = {false, false, false};
+  if (!looked[core]) {
+    looked[core] = true;
+    minstret[core] = probes_.find(core, "u_csr.minstret_q");
     const char *names[11][3] = {{"ret_valid", "", ""},         {"ret_pc", "", ""},
                                 {"ret_insn", "", ""},          {"ret_rd", "ret_rd_idx", "ret_rd_addr"},
                                 {"ret_rd_we", "", ""},         {"ret_rd_data", "ret_rd_value", ""},
@@ -402,11 +420,35 @@ void Testbench::sample_cores() {
                                 {"ret_cause", "ret_trap_cause", ""}, {"ret_tval", "ret_trap_tval", ""},
                                 {"ret_input_read", "", ""}};
     for (int i = 0; i < 11; i++) {
-      ret[i] = nullptr;
+      ret[core][i] = nullptr;
       for (const char *name : names[i])
-        if (*name && !ret[i]) ret[i] = probes_.find(0, name);
-      if (!ret[i]) fail("vpi: retire port signal %s not found on the main core", names[i][0]);
+        if (*name && !ret[core][i]) ret[core][i] = probes_.find(core, name);
+      if (!ret[core][i]) fail("vpi: retire port signal %s not found on the %s core", names[i][0], core_name(core));
     }
+  }
+  const Probe *const *port = ret[core];
+  if (!port[0] || !probes_.read(*port[0])) return false;
+  event = RetireEvent{};
+  event.pc = port[1] ? probes_.read(*port[1]) : 0;
+  event.insn = port[2] ? uint32_t(probes_.read(*port[2])) : 0;
+  bool we = port[4] ? probes_.read(*port[4]) : false;
+  event.rd = we && port[3] ? int(probes_.read(*port[3])) : 0;
+  event.value = event.rd && port[5] ? probes_.read(*port[5]) : 0;
+  event.step = port[6] ? probes_.read(*port[6]) : 0;
+  event.trap_kind = port[7] ? int(probes_.read(*port[7])) : 0;
+  event.cause = port[8] ? int(probes_.read(*port[8])) : 0;
+  event.tval = port[9] ? probes_.read(*port[9]) : 0;
+  event.input_read = port[10] ? probes_.read(*port[10]) : false;
+  event.cycle = cycle_;
+  event.minstret = minstret[core] ? probes_.read(*minstret[core]) : 0;
+  return true;
+}
+
+void Testbench::sample_cores() {
+  static bool looked = false;
+  static const Probe *dev[2][7];
+  if (!looked) {
+    looked = true;
     const char *dev_names[7] = {"dev_req_valid", "dev_req_addr", "dev_req_write", "dev_req_size",
                                 "dev_req_wdata", "dev_rsp_valid", "dev_req_priv"};
     for (int core = 0; core < 2; core++)
@@ -416,22 +458,22 @@ void Testbench::sample_cores() {
       }
   }
 
-  // retire stream of the main core
-  if (ret[0] && probes_.read(*ret[0])) {
-    RetireEvent event{};
-    event.pc = ret[1] ? probes_.read(*ret[1]) : 0;
-    event.insn = ret[2] ? uint32_t(probes_.read(*ret[2])) : 0;
-    bool we = ret[4] ? probes_.read(*ret[4]) : false;
-    event.rd = we && ret[3] ? int(probes_.read(*ret[3])) : 0;
-    event.value = event.rd && ret[5] ? probes_.read(*ret[5]) : 0;
-    event.step = ret[6] ? probes_.read(*ret[6]) : 0;
-    event.trap_kind = ret[7] ? int(probes_.read(*ret[7])) : 0;
-    event.cause = ret[8] ? int(probes_.read(*ret[8])) : 0;
-    event.tval = ret[9] ? probes_.read(*ret[9]) : 0;
-    event.input_read = ret[10] ? probes_.read(*ret[10]) : false;
+  // retire streams of the checker and the third core, for the donor of a forward recovery
+  if (triple_)
+    for (int core = kCoreChecker; core <= kCoreThird; core++) {
+      RetireEvent other;
+      if (!read_retire(core, other)) continue;
+      recent_[core].push_back(other);
+      if (recent_[core].size() > 64) recent_[core].pop_front();
+    }
 
-    event.cycle = cycle_;
-    event.minstret = minstret ? probes_.read(*minstret) : 0;
+  // retire stream of the main core
+  RetireEvent event;
+  if (read_retire(kCoreMain, event)) {
+    if (triple_) {
+      recent_[kCoreMain].push_back(event);
+      if (recent_[kCoreMain].size() > 64) recent_[kCoreMain].pop_front();
+    }
     if (!end_retired_) {
       retire_event(event);
 
@@ -562,18 +604,36 @@ void Testbench::sample_safety() {
   }
   alarm_high_ = alarm;
 
-  // own comparison: main outputs of cycle t against checker outputs of cycle t+2
-  std::vector<uint32_t> main, checker;
+  if (probes_.has_third() && probes_.third_alarm.handle) {
+    bool third_alarm = probes_.read(probes_.third_alarm);
+    if (third_alarm && !third_alarm_high_) {
+      third_alarm_cycles_.push_back(cycle_);
+      note("safety: third-core alarm %s", probes_.third_alarm.name.c_str());
+      if (!triple_) fail("safety: third-core alarm outside triple-core mode");
+    }
+    third_alarm_high_ = third_alarm;
+  }
+
+  // own comparison: main outputs of cycle t against checker outputs of cycle t+2, and in triple-core
+  // mode the third core's outputs of cycle t+4 against both
+  std::vector<uint32_t> main, checker, third;
   for (const Probe &probe : probes_.outputs[0]) probes_.read_words(probe, main);
   for (const Probe &probe : probes_.outputs[1]) probes_.read_words(probe, checker);
   main_history_.push_back(main);
-  if (main_history_.size() > 3) main_history_.pop_front();
-  if (main_history_.size() == 3 && !diverged_ && main_history_.front() != checker) {
+  if (main_history_.size() > 5) main_history_.pop_front();
+  checker_history_.push_back(checker);
+  if (checker_history_.size() > 3) checker_history_.pop_front();
+  size_t depth = main_history_.size();
+  if (main_compare_stop_ && cycle_ >= main_compare_stop_) {
+    diverged_ = true;
+    main_compare_stop_ = 0;
+  }
+  if (depth >= 3 && !diverged_ && main_history_[depth - 3] != checker) {
     diverged_ = true;
     divergence_cycle_ = cycle_ - 2;
     divergence_signal_.clear();
     size_t word = 0;
-    const std::vector<uint32_t> &old = main_history_.front();
+    const std::vector<uint32_t> &old = main_history_[depth - 3];
     for (const Probe &probe : probes_.outputs[0]) {
       size_t words = (probe.width + 31) / 32;
       for (size_t i = 0; i < words; i++)
@@ -585,6 +645,74 @@ void Testbench::sample_safety() {
     note("compare: main output %s diverges at cycle %lu", divergence_signal_.c_str(), divergence_cycle_);
     episodes_.push_back({divergence_cycle_, divergence_signal_, 0});
   }
+  if (!triple_) return;
+  for (const Probe &probe : probes_.outputs[kCoreThird]) probes_.read_words(probe, third);
+  if (depth == 5 && checker_history_.size() == 3) compare_third(main_history_[0], checker_history_[0], third);
+}
+
+// The third core drives the outputs of a program cycle four cycles after the main core and two after
+// the checker. Where those two agree, a different third-core output raises the third-core alarm two
+// cycles later. Where they differ, the third core's outputs are the vote of the main/checker alarm.
+void Testbench::compare_third(const std::vector<uint32_t> &main, const std::vector<uint32_t> &checker,
+                              const std::vector<uint32_t> &third) {
+  for (Rollback &recovery : rollbacks_)
+    if (!recovery.decided && !recovery.third_alarm && recovery.divergence + 4 == cycle_)
+      decide_forward(recovery, main, checker, third);
+  if (third_stopped_ || main != checker || third == main) return;
+  third_stopped_ = true;
+  std::string signal;
+  size_t word = 0;
+  for (const Probe &probe : probes_.outputs[kCoreThird]) {
+    size_t words = (probe.width + 31) / 32;
+    for (size_t i = 0; i < words && signal.empty(); i++)
+      if (word + i < third.size() && third[word + i] != main[word + i]) signal = probe.name;
+    word += words;
+  }
+  note("compare: third core output %s diverges at cycle %lu (main core cycle %lu)", signal.c_str(), cycle_,
+       cycle_ - 4);
+  third_episodes_.push_back({cycle_, signal});
+}
+
+// the vote over the lanes of the divergent cycle, for a main/checker alarm
+void Testbench::decide_forward(Rollback &recovery, const std::vector<uint32_t> &main,
+                               const std::vector<uint32_t> &checker, const std::vector<uint32_t> &third) {
+  recovery.decided = true;
+  bool lane_main[kLanes], lane_checker[kLanes];
+  for (int lane = 0; lane < kLanes; lane++) lane_main[lane] = lane_checker[lane] = true;
+  size_t word = 0;
+  for (const Probe &probe : probes_.outputs[kCoreThird]) {
+    size_t words = (probe.width + 31) / 32;
+    int lane = output_lane(probe.name);
+    for (size_t i = 0; i < words; i++) {
+      size_t at = word + i;
+      if (at >= third.size() || at >= main.size() || at >= checker.size()) continue;
+      if (third[at] != main[at]) lane_main[lane] = false;
+      if (third[at] != checker[at]) lane_checker[lane] = false;
+    }
+    word += words;
+  }
+  bool all_main = true, all_checker = true, covered = true;
+  for (int lane = 0; lane < kLanes; lane++) {
+    all_main &= lane_main[lane];
+    all_checker &= lane_checker[lane];
+    covered &= lane_main[lane] || lane_checker[lane];
+  }
+  bool both_alarms = false;
+  for (uint64_t alarm : third_alarm_cycles_) both_alarms |= alarm == recovery.alarm;
+  for (const ThirdEpisode &episode : third_episodes_) both_alarms |= episode.driven + 2 == recovery.alarm;
+  if (both_alarms) {
+    recovery.fallback = 2;
+  } else if (all_main && !all_checker) {
+    recovery.minority = kCoreChecker;
+  } else if (all_checker && !all_main) {
+    recovery.minority = kCoreMain;
+  } else {
+    recovery.fallback = covered ? 3 : 1;
+  }
+  if (recovery.minority >= 0)
+    note("vote: the third core agrees with the %s core, forward recovery expected", recovery.minority == kCoreMain ? "checker" : "main");
+  else
+    note("vote: no majority (fallback %d), rollback expected", recovery.fallback);
 }
 
 void Testbench::inject_fault() {
@@ -595,7 +723,11 @@ void Testbench::inject_fault() {
       continue;
     injection.done = true;
     injected_ = true;
-    int core = injection.core == "checker" ? 1 : 0;
+    int core = core_index(injection.core);
+    if (core < 0 || core >= probes_.cores) {
+      fail("inject: no %s core in this design", injection.core.c_str());
+      continue;
+    }
     const std::string &signal = injection.signal;
     std::mt19937_64 random(options_.seed ^ (0xF1A5ull + number));
     std::vector<Probe> &state = probes_.state[core];
@@ -734,22 +866,28 @@ void Testbench::finish_checks() {
     if (!episodes_.empty())
       fail("compare: cores diverged at cycle %lu on %s without an injected fault", episodes_[0].divergence,
            episodes_[0].signal.c_str());
+    if (!third_episodes_.empty())
+      fail("compare: third core diverged at cycle %lu on %s without an injected fault", third_episodes_[0].driven,
+           third_episodes_[0].signal.c_str());
     if (safe_state_seen_) fail("safety: safe_state asserted at cycle %lu", safe_state_cycle_);
     if (alarm_seen_) fail("safety: alarm at cycle %lu", alarm_cycle_);
+    if (!third_alarm_cycles_.empty()) fail("safety: third-core alarm at cycle %lu", third_alarm_cycles_[0]);
     if (status != options_.expect_status)
       fail("status: FAULT_STATUS 0x%08x, expected 0x%08x", status, options_.expect_status);
     if (rollback_build_ && !safe_state_seen_) check_rollback_status();
     return;
   }
 
-  // injected faults: detection exactly 4 cycles after each first divergent output
-  if (episodes_.empty()) {
+  // injected faults: detection exactly 4 cycles after each first divergent output, and in triple-core
+  // mode 2 cycles after the third core's own
+  if (episodes_.empty() && third_episodes_.empty()) {
     note("compare: the injected fault never reached a core output (masked)");
-    if (status & (1u << kFaultAlarm)) fail("status: ALARM set although no output diverged");
+    if (status & (1u << kFaultAlarm | 1u << kFaultAlarmThird)) fail("status: ALARM set although no output diverged");
     return;
   }
-  note("inject: first divergent main output cycle is %ld cycles after the flip",
-       long(episodes_.back().divergence - inject_cycle_));
+  if (!episodes_.empty())
+    note("inject: first divergent main output cycle is %ld cycles after the flip",
+         long(episodes_.back().divergence - inject_cycle_));
   for (const Episode &episode : episodes_) {
     bool found = false;
     for (uint64_t alarm : alarm_cycles_) found |= alarm == episode.divergence + 4;
@@ -768,16 +906,43 @@ void Testbench::finish_checks() {
       printf("latency: alarm 4 cycles after divergence of %s\n", episode.signal.c_str());
     }
   }
-  if (!(status & (1u << kFaultAlarm))) fail("status: FAULT_STATUS.ALARM not set after an alarm");
+  for (const ThirdEpisode &episode : third_episodes_) {
+    bool found = false;
+    for (uint64_t alarm : third_alarm_cycles_) found |= alarm == episode.driven + 2;
+    if (!probes_.third_alarm.handle) {
+      fail("safety: no third-core alarm signal found, so its latency cannot be measured");
+    } else if (!found) {
+      uint64_t next = 0;
+      for (uint64_t alarm : third_alarm_cycles_)
+        if (!next && alarm >= episode.driven) next = alarm;
+      if (!next)
+        fail("safety: third core diverged at cycle %lu but no third-core alarm followed", episode.driven);
+      else
+        fail("safety: third-core alarm %lu cycles after the divergence of %s, expected exactly 2",
+             next - episode.driven, episode.signal.c_str());
+    } else {
+      printf("latency: third-core alarm 2 cycles after divergence of %s\n", episode.signal.c_str());
+    }
+  }
+  if (!episodes_.empty() && !(status & (1u << kFaultAlarm))) fail("status: FAULT_STATUS.ALARM not set after an alarm");
+  if (!third_episodes_.empty() && !(status & (1u << kFaultAlarmThird)))
+    fail("status: FAULT_STATUS.ALARM_THIRD not set after a third-core alarm");
   if (status & (1u << kFaultCmpPair | 1u << kFaultSelftest))
     fail("status: FAULT_STATUS 0x%08x reports a comparator fault for a real mismatch", status);
-  if (options_.expect_status_given && status != options_.expect_status)
-    fail("status: FAULT_STATUS 0x%08x, expected 0x%08x", status, options_.expect_status);
+  if (options_.expect_status_given && status != expected_fault_status(options_.expect_status))
+    fail("status: FAULT_STATUS 0x%08x, expected 0x%08x", status, expected_fault_status(options_.expect_status));
 
   if (safe_state_seen_) printf("outcome: safe state\n");
   if (rollback_build_) {
+    size_t rolled = 0, forward = 0;
+    for (const Rollback &recovery : rollbacks_) (recovery.forward ? forward : rolled) += recovery.done;
     if (safe_state_seen_) fail("safety: safe_state asserted although the build has the rollback path");
-    if (!(status & (1u << kFaultRecovered))) fail("status: FAULT_STATUS.RECOVERED not set after rollback");
+    if ((rolled || !triple_) && !(status & (1u << kFaultRecovered)))
+      fail("status: FAULT_STATUS.RECOVERED not set after rollback");
+    if (forward && !(status & (1u << kFaultForward)))
+      fail("status: FAULT_STATUS.FORWARD not set after a forward recovery");
+    if (triple_ && !rolled && (status & (1u << kFaultRecovered)))
+      fail("status: FAULT_STATUS.RECOVERED set, but every recovery was forward");
     if (status & kFatalFaults) fail("status: FAULT_STATUS 0x%08x has a fatal fault after rollback", status);
     if (!safe_state_seen_) check_rollback_status();
   } else {
@@ -788,6 +953,20 @@ void Testbench::finish_checks() {
     if (!(status & (1u << kFaultAlarmFatal))) fail("status: FAULT_STATUS.ALARM_FATAL not set");
     if (err_toggles_after_safe_) fail("safety: err_pin toggled %lu times in safe state", err_toggles_after_safe_);
   }
+}
+
+// A test list value of FAULT_STATUS was written for lockstep mode. In triple-core mode the alarm and
+// recovery bits follow the recoveries that the testbench predicted: ALARM for a main/checker alarm,
+// ALARM_THIRD for a third-core alarm, RECOVERED for a rollback and FORWARD for a forward recovery.
+uint32_t Testbench::expected_fault_status(uint32_t given) const {
+  if (!triple_) return given;
+  uint32_t bits = 1u << kFaultAlarm | 1u << kFaultRecovered | 1u << kFaultAlarmThird | 1u << kFaultForward;
+  uint32_t result = given & ~bits;
+  for (const Rollback &recovery : rollbacks_) {
+    result |= 1u << (recovery.third_alarm ? kFaultAlarmThird : kFaultAlarm);
+    if (recovery.done) result |= 1u << (recovery.minority >= 0 ? kFaultForward : kFaultRecovered);
+  }
+  return result;
 }
 
 int Testbench::run() {
@@ -825,6 +1004,10 @@ int Testbench::run() {
   if (probes_.outputs[0].empty() || probes_.outputs[0].size() != probes_.outputs[1].size())
     fail("vpi: core outputs not found (%zu main, %zu checker)", probes_.outputs[0].size(),
          probes_.outputs[1].size());
+  if (probes_.has_third() && probes_.outputs[kCoreThird].size() != probes_.outputs[0].size())
+    fail("vpi: %zu outputs found on the third core, %zu on the main core", probes_.outputs[kCoreThird].size(),
+         probes_.outputs[0].size());
+  if (probes_.has_third() && !probes_.third_alarm.handle) fail("vpi: no third-core alarm cmp_third_alarm found");
 
   reset();
   if (!boot()) return 1;
@@ -940,6 +1123,11 @@ int main(int argc, char **argv) {
   if (plusarg(argc, argv, "apb", value)) options.apb_setup = value;
   if (plusarg(argc, argv, "ckpt_interval", value)) options.ckpt_interval = uint32_t(parse_number(value));
   if (plusarg(argc, argv, "bus_timeout", value)) options.bus_timeout = uint32_t(parse_number(value));
+  if (plusarg(argc, argv, "triple", value)) options.triple = true;
+  if (plusarg(argc, argv, "expect_forward", value)) options.expect_forward = int(parse_number(value));
+  if (plusarg(argc, argv, "expect_minority", value)) options.expect_minority = value;
+  if (plusarg(argc, argv, "expect_fallback", value)) options.expect_fallback = int(parse_number(value));
+  if (plusarg(argc, argv, "expect_recoveries", value)) options.expect_recoveries = int(parse_number(value));
   if (options.elf.empty()) {
     fprintf(stderr, "usage: Vcw_dcls_top +elf=<program> [+out=<dir>] [+seed=<n>] ...\n");
     return 2;

@@ -142,8 +142,26 @@ void Testbench::track_checkpoints() {
     trigger("tap", taps_seen_);
   }
 
-  // an alarm in cycles b to b+4 leaves the tap of cycle b invalid
+  // An alarm in cycles b to b+4 leaves the tap of cycle b invalid. In triple-core mode a main/checker
+  // alarm in the two cycles after a third-core alarm is masked, because the main/checker compare stops
+  // with the compares made in the third-core alarm cycle.
   bool alarm_now = !episodes_.empty() && episodes_.back().divergence + 4 == cycle_;
+  bool third_now = triple_ && !third_episodes_.empty() && third_episodes_.back().driven + 2 == cycle_;
+  bool open = !rollbacks_.empty() && !rollbacks_.back().done;
+  if (alarm_now && open && rollbacks_.back().third_alarm && cycle_ <= rollbacks_.back().alarm + 2) {
+    note("recovery: main/checker divergence at cycle %lu inside the decision of the third-core alarm",
+         episodes_.back().divergence);
+    rollbacks_.back().minority = -1;
+    rollbacks_.back().fallback = -1;
+    alarm_now = false;
+  }
+  if (third_now && open) {
+    note("recovery: third-core divergence at cycle %lu masked by the recovery in progress", third_episodes_.back().driven);
+    third_episodes_.pop_back();
+    third_now = false;
+  }
+  if (third_now && alarm_now) third_now = false;
+  alarm_now |= third_now;
   for (size_t i = 0; i < pending_taps_.size();) {
     if (alarm_now) {
       note("checkpoint: tap of cycle %lu at step %lu invalidated by the alarm", pending_taps_[i].tap_cycle,
@@ -169,7 +187,7 @@ void Testbench::track_checkpoints() {
       i++;
     }
   }
-  if (alarm_now && rollback_build_) begin_rollback();
+  if (alarm_now && rollback_build_) begin_rollback(third_now);
 
   // resume cycle: the main core leaves the halt of the rollback, the checker two cycles later
   static const Probe *halt = probes_.find(0, "ctl_halt");
@@ -184,6 +202,9 @@ void Testbench::track_checkpoints() {
   bool checker_open = !rollback.done || (checker_check_at_ && cycle_ < checker_check_at_);
   if (checker_open && (!rollback.resume || cycle_ <= rollback.resume + 2)) take_snapshot(1);
   if (checker_check_at_ && cycle_ == checker_check_at_) check_restore(1);
+  bool third_open = triple_ && (!rollback.done || (third_check_at_ && cycle_ < third_check_at_));
+  if (third_open && (!rollback.resume || cycle_ <= rollback.resume + 4)) take_snapshot(kCoreThird);
+  if (third_check_at_ && cycle_ == third_check_at_) check_restore(kCoreThird);
   check_status_reads();
 }
 
@@ -197,15 +218,18 @@ void Testbench::check_status_reads() {
     }
     uint32_t value = read.op->rdata;
     bool rolling = !rollbacks_.empty() && !rollbacks_.back().done;
+    int alarm_bit = !rollbacks_.empty() && rollbacks_.back().third_alarm ? kFaultAlarmThird : kFaultAlarm;
+    uint32_t busy = 1u << kStatusRollback | (triple_ ? 1u << kStatusForward : 0u);
     if (read.op->slverr) {
       fail("status: register 0x%03x read answered PSLVERR during a rollback", read.offset);
-    } else if (read.offset == kRegFaultStatus && !(value & (1u << kFaultAlarm))) {
-      fail("status: FAULT_STATUS 0x%08x lacks ALARM after the alarm", value);
-    } else if (read.offset == kRegStatus && read.in_rollback && rolling && !(value & (1u << kStatusRollback))) {
-      fail("status: STATUS 0x%08x lacks ROLLBACK between the alarm and the first retirement", value);
+    } else if (read.offset == kRegFaultStatus && !(value & (1u << alarm_bit))) {
+      fail("status: FAULT_STATUS 0x%08x lacks %s after the alarm", value, triple_ && alarm_bit == kFaultAlarmThird ? "ALARM_THIRD" : "ALARM");
+    } else if (read.offset == kRegStatus && read.in_rollback && rolling && !(value & busy)) {
+      fail("status: STATUS 0x%08x lacks %s between the alarm and the first retirement", value,
+           triple_ ? "ROLLBACK or FORWARD" : "ROLLBACK");
     } else if (read.offset == kRegStatus && !read.in_rollback) {
-      if (value & (1u << kStatusRollback))
-        fail("status: STATUS 0x%08x shows ROLLBACK after the first retirement", value);
+      if (value & busy)
+        fail("status: STATUS 0x%08x shows %s after the first retirement", value, triple_ ? "ROLLBACK or FORWARD" : "ROLLBACK");
       if (!replay_expect_.empty() && !(value & (1u << kStatusReplay)))
         fail("status: STATUS 0x%08x lacks REPLAY while verified events are re-executed", value);
     }
@@ -213,10 +237,26 @@ void Testbench::check_status_reads() {
   }
 }
 
-void Testbench::begin_rollback() {
+void Testbench::begin_rollback(bool third_alarm) {
   Rollback rollback;
   rollback.alarm = cycle_;
   rollback.target = newest_;
+  rollback.third_alarm = third_alarm;
+  rollback.divergence = third_alarm ? third_episodes_.back().driven - 4 : episodes_.back().divergence;
+
+  // The donor's retired state at its freeze in the alarm cycle is the recovery point, including the
+  // event that its retire port shows in that cycle. After a third-core alarm the checker is the
+  // donor and the third core the minority.
+  if (triple_) {
+    third_stopped_ = true;
+    const std::deque<RetireEvent> &donor = recent_[donor_of(rollback)];
+    rollback.donor_step = donor.empty() ? 0 : donor.back().step + 1;
+    if (third_alarm) {
+      rollback.decided = true;
+      rollback.minority = kCoreThird;
+      main_compare_stop_ = cycle_ + 1;
+    }
+  }
 
   // the horizon follows the last event that retired before the first failed compare
   uint64_t target = tap_word(newest_.words, kArchStep);
@@ -234,12 +274,17 @@ void Testbench::begin_rollback() {
   status_reads_.push_back({apb_->post(false, kApbRegs + kRegFaultStatus, 0, 0), kRegFaultStatus, true});
   status_reads_.push_back({apb_->post(false, kApbRegs + kRegStatus, 0, 0), kRegStatus, true});
 
-  note("rollback: alarm, target step %lu, horizon %lu", tap_word(newest_.words, kArchStep), rollback.horizon);
+  if (triple_)
+    note("recovery: %s alarm, divergence in main core cycle %lu, donor at step %lu, newest checkpoint at step %lu",
+         third_alarm ? "third-core" : "main/checker", rollback.divergence, rollback.donor_step,
+         tap_word(newest_.words, kArchStep));
+  else
+    note("rollback: alarm, target step %lu, horizon %lu", tap_word(newest_.words, kArchStep), rollback.horizon);
 }
 
 void Testbench::take_snapshot(int core) {
-  static std::vector<const Probe *> signals[2];
-  static bool looked[2] = {false, false};
+  static std::vector<const Probe *> signals[kMaxCores];
+  static bool looked[kMaxCores] = {false, false, false};
   if (!looked[core]) {
     looked[core] = true;
     for (const char *name : kArchSignals) {
@@ -264,7 +309,41 @@ void Testbench::finish_rollback(const RetireEvent &first) {
   Rollback &rollback = rollbacks_.back();
   rollback.done = true;
   rollback.first_retire = cycle_;
+  rollback.first_step = first.step;
   uint64_t target = tap_word(rollback.target.words, kArchStep);
+
+  // in triple-core mode the step of the first event tells a forward recovery from a rollback
+  if (triple_) {
+    bool at_donor = first.step == rollback.donor_step, at_target = first.step == target;
+    bool predicted = rollback.decided && rollback.minority >= 0;
+    rollback.forward = at_donor && (!at_target || predicted);
+    bool main_writes = false;
+    for (const auto &write : dmem_writes_)
+      main_writes |= write.first + 2 >= rollback.divergence && write.first <= rollback.alarm;
+    if (rollback.decided && predicted && !rollback.forward) {
+      // a DTCM write of the outvoted main core can belong to an instruction at or before the recovery point
+      if (rollback.minority == kCoreMain && main_writes) {
+        note("recovery: rolled back after a main core DTCM write in the divergent stretch");
+        rollback.fallback = 5;
+        rollback.minority = -1;
+      } else {
+        fail("recovery: expected a forward recovery with the %s core outvoted, resumed at step %lu (donor %lu, "
+             "newest checkpoint %lu)",
+             core_name(rollback.minority), first.step, rollback.donor_step, target);
+        rollback.minority = -1;
+      }
+    } else if (rollback.decided && !predicted && rollback.forward) {
+      fail("recovery: expected a rollback (fallback %d), resumed at the donor's step %lu", rollback.fallback,
+           first.step);
+    } else if (!rollback.decided) {
+      note("recovery: no vote seen for the alarm, taken as %s", rollback.forward ? "forward" : "rollback");
+    }
+    if (!rollback.decided && rollback.forward) rollback.minority = kCoreThird;
+    if (rollback.forward) {
+      finish_forward(rollback, first);
+      return;
+    }
+  }
   note("rollback: first event after the resume at step %lu, %lu cycles after the alarm", first.step,
        cycle_ - rollback.alarm);
   if (first.step != target)
@@ -315,11 +394,90 @@ void Testbench::finish_rollback(const RetireEvent &first) {
   // the own comparison starts again with the resumed cores
   diverged_ = false;
   main_history_.clear();
+  checker_history_.clear();
+  third_stopped_ = false;
+  main_compare_stop_ = 0;
 
   check_restore(0);
   checker_check_at_ = cycle_ + 2;
+  if (triple_) third_check_at_ = cycle_ + 4;
 
   // the host acknowledges the recovered fault, so the reaction timer does not expire in long tests
+  status_reads_.push_back({apb_->post(false, kApbRegs + kRegStatus, 0, 0), kRegStatus, false});
+  apb_->post(true, kApbRegs + kRegFaultAck, 1, 0xF);
+  last_fault_ack_ = cycle_;
+  trigger("resume", rollbacks_.size());
+}
+
+// The recovery point is the donor's state, so nothing before it is executed again. When the main core
+// is outvoted, its events from the divergent cycle on are replaced by the donor's.
+void Testbench::finish_forward(Rollback &recovery, const RetireEvent &first) {
+  int donor = donor_of(recovery);
+  note("forward: first event after the resume at step %lu, %lu cycles after the alarm, %s core outvoted, %s core donor",
+       first.step, cycle_ - recovery.alarm, core_name(recovery.minority), core_name(donor));
+  while (!trace_.empty() && trace_.back().step >= first.step) trace_.pop_back();
+  if (recovery.minority == kCoreMain)
+    while (!trace_.empty() && trace_.back().cycle >= recovery.divergence) trace_.pop_back();
+  uint64_t keep = trace_.empty() ? 0 : trace_.back().step + 1;
+  while (!journal_.empty() && journal_.back().step >= keep) {
+    dtcm_model_[journal_.back().offset] = journal_.back().old;
+    journal_.pop_back();
+  }
+  for (uint64_t &value : gpr_) value = 0;
+  for (const RetireEvent &event : trace_)
+    if (event.rd) gpr_[event.rd] = event.value;
+
+  // the donor's events up to the recovery point, checked against the compared ones of the main core
+  auto donor_event = [&](uint64_t step) -> const RetireEvent * {
+    for (auto it = recent_[donor].rbegin(); it != recent_[donor].rend(); ++it)
+      if (it->step == step && it->cycle <= recovery.alarm) return &*it;
+    return nullptr;
+  };
+  for (const RetireEvent &event : trace_) {
+    if (event.step + 8 < first.step) continue;
+    const RetireEvent *other = donor_event(event.step);
+    if (other && !same_event(*other, event))
+      fail("forward: %s core event at step %lu (pc 0x%lx) differs from the compared main core event (pc 0x%lx)",
+           core_name(donor), event.step, other->pc, event.pc);
+  }
+  for (uint64_t step = keep; step < first.step; step++) {
+    const RetireEvent *found = donor_event(step);
+    if (!found) {
+      fail("forward: the %s core's event at step %lu was not seen before the alarm", core_name(donor), step);
+      break;
+    }
+    RetireEvent event = *found;
+    apply_event(event);
+    trace_.push_back(event);
+  }
+  for (int i = 0; i < 32; i++) restore_gpr_[i] = gpr_[i];
+
+  diverged_ = false;
+  main_history_.clear();
+  checker_history_.clear();
+  third_stopped_ = false;
+  main_compare_stop_ = 0;
+  check_restore(0);
+  checker_check_at_ = cycle_ + 2;
+  third_check_at_ = cycle_ + 4;
+
+  // the recovery point becomes the newest checkpoint, and nothing before it is unwound again
+  Checkpoint point{cycle_, std::vector<uint64_t>(kTapWords, 0), false};
+  point.words[0] = snapshot_[kCoreMain].words.empty() ? first.pc : snapshot_[kCoreMain].words[0];
+  for (int i = 32; i < kArchWords && !snapshot_[kCoreMain].words.empty(); i++)
+    point.words[i - 31] = snapshot_[kCoreMain].words[i];
+  point.words[kArchStep - 31] = first.step;
+  newest_ = point;
+  validated_.push_back(point);
+  pending_taps_.clear();
+  retired_since_validation_ = 0;
+  size_t freed = 0;
+  while (freed < journal_.size() && journal_[freed].step < first.step) freed++;
+  journal_.erase(journal_.begin(), journal_.begin() + long(freed));
+  freed = 0;
+  while (freed < dmem_writes_.size() && dmem_writes_[freed].first < cycle_) freed++;
+  dmem_writes_.erase(dmem_writes_.begin(), dmem_writes_.begin() + long(freed));
+
   status_reads_.push_back({apb_->post(false, kApbRegs + kRegStatus, 0, 0), kRegStatus, false});
   apb_->post(true, kApbRegs + kRegFaultAck, 1, 0xF);
   last_fault_ack_ = cycle_;
@@ -329,7 +487,7 @@ void Testbench::finish_rollback(const RetireEvent &first) {
 void Testbench::check_restore(int core) {
   const Rollback &rollback = rollbacks_.back();
   Snapshot &snapshot = snapshot_[core];
-  const char *who = core ? "checker" : "main";
+  const char *who = core_name(core);
   if (!snapshot.valid) {
     fail("rollback: no state of the %s core was sampled before its resume", who);
     return;
@@ -343,6 +501,10 @@ void Testbench::check_restore(int core) {
     uint64_t want = 0;
     if (i < 32) {
       want = restore_gpr_[i];
+    } else if (rollback.forward) {
+      // the main core's words other than the step come from the donor, every core must hold the same
+      if (i == kArchMcycle || (core == kCoreMain && i != kArchStep)) continue;
+      want = core == kCoreMain ? rollback.first_step : snapshot_[kCoreMain].words[i];
     } else if (reset_image) {
       want = i == kArchMode ? kPrivMachine : i == kArchMstatus ? kResetMstatus : i == kArchDcsr ? kResetDcsr : 0;
     } else {
@@ -360,8 +522,8 @@ void Testbench::check_restore(int core) {
     }
   }
   if (core != 0) {
-    checker_check_at_ = 0;
-    if (!wrong) note("rollback: checker core state equals the checkpoint");
+    (core == kCoreChecker ? checker_check_at_ : third_check_at_) = 0;
+    if (!wrong) note("rollback: %s core state equals the %s", who, rollback.forward ? "recovery point" : "checkpoint");
     return;
   }
 
@@ -490,16 +652,21 @@ void Testbench::check_rollback_status() {
   uint32_t alarms = apb_read(kApbRegs + kRegAlarmCount);
   uint32_t last = apb_read(kApbRegs + kRegLastRecovery);
   uint32_t status = apb_read(kApbRegs + kRegStatus);
-  size_t completed = 0;
-  for (const Rollback &rollback : rollbacks_) completed += rollback.done;
+  size_t completed = 0, forward = 0;
+  for (const Rollback &rollback : rollbacks_) (rollback.forward ? forward : completed) += rollback.done;
   if (count != completed)
     fail("status: ROLLBACK_COUNT %u, the retire port shows %zu completed rollbacks", count, completed);
-  if (alarms != episodes_.size())
-    fail("status: ALARM_COUNT %u, the testbench saw %zu divergences", alarms, episodes_.size());
+  if (alarms != episodes_.size() + third_episodes_.size())
+    fail("status: ALARM_COUNT %u, the testbench saw %zu divergences", alarms, episodes_.size() + third_episodes_.size());
   if (options_.expect_rollbacks >= 0 && completed != size_t(options_.expect_rollbacks))
     fail("rollback: %zu rollbacks completed, expected %d", completed, options_.expect_rollbacks);
-  if (status & (1u << kStatusRollback | 1u << kStatusReplay))
-    fail("status: STATUS 0x%08x shows a rollback or replay at the end", status);
+  if (options_.expect_recoveries >= 0 && completed + forward != size_t(options_.expect_recoveries))
+    fail("recovery: %zu recoveries completed, expected %d", completed + forward, options_.expect_recoveries);
+  if (options_.expect_forward >= 0 && forward != size_t(options_.expect_forward))
+    fail("forward: %zu forward recoveries completed, expected %d", forward, options_.expect_forward);
+  if (status & (1u << kStatusRollback | 1u << kStatusReplay | 1u << kStatusForward))
+    fail("status: STATUS 0x%08x shows a recovery or replay at the end", status);
+  if (triple_build_) check_forward_status();
   if (!replay_expect_.empty())
     fail("replay: %zu verified events never re-executed, first at step %lu", replay_expect_.size(),
          replay_expect_.begin()->first);
@@ -509,7 +676,7 @@ void Testbench::check_rollback_status() {
   if (options_.expect_quiet_replay && taps_in_replay_)
     fail("replay: %lu checkpoints were taken before the horizon, so the replay log grew during replay",
          taps_in_replay_);
-  if (!completed) return;
+  if (!completed && !forward) return;
   const Rollback &newest = rollbacks_.back();
   uint64_t measured = newest.first_retire - newest.alarm;
   printf("recovery: %lu cycles from alarm to first retirement, LAST_RECOVERY %u\n", measured, last);
@@ -585,4 +752,38 @@ void Testbench::check_checkpoints() {
     }
     if (!seen) fail("checkpoint: no validated tap with its pc from 0x%lx to 0x%lx", first, last);
   }
+}
+
+// FORWARD_STATUS and the forward recovery counters against the recoveries seen on the retire port
+void Testbench::check_forward_status() {
+  uint32_t counts[kMaxCores] = {0, 0, 0};
+  int minority = 3, fallback = 0;
+  std::string minorities;
+  for (const Rollback &recovery : rollbacks_) {
+    if (!recovery.done) continue;
+    if (recovery.forward) {
+      counts[recovery.minority]++;
+      minority = recovery.minority;
+      minorities += std::string(minorities.empty() ? "" : ",") + core_name(recovery.minority);
+    } else if (triple_) {
+      fallback = recovery.fallback;
+    }
+  }
+  if (options_.expect_fallback >= 0) fallback = options_.expect_fallback;
+  if (!options_.expect_minority.empty() && minorities != options_.expect_minority)
+    fail("forward: outvoted cores %s, expected %s", minorities.empty() ? "(none)" : minorities.c_str(),
+         options_.expect_minority.c_str());
+  uint32_t status = apb_read(kApbRegs + kRegForwardStatus);
+  if (int(status & 3) != minority)
+    fail("status: FORWARD_STATUS.MINORITY %u, expected %d", status & 3, minority);
+  int seen = int((status >> 4) & 7);
+  if (fallback < 0 ? seen == 0 : seen != fallback)
+    fail("status: FORWARD_STATUS.FALLBACK %d, expected %s%d", seen, fallback < 0 ? "a reason other than " : "",
+         fallback < 0 ? 0 : fallback);
+  for (int core = 0; core < kMaxCores; core++) {
+    uint32_t value = apb_read(kApbRegs + kRegForwardCount + 4 * uint32_t(core));
+    if (value != counts[core])
+      fail("status: FORWARD_COUNT of the %s core %u, expected %u", core_name(core), value, counts[core]);
+  }
+  if (minorities.size()) printf("forward: outvoted cores %s\n", minorities.c_str());
 }

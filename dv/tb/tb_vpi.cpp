@@ -70,26 +70,32 @@ void CoreProbes::walk(vpiHandle module, int core, const std::string &prefix) {
   }
 }
 
-void CoreProbes::find_alarm(vpiHandle module, const std::string &wanted) {
-  if (alarm.handle) return;
+void CoreProbes::find_alarm(vpiHandle module, const std::string &wanted, Probe &found, bool third) {
+  if (found.handle) return;
   static const int kinds[] = {vpiReg, vpiNet};
   for (int kind : kinds) {
     vpiHandle it = vpi_iterate(kind, module);
     if (!it) continue;
     while (vpiHandle var = vpi_scan(it)) {
       std::string full = text(var, vpiFullName);
-      bool match = wanted.empty() ? leaf_of(full).find("alarm") != std::string::npos && vpi_get(vpiSize, var) == 1
-                                  : full == wanted || full.size() > wanted.size() &&
-                                                          full.compare(full.size() - wanted.size(), wanted.size(),
-                                                                       wanted) == 0;
-      if (match && !alarm.handle) alarm = {var, full, vpi_get(vpiSize, var)};
+      std::string leaf = leaf_of(full);
+      bool match = false;
+      if (!wanted.empty())
+        match = full == wanted ||
+                (full.size() > wanted.size() && full.compare(full.size() - wanted.size(), wanted.size(), wanted) == 0);
+      else if (third)
+        match = leaf == "cmp_third_alarm";
+      else
+        match = leaf.find("alarm") != std::string::npos && leaf.find("third") == std::string::npos &&
+                vpi_get(vpiSize, var) == 1;
+      if (match && !found.handle) found = {var, full, vpi_get(vpiSize, var)};
     }
   }
   vpiHandle children = vpi_iterate(vpiModule, module);
   if (!children) return;
   while (vpiHandle child = vpi_scan(children)) {
     if (text(child, vpiDefName) == "cw_core") continue;
-    find_alarm(child, wanted);
+    find_alarm(child, wanted, found, third);
   }
 }
 
@@ -113,27 +119,36 @@ bool CoreProbes::discover(const std::string &alarm_name) {
     if (!children) continue;
     while (vpiHandle child = vpi_scan(children)) pending.push_back(child);
   }
-  if (cores.size() != 2) {
-    fail("vpi: found %zu instances of cw_core, expected 2", cores.size());
+  if (cores.size() != 2 && cores.size() != 3) {
+    fail("vpi: found %zu instances of cw_core, expected 2, or 3 with triple-core mode", cores.size());
     return false;
   }
 
-  // the main core is the one named main, otherwise the one that is not named checker
-  int main_index = 0;
-  for (int i = 0; i < 2; i++) {
-    std::string name = text(cores[i], vpiName);
-    if (name.find("main") != std::string::npos) main_index = i;
-    if (name.find("check") != std::string::npos) main_index = 1 - i;
+  // main, checker and third core by their instance names
+  int order[kMaxCores] = {-1, -1, -1};
+  for (size_t i = 0; i < cores.size(); i++) {
+    int core = core_index(text(cores[i], vpiName));
+    if (core >= 0 && order[core] < 0) order[core] = int(i);
   }
-  for (int core = 0; core < 2; core++) {
-    vpiHandle module = cores[core == 0 ? main_index : 1 - main_index];
+  if (cores.size() == 2 && order[kCoreMain] < 0 && order[kCoreChecker] >= 0) order[kCoreMain] = 1 - order[kCoreChecker];
+  if (cores.size() == 2 && order[kCoreChecker] < 0 && order[kCoreMain] >= 0) order[kCoreChecker] = 1 - order[kCoreMain];
+  if (cores.size() == 2 && order[kCoreMain] < 0) order[kCoreMain] = 0, order[kCoreChecker] = 1;
+  this->cores = int(cores.size());
+  for (int core = 0; core < this->cores; core++) {
+    if (order[core] < 0) {
+      fail("vpi: no instance of cw_core named as the %s core", core_name(core));
+      return false;
+    }
+    vpiHandle module = cores[order[core]];
     scope[core] = text(module, vpiFullName);
     walk(module, core, scope[core] + ".");
 
     // without port directions in the model, fall back to the output naming of the core
     if (outputs[core].empty()) outputs[core] = named_outputs_[core];
   }
-  for (vpiHandle top : tops) find_alarm(top, alarm_name);
+  for (vpiHandle top : tops) find_alarm(top, alarm_name, alarm, false);
+  if (has_third())
+    for (vpiHandle top : tops) find_alarm(top, "", third_alarm, true);
   return true;
 }
 
@@ -178,11 +193,33 @@ bool CoreProbes::flip(int core, size_t index, int bit) {
 }
 
 void CoreProbes::list(FILE *out) const {
-  for (int core = 0; core < 2; core++) {
+  for (int core = 0; core < cores; core++) {
     fprintf(out, "core %d %s: %zu state signals, %zu outputs\n", core, scope[core].c_str(), state[core].size(),
             outputs[core].size());
     for (const Probe &probe : outputs[core]) fprintf(out, "  out %s [%d]\n", probe.name.c_str(), probe.width);
     for (const Probe &probe : state[core]) fprintf(out, "  state %s [%d]\n", probe.name.c_str(), probe.width);
   }
   fprintf(out, "alarm %s\n", alarm.handle ? alarm.name.c_str() : "(not found)");
+  if (has_third()) fprintf(out, "third alarm %s\n", third_alarm.handle ? third_alarm.name.c_str() : "(not found)");
+}
+
+int output_lane(const std::string &name) {
+  static const char *prefixes[kLanes - 1] = {"imem_req_", "dmem_req_", "dev_req_", "ret_", "sig_", "ckpt_"};
+  std::string leaf = leaf_of(name);
+  for (int lane = 0; lane < kLanes - 1; lane++)
+    if (leaf.compare(0, strlen(prefixes[lane]), prefixes[lane]) == 0) return lane;
+  return kLanes - 1;
+}
+
+const char *core_name(int core) {
+  static const char *names[kMaxCores] = {"main", "checker", "third"};
+  return core >= 0 && core < kMaxCores ? names[core] : "?";
+}
+
+// instance names u_main, u_check and u_third, and the names used in test options
+int core_index(const std::string &name) {
+  if (name.find("third") != std::string::npos) return kCoreThird;
+  if (name.find("check") != std::string::npos) return kCoreChecker;
+  if (name.find("main") != std::string::npos) return kCoreMain;
+  return -1;
 }
