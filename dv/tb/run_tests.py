@@ -33,16 +33,21 @@ PLUSARGS = {"seed", "lat", "ready", "slow", "irq_ext", "irq_soft", "debug_req", 
             "verbose", "reset_at", "apb", "expect_safe", "safe_at",
             "expect_fault_irq", "apb_strict", "expect_reg", "expect_rollbacks",
             "pulse", "expect_tap_at", "expect_reuse", "expect_invalid_tap",
-            "expect_quiet_replay"}
+            "expect_quiet_replay", "triple", "expect_forward", "expect_minority", "expect_fallback",
+            "expect_recoveries"}
 
-# BUILD register of each build, 0x7 with the bit of each omitted option cleared
+# BUILD register of each build, with the bit of each omitted option cleared. BUILD.TRIPLE (bit 3) is
+# expected once the design has its file list without triple-core mode.
+TRIPLE_BIT = 0x8 if (ROOT / "rtl" / "cw_no_triple.f").exists() else 0
 BUILDS = {
-    "default": ("rtl/cw_default.f", 0x7, {"split", "rollback", "periodic_selftest"}),
-    "no_split": ("rtl/cw_no_split.f", 0x6, {"rollback", "periodic_selftest"}),
+    "default": ("rtl/cw_default.f", 0x7 | TRIPLE_BIT, {"split", "rollback", "periodic_selftest", "triple"}),
+    "no_split": ("rtl/cw_no_split.f", 0x6 | TRIPLE_BIT, {"rollback", "periodic_selftest", "triple"}),
     "no_rollback": ("rtl/cw_no_rollback.f", 0x5, {"split", "periodic_selftest"}),
-    "no_periodic_selftest": ("rtl/cw_no_periodic_selftest.f", 0x3, {"split", "rollback"}),
+    "no_periodic_selftest": ("rtl/cw_no_periodic_selftest.f", 0x3 | TRIPLE_BIT, {"split", "rollback", "triple"}),
+    "no_triple": ("rtl/cw_no_triple.f", 0x7, {"split", "rollback", "periodic_selftest"}),
 }
-FEATURES = {"split": "split mode", "rollback": "the rollback path", "periodic_selftest": "the periodic self-test"}
+FEATURES = {"split": "split mode", "rollback": "the rollback path", "periodic_selftest": "the periodic self-test",
+            "triple": "triple-core mode"}
 
 EXCEPTIONS = {
     "trap_instruction_address_misaligned": 0, "trap_instruction_access_fault": 1, "trap_illegal_instruction": 2,
@@ -434,6 +439,29 @@ def plan_builds(tests, names):
     return planned, skipped
 
 
+def triple_mode(tests):
+    """The test list run again with MODE.TRIPLE set. A test written for lockstep mode keeps its checks, and
+    its count of rollbacks becomes a count of recoveries of either kind."""
+    planned, skipped = [], []
+    for test in tests:
+        options = dict(test["options"])
+        needs = set(filter(None, options.get("needs", "").split(",")))
+        if "filelist" in options:
+            skipped.append(("triple", test["name"], "names its own build"))
+            continue
+        if "split" in needs or "builds" in options and "default" not in options["builds"].split(",") and \
+                options["builds"] != "all":
+            skipped.append(("triple", test["name"], "runs on a build or mode without triple-core mode"))
+            continue
+        if "triple" not in options:
+            options["triple"] = "1"
+            if "expect_rollbacks" in options:
+                options["expect_recoveries"] = options.pop("expect_rollbacks")
+        options["needs"] = ",".join(sorted(needs | {"triple"}))
+        planned.append(dict(test, name=test["name"] + "@triple", options=options))
+    return planned, skipped
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests of the island.")
     parser.add_argument("--build-dir", default="build/sim")
@@ -448,11 +476,17 @@ def main():
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")
     parser.add_argument("--coverage", default=None, help="build with line and cover-point coverage, data to this folder")
     parser.add_argument("--build-only", action="store_true", help="build the testbenches of the selected tests and stop")
+    parser.add_argument("--mode", choices=("lockstep", "triple"), default="lockstep",
+                        help="triple runs every test of the list in triple-core mode, named test@triple")
     parser.add_argument("only", nargs="*", help="run only these tests")
     args = parser.parse_args()
+    if args.mode == "triple" and args.known == parser.get_default("known"):
+        args.known = "dv/tests/triple_known_issues.txt"
 
     build_dir = (ROOT / args.build_dir).resolve()
     tests = parse_tests(ROOT / args.tests)
+    if args.mode == "triple":
+        tests, skipped_triple = triple_mode(tests)
     skipped = []
     if args.builds:
         names = args.builds.split(",")
@@ -473,6 +507,8 @@ def main():
                 skipped.append((selected, test["name"], "needs an option this build leaves out"))
         left_out = {entry[1] for entry in skipped}
         tests = [test for test in tests if test["name"] not in left_out]
+    if args.mode == "triple":
+        skipped += skipped_triple
     if args.only:
         tests = [test for test in tests if test["name"] in args.only or test["name"].split("@")[0] in args.only]
         skipped = [entry for entry in skipped if entry[1] in args.only]
