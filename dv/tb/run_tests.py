@@ -33,17 +33,15 @@ PLUSARGS = {"seed", "lat", "ready", "slow", "irq_ext", "irq_soft", "debug_req", 
             "verbose", "reset_at", "apb", "expect_safe", "safe_at",
             "expect_fault_irq", "apb_strict", "expect_reg", "expect_rollbacks",
             "pulse", "expect_tap_at", "expect_reuse", "expect_invalid_tap",
-            "expect_quiet_replay", "triple", "expect_forward", "expect_minority", "expect_fallback",
-            "expect_recoveries"}
+            "expect_quiet_replay"}
 
-# BUILD register of each build, with the bit of each omitted option cleared. BUILD.TRIPLE (bit 3) is
-# expected once the design has its file list without triple-core mode.
-TRIPLE_BIT = 0x8 if (ROOT / "rtl" / "cw_no_triple.f").exists() else 0
+# BUILD register of each build, 0xF with the bit of each omitted option cleared (a build without the
+# rollback path leaves out triple-core mode too)
 BUILDS = {
-    "default": ("rtl/cw_default.f", 0x7 | TRIPLE_BIT, {"split", "rollback", "periodic_selftest", "triple"}),
-    "no_split": ("rtl/cw_no_split.f", 0x6 | TRIPLE_BIT, {"rollback", "periodic_selftest", "triple"}),
+    "default": ("rtl/cw_default.f", 0xF, {"split", "rollback", "periodic_selftest", "triple"}),
+    "no_split": ("rtl/cw_no_split.f", 0xE, {"rollback", "periodic_selftest", "triple"}),
     "no_rollback": ("rtl/cw_no_rollback.f", 0x5, {"split", "periodic_selftest"}),
-    "no_periodic_selftest": ("rtl/cw_no_periodic_selftest.f", 0x3 | TRIPLE_BIT, {"split", "rollback", "triple"}),
+    "no_periodic_selftest": ("rtl/cw_no_periodic_selftest.f", 0xB, {"split", "rollback", "triple"}),
     "no_triple": ("rtl/cw_no_triple.f", 0x7, {"split", "rollback", "periodic_selftest"}),
 }
 FEATURES = {"split": "split mode", "rollback": "the rollback path", "periodic_selftest": "the periodic self-test",
@@ -55,6 +53,9 @@ EXCEPTIONS = {
     "trap_store_address_misaligned": 6, "trap_store_access_fault": 7, "trap_user_ecall": 8,
     "trap_supervisor_ecall": 9, "trap_machine_ecall": 11,
 }
+
+# options of triple-core mode and of its forward recoveries
+PLUSARGS |= {"triple", "expect_forward", "expect_minority", "expect_fallback", "expect_recoveries"}
 
 
 def processors():

@@ -524,6 +524,7 @@ class Testbench {
     uint64_t tap_cycle;
     std::vector<uint64_t> words;
     bool device_presented = false;
+    bool counted = true;
   };
   std::vector<Checkpoint> validated_;
   uint64_t invalidated_taps_ = 0;

@@ -315,14 +315,28 @@ bool Testbench::boot() {
 
   if (!injections_.empty()) calibrate_dtcm();
 
-  // MODE.TRIPLE first, so that a test can lock the registers and then try MODE itself
+  // MODE.TRIPLE takes effect at the release of the next functional reset, so it is written first and
+  // followed by one, unless an earlier reset has already put the mode in effect. A test can then lock
+  // the registers and try MODE itself.
   triple_ = options_.triple;
   if (triple_) {
     if (!((build >> kBuildTriple) & 1)) fail("boot: triple-core mode requested, but BUILD 0x%x lacks TRIPLE", build);
     if (!probes_.has_third()) fail("boot: triple-core mode requested, but the design has no third core");
-    if (!apb_write(kApbRegs + kRegMode, kModeTriple)) fail("boot: MODE.TRIPLE write answered PSLVERR");
-    uint32_t mode = apb_read(kApbRegs + kRegMode);
-    if (mode != kModeTriple) fail("boot: MODE reads 0x%x after the MODE.TRIPLE write", mode);
+    if (!((apb_read(kApbRegs + kRegStatus) >> kStatusTriple) & 1)) {
+      if (!apb_write(kApbRegs + kRegMode, kModeTriple)) fail("boot: MODE.TRIPLE write answered PSLVERR");
+      uint32_t mode = apb_read(kApbRegs + kRegMode);
+      if (mode != kModeTriple) fail("boot: MODE reads 0x%x after the MODE.TRIPLE write", mode);
+      top_->rst_n = 0;
+      in_reset_ = true;
+      reset_fall_cycle_ = cycle_;
+      for (int i = 0; i < 6; i++) tick();
+      top_->rst_n = 1;
+      for (int i = 0; i < 3; i++) tick();
+      in_reset_ = false;
+      uint32_t status = apb_read(kApbRegs + kRegStatus);
+      if (!((status >> kStatusTriple) & 1))
+        fail("boot: STATUS 0x%08x lacks TRIPLE after the functional reset that follows MODE.TRIPLE", status);
+    }
   }
 
   // register writes of the test, offset:value pairs, ahead of the load so that ECC_INJECT
@@ -707,7 +721,7 @@ void Testbench::decide_forward(Rollback &recovery, const std::vector<uint32_t> &
   } else if (all_checker && !all_main) {
     recovery.minority = kCoreMain;
   } else {
-    recovery.fallback = covered ? 3 : 1;
+    recovery.fallback = covered && !all_main ? 3 : 1;
   }
   if (recovery.minority >= 0)
     note("vote: the third core agrees with the %s core, forward recovery expected", recovery.minority == kCoreMain ? "checker" : "main");

@@ -152,7 +152,7 @@ void Testbench::track_checkpoints() {
     note("recovery: main/checker divergence at cycle %lu inside the decision of the third-core alarm",
          episodes_.back().divergence);
     rollbacks_.back().minority = -1;
-    rollbacks_.back().fallback = -1;
+    rollbacks_.back().fallback = 1;
     alarm_now = false;
   }
   if (third_now && open) {
@@ -317,9 +317,10 @@ void Testbench::finish_rollback(const RetireEvent &first) {
     bool at_donor = first.step == rollback.donor_step, at_target = first.step == target;
     bool predicted = rollback.decided && rollback.minority >= 0;
     rollback.forward = at_donor && (!at_target || predicted);
+    // a main core store or AMO whose merge write, two cycles after its request, falls in C or C+1
     bool main_writes = false;
     for (const auto &write : dmem_writes_)
-      main_writes |= write.first + 2 >= rollback.divergence && write.first <= rollback.alarm;
+      main_writes |= write.first + 3 >= rollback.divergence && write.first + 1 <= rollback.divergence;
     if (rollback.decided && predicted && !rollback.forward) {
       // a DTCM write of the outvoted main core can belong to an instruction at or before the recovery point
       if (rollback.minority == kCoreMain && main_writes) {
@@ -467,6 +468,7 @@ void Testbench::finish_forward(Rollback &recovery, const RetireEvent &first) {
   for (int i = 32; i < kArchWords && !snapshot_[kCoreMain].words.empty(); i++)
     point.words[i - 31] = snapshot_[kCoreMain].words[i];
   point.words[kArchStep - 31] = first.step;
+  point.counted = false;
   newest_ = point;
   validated_.push_back(point);
   pending_taps_.clear();
@@ -701,9 +703,12 @@ void Testbench::trigger(const std::string &kind, uint64_t count) {
 
 // checkpoints against the device accesses and the counters
 void Testbench::check_checkpoints() {
+  // the recovery point of a forward recovery is validated without counting
   uint32_t count = apb_read(kApbRegs + kRegCkptCount);
-  if (count != uint32_t(validated_.size()))
-    fail("checkpoint: CKPT_COUNT %u, the state tap shows %zu validated checkpoints", count, validated_.size());
+  uint32_t counted = 0;
+  for (const Checkpoint &checkpoint : validated_) counted += checkpoint.counted;
+  if (count != counted)
+    fail("checkpoint: CKPT_COUNT %u, the state tap shows %u validated checkpoints", count, counted);
   if (!validated_.empty())
     printf("freeze: longest %lu cycles over %zu checkpoints\n", longest_freeze_, validated_.size());
   std::map<uint64_t, const Checkpoint *> by_step;
