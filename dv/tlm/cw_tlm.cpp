@@ -10,19 +10,22 @@ namespace {
 const char *kFaultNames[kFaultSources] = {
     "TCM_CORR",   "LOG_CORR",   "ALARM",    "RECOVERED",   "ESCALATED",      "CMP_PAIR",    "SELFTEST",
     "TCM_UNCORR", "LOG_UNCORR", "WATCHDOG", "REACTION",    "BUS_TIMEOUT",    "BUS_ERROR",   "RB_INTERRUPTED",
-    "ALARM_FATAL", "SAFE_REQ",  "RB_WINDOW", "RB_LIMIT",   "RB_MISMATCH"};
+    "ALARM_FATAL", "SAFE_REQ",  "RB_WINDOW", "RB_LIMIT",   "RB_MISMATCH", "ALARM_THIRD", "FORWARD"};
 
 const FaultClass kClasses[kFaultSources] = {
     kClassCorrected, kClassCorrected, kClassNone,      kClassRecovered, kClassFatal, kClassFatal, kClassFatal,
     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassCorrected, kClassCorrected, kClassFatal,
-    kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal};
+    kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassFatal,     kClassNone,
+    kClassRecovered};
 
 // sources that report from the functional domain, ignored from the quiesce cycle to the end of the reset
 constexpr uint32_t kFunctionalSources = (1u << kFaultTcmCorr) | (1u << kFaultLogCorr) | (1u << kFaultAlarm) | (1u << kFaultRecovered) |
                                         (1u << kFaultEscalated) | (1u << kFaultCmpPair) | (1u << kFaultSelftest) |
                                         (1u << kFaultTcmUncorr) | (1u << kFaultLogUncorr) | (1u << kFaultBusTimeout) |
                                         (1u << kFaultBusError) | (1u << kFaultAlarmFatal) | (1u << kFaultRbWindow) |
-                                        (1u << kFaultRbLimit) | (1u << kFaultRbMismatch);
+                                        (1u << kFaultRbLimit) | (1u << kFaultRbMismatch) | (1u << kFaultAlarmThird) |
+                                        (1u << kFaultForward);
+constexpr uint32_t kRecoveredSources = (1u << kFaultRecovered) | (1u << kFaultForward);
 
 }  // namespace
 
@@ -40,11 +43,11 @@ const char *fault_name(int source) { return source >= 0 && source < kFaultSource
 const std::vector<RegisterInfo> &register_table() {
   static const std::vector<RegisterInfo> table = {
       {kId, "ID", kConstant, false, kRO, kIdValue, 0xFFFFFFFF},
-      {kBuild, "BUILD", kConstant, false, kRO, 0x7, 0x7},
+      {kBuild, "BUILD", kConstant, false, kRO, 0xF, 0xF},
       {kLock, "LOCK", kPowerOn, false, kLockAccess, 0, 0x1},
       {kCtrl, "CTRL", kFunctional, false, kCtrlAccess, 0, 0x3},
-      {kStatus, "STATUS", kFunctional, false, kRO, 0x40, 0xFF},
-      {kMode, "MODE", kPowerOn, true, kRW, 0, 0x1},
+      {kStatus, "STATUS", kFunctional, false, kRO, 0x40, 0x3FF},
+      {kMode, "MODE", kPowerOn, true, kRW, 0, 0x3},
       {kBootAddr, "BOOT_ADDR", kPowerOn, true, kRW, 0x80000000u, 0xFFFFFFFE},
       {kBootAddr1, "BOOT_ADDR1", kPowerOn, true, kRW, 0x80008000u, 0xFFFFFFFE},
       {kDebugAddr, "DEBUG_ADDR", kPowerOn, true, kRW, 0x80000800u, 0xFFFFFFFE},
@@ -74,6 +77,10 @@ const std::vector<RegisterInfo> &register_table() {
       {kSelftestPeriod, "SELFTEST_PERIOD", kPowerOn, true, kRW, 0x10000, 0xFFFFFFFF},
       {kEccInject, "ECC_INJECT", kFunctional, true, kRW, 0, 0x3},
       {kSafeReq, "SAFE_REQ", kPowerOn, false, kWO, 0, 0},
+      {kForwardStatus, "FORWARD_STATUS", kPowerOn, false, kRO, 3, 0x73},
+      {kForwardCountMain, "FORWARD_COUNT_MAIN", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
+      {kForwardCountCheck, "FORWARD_COUNT_CHECK", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
+      {kForwardCountThird, "FORWARD_COUNT_THIRD", kPowerOn, false, kRO, 0, 0xFFFFFFFF},
   };
   return table;
 }
@@ -102,6 +109,7 @@ void Island::configure(const BuildConfig &build) {
 void Island::restart_recovery() {
   recovery_.reset();
   if (!build_.alarm_fatal()) recovery_.reset(new Recovery(config_[kCkptInterval / 4]));
+  if (recovery_) recovery_->set_triple(triple_active_);
 }
 
 void Island::power_on_reset() {
@@ -113,6 +121,9 @@ void Island::power_on_reset() {
   safe_aggregator_ = safe_watchdog_ = false;
   alarm_count_ = rollback_count_ = corr_count_ = run_cycles_ = 0;
   last_recovery_ = 0;
+  triple_active_ = false;
+  forward_status_ = 3;
+  for (uint32_t &count : forward_count_) count = 0;
   ecc_addr_ = bus_err_addr_ = 0;
   ecc_rank_ = 99;
   bus_err_pending_ = false;
@@ -136,7 +147,10 @@ void Island::functional_reset(bool asserted) {
   bool was = functional_reset_;
   functional_reset_ = asserted;
   quiesce_ = false;
-  if (!asserted) return;
+  if (!asserted) {
+    if (recovery_) recovery_->set_triple(triple_active_);
+    return;
+  }
 
   // A rollback cut short leaves its mark in the power-on domain. An alarm or a first retirement in
   // the quiesce cycle has already reached the recovery model, so it counts as before the reset.
@@ -160,9 +174,11 @@ uint32_t Island::value(uint32_t offset) const {
       return ctrl_;
     case kStatus: {
       uint32_t status = (init_done_ ? 1u : 0u) | (run() ? 2u : 0u) | ((config_[kMode / 4] & 1) << 2) |
-                        (safe_state() ? 0x20u : 0u) | (selftest_busy_ ? 0x40u : 0u) | (locked_ ? 0x80u : 0u);
+                        (safe_state() ? 0x20u : 0u) | (selftest_busy_ ? 0x40u : 0u) | (locked_ ? 0x80u : 0u) |
+                        (triple_active_ ? 0x100u : 0u);
       if (recovery_ && !functional_reset_) {
-        if (recovery_->in_rollback()) status |= 0x8u;
+        if (recovery_->forward_active()) status |= 0x200u;
+        else if (recovery_->in_rollback()) status |= 0x8u;
         if (recovery_->replay_active() && recovery_->phase() == Recovery::kRunning) status |= 0x10u;
       }
       return status;
@@ -193,6 +209,12 @@ uint32_t Island::value(uint32_t offset) const {
       return recovery_ ? recovery_->hold_cycles() : 0;
     case kLastRecovery:
       return last_recovery_;
+    case kForwardStatus:
+      return forward_status_;
+    case kForwardCountMain:
+    case kForwardCountCheck:
+    case kForwardCountThird:
+      return forward_count_[(offset - kForwardCountMain) / 4];
     case kSelftestStatus:
       if (selftest_busy_) return 0x4;
       return 0x00010001u | (build_.periodic_selftest && config_[kSelftestPeriod / 4] ? 0x8u : 0u);
@@ -242,7 +264,7 @@ bool Island::write_common(uint32_t offset, uint32_t data, bool apb) {
   if (info->domain == kFunctional && functional_reset_) return false;
   if (info->access == kRO) return false;
   if (info->locked && locked_) return false;
-  if (offset == kMode && run()) return false;
+  if (offset == kMode && (run() || (data & 3) == 3)) return false;
   if (offset == kCtrl && (data & 1) && !init_done_) return false;
   if (offset == kCkptInterval && (data < 256 || data > 4096)) return false;
   if (offset == kBusTimeout && data < 16) return false;
@@ -284,7 +306,7 @@ void Island::apply(uint32_t offset, uint32_t data) {
       ctrl_ = (ctrl_ & 1) | (data & 3);
       break;
     case kMode:
-      config_[kMode / 4] = build_.split ? (data & 1) : 0;
+      config_[kMode / 4] = (build_.split ? (data & 1) : 0) | (build_.triple_built() ? (data & 2) : 0);
       break;
     default:
       config_[offset / 4] = data & info->mask;
@@ -305,10 +327,15 @@ void Island::divergence(unsigned age) {
   if (recovery_) recovery_->divergence(cycle_ - age);
 }
 
+// the recovery model decides which third-core alarms are reported
+void Island::third_divergence(unsigned age) {
+  if (recovery_ && triple_active_) recovery_->third_divergence(cycle_ - age);
+}
+
 bool Island::fault_irq() const {
   uint32_t enable = config_[kFaultIrqEn / 4];
   bool corrected = (fault_status_ & class_mask(kClassCorrected)) && (enable & 1);
-  bool recovered = (fault_status_ & (1u << kFaultRecovered)) && (enable & 2);
+  bool recovered = (fault_status_ & kRecoveredSources) && (enable & 2);
   return corrected || recovered;
 }
 
@@ -330,8 +357,18 @@ void Island::tick() {
     recovery_->close(cycle_);
     uint32_t recovery_reports = recovery_->take_reports(cycle_);
     if (quiesce_) recovery_reports &= ~kFunctionalSources;
-    if (recovery_reports & (1u << kFaultRecovered)) last_recovery_ = uint32_t(recovery_->last_recovery());
+    if (recovery_reports & kRecoveredSources) last_recovery_ = uint32_t(recovery_->last_recovery());
     reports |= recovery_reports;
+
+    // FORWARD_STATUS and the forward counters load with the reports of the recovery
+    bool kept = !quiesce_;
+    for (int minority : recovery_->take_forward_events(cycle_, false)) {
+      if (!kept || minority < 0 || minority > 2) continue;
+      forward_status_ = (forward_status_ & ~3u) | uint32_t(minority);
+      if (forward_count_[minority] != 0xFFFFFFFFu) forward_count_[minority]++;
+    }
+    for (int reason : recovery_->take_forward_events(cycle_, true))
+      if (kept) forward_status_ = (forward_status_ & 3u) | (uint32_t(reason) & 7) << 4;
   }
 
   // Filter ahead of the reaction timer, so that an ignored RECOVERED report does not start it.
@@ -384,7 +421,7 @@ void Island::tick() {
     reports |= 1u << kFaultReaction;
     react_running_ = false;
   }
-  if (reports & (1u << kFaultRecovered)) {
+  if (reports & kRecoveredSources) {
     if (!react_running_ || ack_effective_) {
       react_running_ = true;
       uint32_t timeout = config_[kReactTimeout / 4] ? config_[kReactTimeout / 4] : 1;
@@ -399,7 +436,8 @@ void Island::tick() {
   bool was_safe = safe_aggregator_;
   fault_status_ = (fault_status_ & ~clear_mask_) | reports;
   clear_mask_ = 0;
-  if ((reports & (1u << kFaultAlarm)) && alarm_count_ != 0xFFFFFFFFu) alarm_count_++;
+  for (int source : {kFaultAlarm, kFaultAlarmThird})
+    if ((reports & (1u << source)) && alarm_count_ != 0xFFFFFFFFu) alarm_count_++;
   if ((reports & ((1u << kFaultTcmCorr) | (1u << kFaultLogCorr))) && corr_count_ != 0xFFFFFFFFu) corr_count_++;
   if ((reports & (1u << kFaultRecovered)) && rollback_count_ != 0xFFFFFFFFu) rollback_count_++;
   if (!safe_aggregator_ && (reports & fatal)) {
@@ -426,6 +464,10 @@ void Island::tick() {
     safe_watchdog_ = true;
     wdg_fault_delay_ = 1;
   }
+
+  // the mode in effect follows MODE.TRIPLE through the cycles of a functional reset, before this
+  // cycle's write
+  if (functional_reset_) triple_active_ = build_.triple_built() && (config_[kMode / 4] & 2);
   for (const auto &write : deferred_) apply(write.first, write.second);
   deferred_.clear();
   quiesce_ = false;
@@ -482,6 +524,7 @@ void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
   if (rule >= 3 && rule <= 6) report(cycle, kFaultLogUncorr);
   if (rule >= 7) report(cycle, kFaultRbMismatch);
   replay_ = false;
+  deciding_ = forward_ = forward_active_ = false;
 
   // The unwind stops where it stands. The entries presented to the DTCM before the escalation cycle
   // are written, entry k from three cycles after its read, and no later one. Bank waits can hold
@@ -491,8 +534,9 @@ void Recovery::escalate(uint64_t cycle, int rule, const std::string &reason) {
     RollbackResult &rollback = rollbacks_.back();
     uint64_t first = phase_ == kRestoring ? unwind_start(rollback) + kUnwindWriteDelay : ~0ull;
     uint64_t presented = cycle > first ? cycle - first : 0;
-    rollback.applied_max = std::min<uint64_t>(rollback.unwound.size(), presented);
-    rollback.applied_min = rule == 2 ? 0 : rollback.applied_max;
+    size_t done = rollback.restart ? rollback.forward_entries : 0;
+    rollback.applied_max = std::min<uint64_t>(rollback.unwound.size(), done + presented);
+    rollback.applied_min = rule == 2 ? done : rollback.applied_max;
   }
   phase_ = kFailed;
 }
@@ -530,7 +574,22 @@ void Recovery::advance(uint64_t cycle) {
     }
 
     if (replay_error_at_ == now_) escalate(now_, 4, "uncorrectable replay entry");
-    if (alarm_at_ == now_) alarm(now_);
+    bool third_now = third_alarm_at_ == now_;
+    if (third_now) third_alarm_at_ = ~0ull;
+    if (alarm_at_ == now_ && third_now && triple_ && !deciding_)
+      both_alarms(now_);
+    else {
+      if (third_now) third_alarm(now_);
+      if (alarm_at_ == now_ && phase_ != kFailed) alarm(now_);
+    }
+    if (phase_ == kFailed) continue;
+
+    // forward sequence
+    if (deciding_ && now_ == forward_alarm_ + 2) decide_forward(now_);
+    if (forward_ && now_ == forward_restore_) restore_forward(now_);
+    if (phase_ == kFailed) continue;
+    if (forward_ && forward_restore_ != ~0ull && now_ == forward_restore_ + kSignatureCheck) check_signature(now_);
+    if (forward_ && forward_restore_ != ~0ull && now_ == forward_restore_ + kPointValidation) validate_point(now_);
     if (phase_ == kFailed) continue;
 
     if (tap_pending_ && tap_cycle_ + 4 == now_ && alarm_at_ > now_) validate(now_);
@@ -637,6 +696,10 @@ void Recovery::prefetch(uint64_t cycle) {
 void Recovery::retire(uint64_t cycle, const Event &event) {
   advance(cycle);
   if (phase_ == kFailed || fatal_) return;
+  if (phase_ != kHalting) {
+    main_retires_.push_back(cycle);
+    while (main_retires_.size() > 8) main_retires_.pop_front();
+  }
 
   // events of the halted core before its flush are discarded with it
   if (phase_ == kHalting) return;
@@ -646,8 +709,8 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
     phase_ = kRunning;
     open_ = false;
     if (causes_) cause_cycle_ = cycle;
-    rollback_count_++;
     RollbackResult &rollback = rollbacks_.back();
+    if (!forward_) rollback_count_++;
     rollback.first_retire_cycle = cycle;
     rollback.recovery_cycles = cycle - rollback.alarm_cycle - outside_wait_;
     last_recovery_ = rollback.recovery_cycles;
@@ -655,7 +718,14 @@ void Recovery::retire(uint64_t cycle, const Event &event) {
       escalate(cycle, 10, "first event after the resume is not the recorded device access");
       return;
     }
-    report(cycle + 1, kFaultRecovered);
+    if (forward_) {
+      forward_ = forward_active_ = false;
+      report(cycle + 1, kFaultForward);
+      minority_events_.push_back({cycle + 1, rollback.minority});
+      if (forward_count_[rollback.minority] != 0xFFFFFFFFu) forward_count_[rollback.minority]++;
+    } else {
+      report(cycle + 1, kFaultRecovered);
+    }
   }
   if (record_armed_ && event.device) record_armed_ = false;
   if (record_armed_ && event.kind != kRetire) {
@@ -736,7 +806,7 @@ void Recovery::raise(uint64_t cycle, Cause cause) {
 void Recovery::store(uint64_t cycle, uint32_t address, uint64_t old_data) {
   advance(cycle);
   if (undo_live() >= 256) violation(cycle, "store performed with a full undo log");
-  undo_.push_back({address, old_data, 0});
+  undo_.push_back({address, old_data, 0, cycle});
   if (undo_live() >= 254) raise(cycle, kCauseUndo);
 }
 
@@ -819,6 +889,289 @@ void Recovery::validate(uint64_t cycle) {
   if (record_.exists && record_.tag != buffer.serial && !record_.outstanding) retire_record();
   if (record_.exists && record_.tag != buffer.serial && record_.outstanding) record_retire_on_response_ = true;
   if (window_ && buffer.step >= horizon_) window_ = false;
+}
+
+// triple-core mode
+
+void Recovery::vote(uint64_t cycle, const Vote &result) {
+  votes_[cycle] = result;
+  while (votes_.size() > 32) votes_.erase(votes_.begin());
+}
+
+void Recovery::third_divergence(uint64_t cycle) {
+  advance(cycle);
+  if (!triple_) return;
+  if (third_alarm_at_ == ~0ull || third_alarm_at_ < now_) third_alarm_at_ = cycle + 2;
+}
+
+void Recovery::core_retire(int core, uint64_t cycle, uint64_t step) {
+  if (core < 1 || core > 2) return;
+  core_events_[core].push_back({cycle, step});
+  while (core_events_[core].size() > 16) core_events_[core].pop_front();
+}
+
+std::vector<int> Recovery::take_forward_events(uint64_t cycle, bool fallback) {
+  std::vector<std::pair<uint64_t, int>> &events = fallback ? fallback_events_ : minority_events_;
+  std::vector<int> taken;
+  size_t kept = 0;
+  for (size_t i = 0; i < events.size(); i++) {
+    if (events[i].first <= cycle)
+      taken.push_back(events[i].second);
+    else
+      events[kept++] = events[i];
+  }
+  events.resize(kept);
+  return taken;
+}
+
+// A third-core alarm in the two cycles after a main/checker alarm belongs to its vote and is not
+// reported. Any other starts the sequence, or inside the recovery window escalates.
+void Recovery::third_alarm(uint64_t cycle) {
+  if (!triple_ || phase_ == kFailed || fatal_) return;
+  if (deciding_ && !rollbacks_.back().third_alarm && cycle <= forward_alarm_ + 2) return;
+  report(cycle, kFaultAlarmThird);
+  if (window_ || in_rollback()) {
+    escalate(cycle, 1, "third-core alarm inside the recovery window");
+    return;
+  }
+  begin_forward(cycle, true);
+}
+
+// both alarms in one cycle: a plain rollback, fallback 2
+void Recovery::both_alarms(uint64_t cycle) {
+  fault_status_ |= 1u << kFaultAlarm;
+  report(cycle, kFaultAlarmThird);
+  if (window_ || in_rollback()) {
+    escalate(cycle, 1, "alarms inside the recovery window");
+    return;
+  }
+  start_rollback(cycle);
+  RollbackResult &rollback = rollbacks_.back();
+  rollback.triple = true;
+  rollback.fallback = kFallbackBothAlarms;
+  rollback.fallback_cycle = cycle;
+  fallback_events_.push_back({cycle + 1, kFallbackBothAlarms});
+}
+
+// Rollback step 1 is taken, the donor candidate is frozen and the target and horizon are latched for a
+// fallback. Nothing is unwound until the decision.
+void Recovery::begin_forward(uint64_t cycle, bool third) {
+  open_ = true;
+  while (!pending_.empty()) {
+    if (pending_.back().recordable && reserved_) reserved_--;
+    pending_.pop_back();
+  }
+  tap_pending_ = false;
+  held_ = false;
+  causes_ = 0;
+  presented_ = false;
+  committed_ = false;
+  if (record_.outstanding) record_.before_rollback = true;
+  answered_ = false;
+  outside_wait_ = 0;
+  wfi_cycle_ = ~0ull;
+
+  // a main/checker alarm still due after a third-core alarm belongs to the decision
+  if (!third) {
+    first_fail_ = ~0ull;
+    alarm_at_ = ~0ull;
+  }
+  rollback_start_ = cycle;
+  window_ = true;
+  replay_ = false;
+  record_armed_ = false;
+  arm_at_ = ~0ull;
+  forward_restore_ = ~0ull;
+  signature_fail_ = false;
+
+  RollbackResult result;
+  result.alarm_cycle = cycle;
+  result.target_step = buffers_[newest_].step;
+  result.target_serial = buffers_[newest_].serial;
+  result.horizon = std::max(verified_next_, buffers_[newest_].step);
+  result.triple = true;
+  result.third_alarm = third;
+  result.recovery_cycle = third ? cycle - 2 : cycle - 4;
+  rollbacks_.push_back(result);
+  deciding_ = true;
+  forward_active_ = true;
+  forward_alarm_ = cycle;
+  if (phase_ != kFailed) phase_ = kHalting;
+}
+
+// The decision in T+2: the vote on the divergent cycle after a main/checker alarm, the third core
+// after a third-core alarm, and for an outvoted main core the test of its DTCM writes. The recovery
+// point is the donor's state after the event on its retire port in the freeze cycle.
+void Recovery::decide_forward(uint64_t cycle) {
+  RollbackResult &rollback = rollbacks_.back();
+  uint64_t alarm = rollback.alarm_cycle;
+  int minority = kCoreThird;
+  if (!rollback.third_alarm) {
+    auto found = votes_.find(alarm);
+    Vote vote = found == votes_.end() ? Vote() : found->second;
+    if (vote.check && !vote.main) {
+      minority = kCoreMain;
+    } else if (vote.main && !vote.check) {
+      minority = kCoreChecker;
+    } else {
+      fallback(cycle, vote.split ? kFallbackSplit : kFallbackNoMajority);
+      return;
+    }
+  }
+  int donor = rollback.third_alarm ? kCoreChecker : kCoreThird;
+  bool shown = false;
+  uint64_t step = 0;
+  for (const auto &event : core_events_[donor])
+    if (event.first <= alarm) {
+      step = event.second + 1;
+      shown = event.first == alarm;
+    }
+
+  // entries appended up to C-1 belong to instructions at or before P, one appended in C when the
+  // main core retired in C-1, and one appended in C+1 when the donor shows its event
+  uint64_t c = rollback.recovery_cycle;
+  bool main_before = std::find(main_retires_.begin(), main_retires_.end(), c - 1) != main_retires_.end();
+  size_t position = undo_.size();
+  bool at_c = false, at_c1 = false;
+  for (size_t i = undo_freed_; i < undo_.size(); i++) {
+    if (undo_[i].cycle >= c && position == undo_.size()) position = i;
+    at_c |= undo_[i].cycle == c;
+    at_c1 |= undo_[i].cycle == c + 1;
+  }
+  bool counted_c = at_c && main_before, counted_c1 = at_c1 && shown;
+  position += (counted_c ? 1 : 0) + (counted_c1 ? 1 : 0);
+  position = std::min(position, undo_.size());
+  if (minority == kCoreMain && (counted_c || counted_c1)) {
+    fallback(cycle, kFallbackDtcmWrite);
+    return;
+  }
+
+  deciding_ = false;
+  forward_ = true;
+  rollback.forward = true;
+  rollback.minority = minority;
+  rollback.point_step = step;
+  rollback.point_reused = buffers_[newest_].valid && step == buffers_[newest_].step;
+  rollback.point_undo = rollback.point_reused ? buffers_[newest_].undo_position : std::max(position, undo_freed_);
+  point_ = Buffer();
+  if (!rollback.point_reused) {
+    point_.step = step;
+    point_.serial = (serial_ + 1) & serial_mask_;
+    serial_ = point_.serial;
+    point_.undo_position = rollback.point_undo;
+  }
+  next_step_ = step;
+  verified_next_ = step;
+  retired_since_validation_ = 0;
+  if (phase_ == kRestoring) forward_restore_ = rollback.flush_cycle + kUnwindDelay;
+}
+
+// a forward recovery that falls back becomes a rollback to the target latched in T
+void Recovery::fallback(uint64_t cycle, int reason) {
+  RollbackResult forward = rollbacks_.back();
+  rollbacks_.pop_back();
+  deciding_ = forward_ = forward_active_ = false;
+  phase_ = kRunning;
+  window_ = false;
+  uint64_t flush_cycle = forward.flush_cycle;
+  start_rollback(forward.alarm_cycle);
+  RollbackResult &rollback = rollbacks_.back();
+  rollback.triple = true;
+  rollback.third_alarm = forward.third_alarm;
+  rollback.recovery_cycle = forward.recovery_cycle;
+  rollback.fallback = reason;
+  rollback.fallback_cycle = cycle;
+  fallback_events_.push_back({cycle + 1, reason});
+
+  // the flush may already have come, and its unwind and restore follow the rollback's timing
+  if (flush_cycle) {
+    phase_ = kHalting;
+    flush(flush_cycle);
+  }
+}
+
+// S: the unwind down to P's position and the restore of P's words
+void Recovery::restore_forward(uint64_t cycle) {
+  RollbackResult &rollback = rollbacks_.back();
+  size_t position = std::min(rollback.point_undo, undo_.size());
+  rollback.unwound.clear();
+  for (size_t i = undo_.size(); i > position; i--) rollback.unwound.push_back(undo_[i - 1]);
+  undo_.resize(position);
+  undo_mark_ = undo_.size();
+  rollback.applied_min = rollback.applied_max = rollback.unwound.size();
+  for (size_t i = 0; i < rollback.unwound.size(); i++)
+    if (rollback.unwound[i].flipped >= 2) {
+      rollback.applied_min = rollback.applied_max = i;
+      break;
+    }
+  record_armed_ = rollback.point_reused && record_.exists && record_.tag == buffers_[newest_].serial;
+  rollback.record_armed = record_armed_;
+  schedule_checks(cycle - kUnwindDelay, rollback.point_reused ? buffers_[newest_] : point_);
+}
+
+// S+64: the restored cores' signatures against the fold of the restore words
+void Recovery::check_signature(uint64_t cycle) {
+  if (!signature_fail_) return;
+  RollbackResult &rollback = rollbacks_.back();
+  forward_ = forward_active_ = false;
+  rollback.forward = false;
+  rollback.minority = -1;
+  rollback.fallback = kFallbackSignature;
+  rollback.fallback_cycle = cycle;
+  fallback_events_.push_back({cycle + 1, kFallbackSignature});
+
+  // the rollback unwinds on from P's position to the target's and restores the target from S+65
+  const Buffer &target = buffers_[newest_];
+  rollback.forward_entries = rollback.unwound.size();
+  for (size_t i = undo_.size(); i > target.undo_position; i--) rollback.unwound.push_back(undo_[i - 1]);
+  undo_.resize(std::min(undo_.size(), target.undo_position));
+  undo_mark_ = undo_.size();
+  rollback.restart = cycle + 1;
+  rollback.applied_min = rollback.applied_max = rollback.unwound.size();
+  for (size_t i = rollback.forward_entries; i < rollback.unwound.size(); i++)
+    if (rollback.unwound[i].flipped >= 2) {
+      rollback.applied_min = rollback.applied_max = i;
+      break;
+    }
+  for (size_t i = target.replay_position; i < replay_log_.size(); i++) rollback.to_replay.push_back(replay_log_[i]);
+  horizon_ = rollback.horizon;
+  replay_cursor_ = target.replay_position;
+  replay_end_ = replay_log_.size();
+  fetch_next_ = target.replay_position;
+  fetch_pending_ = read_slot_ = event_slot_ = kNone;
+  fetch_queue_.clear();
+  replay_error_at_ = ~0ull;
+  replay_ = target.step < horizon_;
+  rollback.replay = replay_;
+  record_armed_ = record_.exists && record_.tag == target.serial;
+  rollback.record_armed = record_armed_;
+  mcycle_ = target.mcycle;
+  next_step_ = target.step;
+  verified_next_ = target.step;
+  schedule_checks(rollback.flush_cycle, target);
+}
+
+// S+65: P becomes the newest checkpoint without counting, unless it reused that checkpoint
+void Recovery::validate_point(uint64_t cycle) {
+  RollbackResult &rollback = rollbacks_.back();
+  if (!rollback.point_reused) {
+    int target = 1 - newest_;
+    Buffer buffer = point_;
+    buffer.valid = true;
+    buffer.replay_position = replay_log_.size();
+    buffers_[target] = buffer;
+    newest_ = target;
+    undo_freed_ = std::max(undo_freed_, std::min(buffer.undo_position, undo_.size()));
+    size_t freed = buffer.replay_position - replay_freed_;
+    replay_freed_ = buffer.replay_position;
+    reserved_ = reserved_ >= freed ? reserved_ - freed : 0;
+    causes_ &= ~(1u << kCauseInterval);
+    last_validation_ = cycle;
+    if (record_.exists) retire_record();
+  }
+  retired_since_validation_ = 0;
+  horizon_ = rollback.point_step;
+  replay_cursor_ = replay_end_ = fetch_next_ = replay_log_.size();
 }
 
 void Recovery::present(uint64_t cycle, const Request &request) {
@@ -920,10 +1273,26 @@ void Recovery::alarm(uint64_t cycle) {
     fatal_ = true;
     return;
   }
+
+  // a main/checker alarm in the two cycles after a third-core alarm belongs to its decision
+  if (deciding_ && rollbacks_.back().third_alarm && cycle <= forward_alarm_ + 2) {
+    fallback(cycle, kFallbackNoMajority);
+    return;
+  }
   if (window_ || in_rollback()) {
     escalate(cycle, 1, "alarm inside the recovery window");
     return;
   }
+  if (triple_) {
+    begin_forward(cycle, false);
+    return;
+  }
+  start_rollback(cycle);
+}
+
+// rollback step 1, from the alarm cycle; a fallback of a triple-core alarm starts it later with the
+// target and horizon that the alarm latched
+void Recovery::start_rollback(uint64_t alarm_cycle) {
   open_ = true;
 
   // the verified stream stops at the first failed compare
@@ -939,7 +1308,7 @@ void Recovery::alarm(uint64_t cycle) {
 
   const Buffer &target = buffers_[newest_];
   RollbackResult result;
-  result.alarm_cycle = cycle;
+  result.alarm_cycle = alarm_cycle;
   result.target_step = target.step;
   result.target_serial = target.serial;
   result.horizon = std::max(verified_next_, target.step);
@@ -977,7 +1346,7 @@ void Recovery::alarm(uint64_t cycle) {
   retired_since_validation_ = 0;
   first_fail_ = ~0ull;
   alarm_at_ = ~0ull;
-  rollback_start_ = cycle;
+  rollback_start_ = alarm_cycle;
   window_ = true;
   rollbacks_.push_back(result);
   if (phase_ != kFailed) phase_ = kHalting;
@@ -990,6 +1359,12 @@ void Recovery::flush(uint64_t cycle) {
   held_ = false;
   RollbackResult &rollback = rollbacks_.back();
   rollback.flush_cycle = cycle;
+
+  // a forward recovery unwinds from S, once every store accepted before the flush has been appended
+  if (forward_ || deciding_) {
+    forward_restore_ = cycle + kUnwindDelay;
+    return;
+  }
 
   // the halted core can still perform a store before the flush, and its entry is unwound first
   size_t late = undo_.size() - undo_mark_;
@@ -1004,15 +1379,24 @@ void Recovery::flush(uint64_t cycle) {
       }
     undo_.resize(undo_mark_);
   }
+  schedule_checks(cycle, buffers_[newest_]);
+}
 
-  // The unwind reads one entry a cycle and the restore one word a cycle, both from the unwind start.
-  // The record is read from the arm on. Each check result is reported a fixed delay after its read.
+// The unwind reads one entry a cycle and the restore one word a cycle, both from the unwind start.
+// The record is read from the arm on. Each check result is reported a fixed delay after its read.
+void Recovery::schedule_checks(uint64_t cycle, const Buffer &restored) {
+  RollbackResult &rollback = rollbacks_.back();
   uint64_t start = unwind_start(rollback);
-  size_t entries = rollback.unwound.size();
-  size_t bad_entry = rollback.applied_max;
-  const Buffer &target = buffers_[newest_];
+  size_t first = rollback.restart ? rollback.forward_entries : 0;
+  size_t entries = rollback.unwound.size() - first;
+  size_t bad_entry = entries;
+  for (size_t i = 0; i < entries; i++)
+    if (rollback.unwound[first + i].flipped >= 2) {
+      bad_entry = i;
+      break;
+    }
   arm_at_ = arm_cycle(rollback);
-  uint64_t restore_check = start + target.flipped_word + kRestoreCheckDelay;
+  uint64_t restore_check = start + restored.flipped_word + kRestoreCheckDelay;
   uint64_t record_check = arm_at_ + kRecordCheckDelay;
 
   // the first uncorrectable word escalates, and the arm decision reads the request word even when the
@@ -1024,7 +1408,7 @@ void Recovery::flush(uint64_t cycle) {
   };
   std::vector<Found> found;
   if (bad_entry < entries) found.push_back({start + bad_entry + kUndoCheckDelay, 3, "uncorrectable undo entry read by the unwind"});
-  if (target.flipped >= 2) found.push_back({restore_check, 6, "uncorrectable restore word of the target"});
+  if (restored.flipped >= 2) found.push_back({restore_check, 6, "uncorrectable restore word of the target"});
   if (record_armed_ && record_.flipped >= 2) found.push_back({record_check, 5, "uncorrectable gate record word of the armed record"});
   if (record_.request_flipped >= 2) found.push_back({record_check, 5, "uncorrectable gate record request word at the arm"});
   std::sort(found.begin(), found.end(),
@@ -1034,9 +1418,9 @@ void Recovery::flush(uint64_t cycle) {
   // Corrections are reported up to the escalation cycle. The unwind still reports the entry it read
   // just before it stopped, one cycle later.
   for (size_t i = 0; i < bad_entry && i < entries; i++)
-    if (rollback.unwound[i].flipped == 1 && (stop == ~0ull || start + i + kUndoCheckDelay <= stop + 1))
+    if (rollback.unwound[first + i].flipped == 1 && (stop == ~0ull || start + i + kUndoCheckDelay <= stop + 1))
       report(start + i + kUndoCheckDelay, kFaultLogCorr);
-  if (target.flipped == 1 && restore_check <= stop) report(restore_check, kFaultLogCorr);
+  if (restored.flipped == 1 && restore_check <= stop) report(restore_check, kFaultLogCorr);
   if (((record_armed_ && record_.flipped == 1) || record_.request_flipped == 1) && record_check <= stop)
     report(record_check, kFaultLogCorr);
   if (!found.empty()) {
@@ -1068,7 +1452,8 @@ void Recovery::flip_replay(size_t age, int bits) {
 }
 
 void Recovery::flip_buffer(bool target, int bits, int word) {
-  Buffer &buffer = buffers_[target ? newest_ : 1 - newest_];
+  // the recovery point of a forward recovery is tapped into the other buffer
+  Buffer &buffer = !target && forward_ ? point_ : buffers_[target ? newest_ : 1 - newest_];
   buffer.flipped = bits;
   buffer.flipped_word = word;
 }

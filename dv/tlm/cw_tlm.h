@@ -31,9 +31,11 @@ enum FaultSource {
   kFaultRbWindow = 16,
   kFaultRbLimit = 17,
   kFaultRbMismatch = 18,
+  kFaultAlarmThird = 19,
+  kFaultForward = 20,
 };
 
-constexpr int kFaultSources = 19;
+constexpr int kFaultSources = 21;
 constexpr uint32_t kFaultMask = (1u << kFaultSources) - 1;
 
 enum FaultClass { kClassNone, kClassCorrected, kClassRecovered, kClassFatal };
@@ -79,6 +81,23 @@ enum RegisterOffset : uint32_t {
   kSelftestPeriod = 0x080,
   kEccInject = 0x084,
   kSafeReq = 0x088,
+  kForwardStatus = 0x08C,
+  kForwardCountMain = 0x090,
+  kForwardCountCheck = 0x094,
+  kForwardCountThird = 0x098,
+};
+
+// cores of triple-core mode, as FORWARD_STATUS.MINORITY names them
+enum Core { kCoreMain = 0, kCoreChecker = 1, kCoreThird = 2, kCoreNone = 3 };
+
+// reasons of FORWARD_STATUS.FALLBACK
+enum Fallback {
+  kFallbackNone = 0,
+  kFallbackNoMajority = 1,
+  kFallbackBothAlarms = 2,
+  kFallbackSplit = 3,
+  kFallbackSignature = 4,
+  kFallbackDtcmWrite = 5,
 };
 
 constexpr uint32_t kLockKey1 = 0x4C4F434Bu;
@@ -107,10 +126,15 @@ struct BuildConfig {
   bool split = true;
   bool rollback = true;
   bool periodic_selftest = true;
+  bool triple = true;
   // set when the recovery units are present in the design under test
   bool recovery_built = false;
   bool alarm_fatal() const { return !rollback || !recovery_built; }
-  uint32_t build_value() const { return (split ? 1u : 0u) | (rollback ? 2u : 0u) | (periodic_selftest ? 4u : 0u); }
+  // triple-core mode needs the rollback path
+  bool triple_built() const { return triple && rollback; }
+  uint32_t build_value() const {
+    return (split ? 1u : 0u) | (rollback ? 2u : 0u) | (periodic_selftest ? 4u : 0u) | (triple_built() ? 8u : 0u);
+  }
 };
 
 class Recovery;
@@ -149,6 +173,11 @@ class Island {
 
   // a main core output that differs from the checker, driven age cycles ago
   void divergence(unsigned age = 0);
+  // a third-core output that differs from the main core's or the checker's, driven by the third core age
+  // cycles ago; its alarm comes two cycles after the third core drove it
+  void third_divergence(unsigned age = 0);
+  // triple-core mode in effect, taken from MODE.TRIPLE in the last cycle of every functional reset
+  bool triple() const { return triple_active_; }
   void window_write();
 
   void tick();
@@ -198,6 +227,9 @@ class Island {
   bool safe_watchdog_ = false;
   uint64_t safe_state_cycle_ = 0;
   uint32_t alarm_count_ = 0, rollback_count_ = 0, corr_count_ = 0;
+  bool triple_active_ = false;
+  uint32_t forward_status_ = 3;
+  uint32_t forward_count_[3] = {0, 0, 0};
   uint32_t run_cycles_ = 0;
   uint32_t last_recovery_ = 0;
   uint32_t ecc_addr_ = 0, bus_err_addr_ = 0;
@@ -278,6 +310,7 @@ class Recovery {
     uint32_t address = 0;
     uint64_t old_data = 0;
     int flipped = 0;
+    uint64_t cycle = 0;  // append
   };
 
   struct Escalation {
@@ -302,6 +335,22 @@ class Recovery {
     // back, so an escalation by the cycle limit leaves a count anywhere in the range.
     size_t applied_min = 0;
     size_t applied_max = 0;
+
+    // triple-core mode: a forward recovery, or the rollback that it fell back to
+    bool triple = false;
+    bool third_alarm = false;
+    bool forward = false;
+    int minority = -1;
+    int fallback = 0;
+    uint64_t fallback_cycle = 0;
+    uint64_t recovery_cycle = 0;  // C, the main core's cycle whose outputs the donor holds
+    uint64_t point_step = 0;
+    size_t point_undo = 0;
+    bool point_reused = false;
+    // After a failed signature check the rollback unwinds from the recovery point's position, from
+    // this cycle, behind the entries that the forward restore undid.
+    uint64_t restart = 0;
+    size_t forward_entries = 0;
   };
 
   // DTCM data by word address
@@ -353,7 +402,12 @@ class Recovery {
   static constexpr uint64_t kUnwindDelay = 5;
   // an entry's check result is reported this many cycles after the unwind reads it
   static constexpr uint64_t kUndoCheckDelay = 4;
-  static uint64_t unwind_start(const RollbackResult &rollback) { return rollback.flush_cycle + kUnwindDelay; }
+  static uint64_t unwind_start(const RollbackResult &rollback) {
+    return rollback.restart ? rollback.restart : rollback.flush_cycle + kUnwindDelay;
+  }
+  static size_t unwind_entries(const RollbackResult &rollback) {
+    return rollback.unwound.size() - (rollback.restart ? rollback.forward_entries : 0);
+  }
   // the unwind presents entry k to the DTCM this many cycles after its read
   static constexpr uint64_t kUnwindWriteDelay = 3;
   // The restore runs beside the unwind, one word a cycle from the unwind start: the pc, x1 to x31
@@ -362,14 +416,43 @@ class Recovery {
   // a restore word's check result is reported this many cycles after its read
   static constexpr uint64_t kRestoreCheckDelay = 2;
   // The replay rewind and the record arm come in one cycle, once the last restore word has reached
-  // the checker core and the DTCM has taken the last unwind write.
+  // the checker core, or in triple-core mode the third core, and the DTCM has taken the last unwind write.
   static uint64_t arm_cycle(const RollbackResult &rollback) {
-    return unwind_start(rollback) + std::max<uint64_t>(kRestoreWords + 6, rollback.unwound.size() + 7);
+    return unwind_start(rollback) +
+           std::max<uint64_t>(kRestoreWords + (rollback.triple ? 8 : 6), unwind_entries(rollback) + 7);
   }
+  // forward sequence, counted from the unwind start S: the signature check and the validation of P
+  static constexpr uint64_t kSignatureCheck = 64;
+  static constexpr uint64_t kPointValidation = 65;
+  // the third core's decoder reports a restore word four cycles after the main core's
+  static constexpr uint64_t kThirdRestoreCheckDelay = kRestoreCheckDelay + 4;
   // the record is read every cycle from the arm, and an error is reported two cycles after its read
   static constexpr uint64_t kRecordCheckDelay = 2;
   // a replay entry's check result is reported this many cycles after its read
   static constexpr uint64_t kReplayCheckDelay = 3;
+
+  // triple-core mode
+  void set_triple(bool on) { triple_ = on; }
+  bool triple() const { return triple_; }
+  struct Vote {
+    bool main = true;    // the third core agreed with the main core on every lane
+    bool check = true;   // and with the checker on every lane
+    bool split = false;  // every lane agreed with one of the two, not all with the same one
+  };
+  // vote on the third core's outputs of the cycle given, presented two cycles later; a cycle without
+  // a call agreed with both cores
+  void vote(uint64_t cycle, const Vote &result);
+  // a third-core output that differs, driven in the cycle given; the third-core alarm follows in cycle+2
+  void third_divergence(uint64_t cycle);
+  // an event on the retire port of the checker or the third core in the cycle given
+  void core_retire(int core, uint64_t cycle, uint64_t step);
+  // the restored cores' signatures will differ from the fold of the restore words
+  void signature_mismatch() { signature_fail_ = true; }
+  bool forward_active() const { return forward_active_; }
+  uint32_t forward_count(int core) const { return core >= 0 && core < 3 ? forward_count_[core] : 0; }
+  // FORWARD_STATUS loads up to the cycle given: the minority of a completed forward recovery, or with
+  // fallback the reason of a fallback
+  std::vector<int> take_forward_events(uint64_t cycle, bool fallback);
 
   // DTCM after the first applied entries of a rollback have been written back
   static Dtcm unwind(const Dtcm &before, const std::vector<UndoEntry> &unwound, size_t applied);
@@ -420,6 +503,7 @@ class Recovery {
   size_t replay_log_size() const { return replay_log_.size() - replay_freed_; }
   size_t replay_appended() const { return replay_log_.size(); }
   bool window_open() const { return window_; }
+  bool deciding() const { return deciding_; }
   std::string gate_state() const;
   uint64_t mcycle() const { return mcycle_; }
   void set_mcycle(uint64_t value, bool inhibit) { mcycle_ = value; cy_inhibit_ = inhibit; }
@@ -458,6 +542,16 @@ class Recovery {
   void escalate(uint64_t cycle, int rule, const std::string &reason);
   void report(uint64_t cycle, int source);
   void alarm(uint64_t cycle);
+  void start_rollback(uint64_t alarm_cycle);
+  void schedule_checks(uint64_t cycle, const Buffer &restored);
+  void third_alarm(uint64_t cycle);
+  void both_alarms(uint64_t cycle);
+  void begin_forward(uint64_t cycle, bool third);
+  void decide_forward(uint64_t cycle);
+  void fallback(uint64_t cycle, int reason);
+  void restore_forward(uint64_t cycle);
+  void check_signature(uint64_t cycle);
+  void validate_point(uint64_t cycle);
   void validate(uint64_t cycle);
   void retire_record();
   void read_armed_record(uint64_t cycle, int bits);
@@ -555,6 +649,23 @@ class Recovery {
   std::vector<RollbackResult> rollbacks_;
   std::vector<Escalation> escalations_;
   std::vector<std::string> violations_;
+
+  // triple-core mode
+  bool triple_ = false;
+  bool deciding_ = false;        // from the alarm to the decision
+  bool forward_active_ = false;  // STATUS.FORWARD
+  bool forward_ = false;         // decided forward, until the first retirement
+  bool forward_window_ = false;  // the window closes only with a checkpoint tapped after the resume
+  bool signature_fail_ = false;
+  uint64_t forward_alarm_ = 0;
+  uint64_t forward_restore_ = ~0ull;
+  uint64_t third_alarm_at_ = ~0ull;
+  Buffer point_;
+  std::map<uint64_t, Vote> votes_;
+  std::deque<std::pair<uint64_t, uint64_t>> core_events_[3];
+  std::deque<uint64_t> main_retires_;
+  std::vector<std::pair<uint64_t, int>> minority_events_, fallback_events_;
+  uint32_t forward_count_[3] = {0, 0, 0};
 };
 
 }  // namespace cw_tlm

@@ -1519,6 +1519,479 @@ void register_lock() {
   expect(write(kScrubInterval, 9) && island.value(kScrubInterval) == 9, "unlocked register refused");
 }
 
+
+// triple-core mode
+
+// The island in triple-core mode: MODE.TRIPLE, a functional reset, then RUN. Every main core event in
+// cycle c is mirrored on the checker's retire port in c+2 and on the third core's in c+4.
+struct Trio {
+  Island island;
+  uint64_t step = 0;
+
+  static BuildConfig build() {
+    BuildConfig config;
+    config.recovery_built = true;
+    return config;
+  }
+
+  Trio() : island(build()) {
+    island.set_init_done(true);
+    island.set_selftest_busy(false);
+    write(kMode, 2);
+    island.functional_reset(true);
+    tick(3);
+    island.functional_reset(false);
+    tick();
+    write(kFaultIrqEn, 2);
+    write(kReactTimeout, 500);
+    write(kCtrl, 1);
+  }
+
+  Recovery &model() { return *island.recovery(); }
+  uint64_t cycle() const { return island.cycle(); }
+  void tick(int count = 1) {
+    for (int i = 0; i < count; i++) island.tick();
+  }
+  void write(uint32_t offset, uint32_t data) {
+    island.apb_write(offset, data);
+    tick();
+  }
+  void retire(int count = 1) {
+    for (int i = 0; i < count; i++) {
+      Recovery::Event event;
+      event.step = step;
+      model().core_retire(kCoreChecker, cycle() + 2, step);
+      model().core_retire(kCoreThird, cycle() + 4, step);
+      step++;
+      model().retire(cycle(), event);
+      tick();
+    }
+  }
+  void checkpoint() {
+    model().hold(cycle());
+    tick();
+    model().tap(cycle(), step);
+    tick(6);
+  }
+  // a main core output diverges in this cycle, and the third core's output of the same program cycle,
+  // four cycles later, gets the vote given
+  uint64_t diverge(const Recovery::Vote &vote) {
+    uint64_t t = cycle();
+    model().vote(t + 4, vote);
+    island.divergence(0);
+    return t;
+  }
+  // the flush in T+2, the resume, and the first retirement at the recovery point
+  uint64_t recover(uint64_t alarm, int halted = 80) {
+    while (cycle() < alarm + 2) tick();
+    model().flush(cycle());
+    tick(halted);
+    const Recovery::RollbackResult &recovery = model().rollbacks().back();
+    step = recovery.forward ? recovery.point_step : recovery.target_step;
+    uint64_t first = cycle();
+    retire();
+    return first;
+  }
+  uint32_t status() const { return island.fault_status(); }
+};
+
+const Recovery::Vote kThirdWithChecker{false, true, false};
+const Recovery::Vote kThirdWithMain{true, false, false};
+
+void tri_registers() {
+  BuildConfig build;
+  Island island(build);
+  island.set_init_done(true);
+  island.tick();
+  expect(island.value(kBuild) == 0xF && island.value(kForwardStatus) == 3, "BUILD and FORWARD_STATUS reset values");
+  expect(!island.apb_write(kMode, 3), "MODE write with SPLIT and TRIPLE accepted");
+  island.tick();
+  expect(island.value(kMode) == 0, "refused MODE write changed MODE");
+  expect(island.apb_write(kMode, 2), "MODE.TRIPLE refused");
+  island.tick();
+  expect(island.value(kMode) == 2 && !(island.value(kStatus) & 0x100), "MODE.TRIPLE in effect before a reset");
+
+  // taken in every cycle of the functional reset, not from a write that takes effect in its last cycle
+  island.functional_reset(true);
+  island.tick();
+  island.tick();
+  island.apb_write(kMode, 0);
+  island.functional_reset(false);
+  island.tick();
+  expect(island.triple() && (island.value(kStatus) & 0x100), "STATUS.TRIPLE after the functional reset");
+  expect(island.value(kMode) == 0, "MODE write in the last reset cycle lost");
+  island.functional_reset(true);
+  island.tick();
+  island.functional_reset(false);
+  island.tick();
+  expect(!island.triple(), "lockstep mode not back after the next functional reset");
+  island.apb_write(kMode, 2);
+  island.tick();
+  island.apb_write(kCtrl, 1);
+  island.tick();
+  expect(!island.apb_write(kMode, 0), "MODE written while RUN is set");
+  island.power_on_reset();
+  island.tick();
+  expect(island.value(kMode) == 0 && !island.triple() && island.value(kForwardStatus) == 3,
+         "power-on reset does not return to lockstep mode");
+
+  // builds without triple-core mode
+  BuildConfig none;
+  none.triple = false;
+  Island plain(none);
+  plain.apb_write(kMode, 2);
+  plain.tick();
+  expect(plain.value(kBuild) == 0x7 && plain.value(kMode) == 0, "MODE.TRIPLE not read-only zero without the mode");
+  BuildConfig without;
+  without.rollback = false;
+  Island fatal(without);
+  expect(fatal.value(kBuild) == 0x5, "BUILD without the rollback path leaves TRIPLE set");
+  uint32_t data = 0;
+  expect(fatal.apb_read(kForwardCountThird, data) && data == 0 && !fatal.apb_write(kForwardStatus, 0),
+         "forward registers not read-only in every build");
+  expect(!fatal.apb_read(0x09C, data), "offset 0x09C answers");
+}
+
+void tri_forward_main() {
+  Trio trio;
+  trio.retire(40);
+  trio.checkpoint();
+  trio.retire(30);
+  uint64_t s = trio.step;
+  uint64_t t = trio.diverge(kThirdWithChecker);
+  trio.retire(4);
+  uint64_t alarm = t + 4;
+  expect(trio.cycle() == alarm && trio.island.alarm(), "main/checker alarm four cycles after the divergence");
+  expect(!(trio.island.value(kStatus) & 0x208), "recovery visible in the alarm cycle");
+  trio.tick();
+  expect(trio.status() == bit(kFaultAlarm) && (trio.island.value(kStatus) & 0x208) == 0x200,
+         "ALARM and STATUS.FORWARD, not ROLLBACK, in T + 1");
+  trio.tick(2);
+  const Recovery::RollbackResult &recovery = trio.model().rollbacks().back();
+  expect(recovery.forward && recovery.minority == kCoreMain, "main core not outvoted in T + 2");
+  expect(recovery.point_step == s + 1, "recovery point is not the state after the third core's event of T - 4");
+  uint64_t first = trio.recover(alarm);
+  const Recovery::RollbackResult &done = trio.model().rollbacks().back();
+  uint64_t restore = Recovery::unwind_start(done);
+  expect(restore == done.flush_cycle + 5, "S is flush + 5");
+  expect(Recovery::arm_cycle(done) == restore + 66, "A is S + 66 for a short unwind");
+  expect(Recovery::arm_cycle(done) + 3 == done.flush_cycle + 74, "R is not T + 76 with the flush in T + 2");
+  expect(trio.model().newest_step() == s + 1 && trio.model().checkpoint_count() == 1,
+         "P not the newest checkpoint, or counted in CKPT_COUNT");
+  expect(!(trio.island.value(kStatus) & 0x208), "STATUS.FORWARD set in F + 1");
+  expect(!(trio.status() & bit(kFaultForward)), "FORWARD set before F + 2");
+  trio.retire();
+  expect(trio.status() == (bit(kFaultAlarm) | bit(kFaultForward)), "FORWARD not set in F + 2, or RECOVERED set");
+  expect(trio.island.value(kForwardStatus) == 0 && trio.island.value(kForwardCountMain) == 1,
+         "MINORITY and FORWARD_COUNT_MAIN in F + 2");
+  expect(trio.island.value(kRollbackCount) == 0 && trio.island.value(kLastRecovery) == first - alarm,
+         "ROLLBACK_COUNT or LAST_RECOVERY after a forward recovery");
+  expect(trio.island.fault_irq() && trio.island.reaction_running(), "FORWARD raises no fault interrupt or reaction timer");
+
+  // the recovery point does not close the window, a checkpoint tapped after the resume does
+  expect(trio.model().window_open(), "window closed by the recovery point");
+  trio.model().hold(trio.cycle());
+  trio.tick();
+  trio.model().tap(trio.cycle(), trio.model().newest_step());
+  trio.tick(6);
+  expect(trio.model().window_open(), "window closed by the past-horizon reuse of the recovery point");
+  trio.retire(20);
+  trio.checkpoint();
+  expect(!trio.model().window_open() && trio.model().checkpoint_count() == 2, "window open after a new checkpoint");
+  expect(trio.model().violations().empty() && trio.model().escalations().empty(), "model rule broken");
+}
+
+void tri_forward_checker_and_third() {
+  Trio checker;
+  checker.retire(50);
+  uint64_t t = checker.diverge(kThirdWithMain);
+  checker.retire(4);
+  checker.recover(t + 4);
+  checker.retire(2);
+  expect(checker.island.value(kForwardStatus) == 1 && checker.island.value(kForwardCountCheck) == 1,
+         "checker not the minority");
+
+  // third-core alarm two cycles after the third core drives its output, the checker as donor
+  Trio third;
+  third.retire(50);
+  uint64_t s = third.step;
+  uint64_t driven = third.cycle() + 4;
+  third.retire(4);
+  third.island.third_divergence(0);
+  third.retire(2);
+  uint64_t alarm = driven + 2;
+  expect(third.cycle() == alarm, "cycle count");
+  third.tick();
+  expect(third.status() == bit(kFaultAlarmThird) && (third.island.value(kStatus) & 0x200),
+         "ALARM_THIRD and STATUS.FORWARD not set in T + 1");
+  third.tick(2);
+  const Recovery::RollbackResult &recovery = third.model().rollbacks().back();
+  expect(recovery.forward && recovery.minority == kCoreThird && recovery.third_alarm, "third core not the minority");
+  // the checker shows the main core's event of T - 2, the last of the stream before the alarm
+  expect(recovery.point_step == s + 5, "recovery point is not the checker's state in T");
+  third.recover(alarm);
+  third.retire(2);
+  expect(third.island.value(kForwardStatus) == 2 && third.island.value(kForwardCountThird) == 1 &&
+             third.island.value(kAlarmCount) == 1,
+         "third core not counted as the minority");
+
+  // a main/checker alarm in T + 1 after a third-core alarm falls back without escalating
+  Trio late;
+  late.retire(30);
+  late.checkpoint();
+  late.retire(20);
+  late.island.third_divergence(0);
+  late.retire(2);
+  uint64_t third_alarm = late.cycle();
+  late.island.divergence(3);
+  late.tick(3);
+  const Recovery::RollbackResult &fell = late.model().rollbacks().back();
+  expect(!fell.forward && fell.fallback == kFallbackNoMajority && fell.fallback_cycle == third_alarm + 1,
+         "main/checker alarm in T + 1 does not fall back by reason 1");
+  expect(late.model().escalations().empty(), "main/checker alarm of the decision escalated");
+  expect((late.island.value(kStatus) & 0x208) == 0x8 && late.island.value(kForwardStatus) == 0x13,
+         "STATUS.ROLLBACK and FALLBACK after the fallback");
+}
+
+// each fallback: its reason, its cycle and the rollback that follows
+void tri_fallbacks() {
+  struct Case {
+    Recovery::Vote vote;
+    int reason;
+  };
+  for (Case item : {Case{{false, false, false}, kFallbackNoMajority}, Case{{true, true, false}, kFallbackNoMajority},
+                    Case{{false, false, true}, kFallbackSplit}}) {
+    Trio trio;
+    trio.retire(30);
+    trio.checkpoint();
+    trio.retire(20);
+    uint64_t t = trio.diverge(item.vote);
+    trio.retire(4);
+    uint64_t alarm = t + 4;
+    trio.tick(2);
+    expect(trio.island.value(kStatus) & 0x200, "STATUS.FORWARD not set during the decision");
+    trio.tick();
+    expect((trio.island.value(kStatus) & 0x208) == 0x8, "STATUS.ROLLBACK not set in d + 1");
+    expect(trio.island.value(kForwardStatus) == 3, "FALLBACK loaded before d + 2");
+    trio.tick();
+    expect(trio.island.value(kForwardStatus) == (3u | uint32_t(item.reason) << 4), "FALLBACK not loaded in d + 2");
+    const Recovery::RollbackResult &rollback = trio.model().rollbacks().back();
+    expect(!rollback.forward && rollback.alarm_cycle == alarm && rollback.fallback_cycle == alarm + 2,
+           "fallback not in T + 2, or the rollback lost its alarm cycle");
+    trio.recover(alarm);
+    trio.retire(2);
+    expect(trio.status() == (bit(kFaultAlarm) | bit(kFaultRecovered)) && trio.island.value(kRollbackCount) == 1,
+           "RECOVERED and ROLLBACK_COUNT after the fallback");
+    expect(trio.island.value(kForwardCountMain) + trio.island.value(kForwardCountCheck) == 0, "forward counted");
+  }
+
+  // both alarms in one cycle: a plain rollback from T, STATUS.FORWARD never set, two alarm reports
+  Trio both;
+  both.retire(30);
+  both.checkpoint();
+  both.retire(20);
+  uint64_t t = both.cycle();
+  both.retire(2);
+  both.island.third_divergence(0);
+  both.island.divergence(2);
+  both.retire(2);
+  uint64_t alarm = t + 4;
+  expect(both.cycle() == alarm, "cycle count");
+  both.tick();
+  expect(both.status() == (bit(kFaultAlarm) | bit(kFaultAlarmThird)) && (both.island.value(kStatus) & 0x208) == 0x8,
+         "both alarms in T + 1");
+  both.tick();
+  expect(both.island.value(kAlarmCount) == 2 && both.island.value(kForwardStatus) == 0x23,
+         "ALARM_COUNT two and FALLBACK 2 in T + 2");
+
+  // signature check failure in S + 64, and the rollback restarted from S + 65
+  Trio signature;
+  signature.retire(30);
+  signature.checkpoint();
+  signature.retire(20);
+  t = signature.diverge(kThirdWithChecker);
+  signature.retire(4);
+  alarm = t + 4;
+  signature.tick(2);
+  signature.model().signature_mismatch();
+  signature.model().flush(signature.cycle());
+  uint64_t restore = signature.cycle() + 5;
+  while (signature.cycle() < restore + 64) signature.tick();
+  expect(signature.island.value(kStatus) & 0x200, "STATUS.FORWARD clear before the signature check");
+  signature.tick(2);
+  expect((signature.island.value(kStatus) & 0x208) == 0x8, "STATUS.ROLLBACK not set in S + 65");
+  signature.tick();
+  expect(signature.island.value(kForwardStatus) == 0x43, "FALLBACK 4 not loaded in S + 66");
+  const Recovery::RollbackResult &rollback = signature.model().rollbacks().back();
+  expect(rollback.restart == restore + 65 && Recovery::unwind_start(rollback) == restore + 65,
+         "rollback unwind does not start in S + 65");
+  expect(rollback.forward_entries == rollback.unwound.size(), "entries unwound without stores");
+  expect(Recovery::arm_cycle(rollback) == restore + 65 + 66, "rollback arm after the signature failure");
+  expect(rollback.target_step == 30, "rollback after the signature failure not to the latched target");
+}
+
+// The undo position of P from the append cycles: entries up to C-1, one in C when the main core
+// retired in C-1, one in C+1 when the donor shows its event. An outvoted main core falls back when
+// either conditional entry is counted.
+void tri_undo_position() {
+  struct Case {
+    bool at_c, main_before, at_c1, shown;
+    const Recovery::Vote *vote;
+    size_t kept;      // entries at C and C+1 counted in P's position
+    int fallback;
+  };
+  const Case cases[] = {
+      {true, true, false, true, &kThirdWithMain, 1, 0},
+      {true, false, false, false, &kThirdWithMain, 0, 0},
+      {false, false, true, true, &kThirdWithMain, 1, 0},
+      {false, false, true, false, &kThirdWithMain, 0, 0},
+      {true, true, true, true, &kThirdWithMain, 2, 0},
+      {true, true, false, true, &kThirdWithChecker, 0, kFallbackDtcmWrite},
+      {false, false, true, true, &kThirdWithChecker, 0, kFallbackDtcmWrite},
+      {true, false, false, false, &kThirdWithChecker, 0, 0},
+  };
+  for (const Case &item : cases) {
+    Trio trio;
+    trio.model().set_performed_stores(true);
+    trio.retire(30);
+    trio.checkpoint();
+    trio.retire(5);
+
+    // C is the divergent cycle; the events and appends around it are placed by hand
+    uint64_t c = trio.cycle() + 4;
+    size_t before = trio.model().undo_appended();
+    while (trio.cycle() < c + 4) {
+      uint64_t now = trio.cycle();
+      if (now == c - 2 || (now == c && item.at_c) || (now == c + 1 && item.at_c1) || now == c + 2 || now == c + 3)
+        trio.model().store(now, 0x100 + uint32_t(now), now);
+      bool main_event = now < c - 1 || (now == c - 1 && item.main_before) || (now == c && item.shown) || now > c;
+      if (now == c) {
+        trio.model().vote(c + 4, *item.vote);
+        trio.island.divergence(0);
+      }
+      if (main_event) {
+        trio.retire();
+      } else {
+        trio.tick();
+      }
+    }
+    trio.tick(3);
+    const Recovery::RollbackResult &recovery = trio.model().rollbacks().back();
+    size_t fixed = before + 1;  // the entry of C-2
+    if (item.fallback) {
+      expect(!recovery.forward && recovery.fallback == item.fallback, "DTCM test did not fall back");
+      continue;
+    }
+    expect(recovery.forward, "no forward recovery");
+    expect(recovery.point_undo == fixed + item.kept, "undo position of P");
+    trio.model().flush(trio.cycle());
+    trio.tick(8);
+    expect(trio.model().rollbacks().back().unwound.size() + fixed + item.kept ==
+               before + 1 + (item.at_c ? 1 : 0) + (item.at_c1 ? 1 : 0) + 2,
+           "entries past P not all unwound");
+  }
+}
+
+void tri_alarm_reports() {
+  // a third-core alarm in T + 1 of a main/checker alarm belongs to the vote and is not reported
+  Trio trio;
+  trio.retire(40);
+  uint64_t t = trio.diverge(kThirdWithChecker);
+  trio.retire(3);
+  trio.island.third_divergence(0);
+  trio.retire(1);
+  trio.tick(4);
+  expect(!(trio.status() & bit(kFaultAlarmThird)) && trio.island.value(kAlarmCount) == 1,
+         "third-core alarm of the vote reported");
+  expect(trio.model().rollbacks().back().forward && trio.model().rollbacks().back().alarm_cycle == t + 4,
+         "vote alarm changed the recovery");
+
+  // an alarm of either kind inside the window after a forward recovery escalates by rule 1
+  for (bool third : {false, true}) {
+    Trio window;
+    window.retire(40);
+    uint64_t start = window.diverge(kThirdWithChecker);
+    window.retire(4);
+    window.recover(start + 4);
+    window.retire(30);
+    expect(window.model().window_open(), "window closed without a checkpoint after the resume");
+    if (third)
+      window.island.third_divergence(0);
+    else
+      window.island.divergence(0);
+    window.retire(6);
+    expect(!window.model().escalations().empty() && window.model().escalations()[0].rule == 1,
+           "second alarm in the window not escalated by rule 1");
+    expect(window.island.safe_state() && (window.status() & bit(kFaultRbWindow)) &&
+               (!third || (window.status() & bit(kFaultAlarmThird))),
+           "RB_WINDOW, or ALARM_THIRD of the escalating alarm");
+  }
+
+  // a functional reset during a forward recovery is recorded
+  Trio reset;
+  reset.retire(40);
+  reset.diverge(kThirdWithChecker);
+  reset.retire(4);
+  reset.tick(10);
+  reset.island.functional_reset(true);
+  reset.tick();
+  expect(reset.status() & bit(kFaultRbInterrupted), "RB_INTERRUPTED after a reset in a forward recovery");
+  reset.island.functional_reset(false);
+  reset.tick();
+  expect(reset.island.triple(), "mode lost by the functional reset");
+}
+
+// P at the step of the newest checkpoint reuses it: nothing copied, its undo position, the record armed
+void tri_reused_point() {
+  Trio trio;
+  trio.retire(40);
+  trio.checkpoint();
+  uint64_t t = trio.diverge(kThirdWithChecker);
+  trio.tick(7);
+  const Recovery::RollbackResult &recovery = trio.model().rollbacks().back();
+  expect(recovery.forward && recovery.point_reused && recovery.point_step == 40, "newest checkpoint not reused");
+  uint32_t serial = trio.model().newest_serial();
+  trio.recover(t + 4);
+  expect(trio.model().newest_serial() == serial && trio.model().checkpoint_count() == 1, "reused point copied");
+}
+
+// uncorrectable words read by the forward restore escalate at the read's check cycle
+void tri_forward_storage() {
+  Trio buffer;
+  buffer.retire(40);
+  buffer.checkpoint();
+  buffer.retire(10);
+  uint64_t t = buffer.diverge(kThirdWithChecker);
+  buffer.retire(4);
+  buffer.tick(3);
+  buffer.model().flip_buffer(false, 2, 7);
+  buffer.model().flush(buffer.cycle());
+  uint64_t restore = buffer.cycle() + 5;
+  buffer.tick(90);
+  expect(!buffer.model().escalations().empty() && buffer.model().escalations()[0].rule == 6 &&
+             buffer.model().escalations()[0].cycle == restore + 7 + 2,
+         "uncorrectable word of P not escalated by rule 6 two cycles after its read");
+  (void)t;
+
+  Trio entry;
+  entry.model().set_performed_stores(true);
+  entry.retire(40);
+  entry.checkpoint();
+  entry.retire(10);
+  t = entry.diverge(kThirdWithChecker);
+  entry.retire(3);
+  entry.model().store(entry.cycle(), 0x40, 1);
+  entry.retire(1);
+  entry.tick(2);
+  entry.model().flip_undo(0, 2);
+  entry.model().flush(entry.cycle());
+  restore = entry.cycle() + 5;
+  entry.tick(90);
+  expect(!entry.model().escalations().empty() && entry.model().escalations()[0].rule == 3 &&
+             entry.model().escalations()[0].cycle == restore + 4,
+         "uncorrectable undo entry past P not escalated by rule 3");
+}
+
 }  // namespace
 
 int main() {
@@ -1558,6 +2031,14 @@ int main() {
       {"watchdog_window", watchdog_window},
       {"fault_clear_race", fault_clear_race},
       {"register_lock", register_lock},
+      {"tri_registers", tri_registers},
+      {"tri_forward_main", tri_forward_main},
+      {"tri_forward_checker_and_third", tri_forward_checker_and_third},
+      {"tri_fallbacks", tri_fallbacks},
+      {"tri_undo_position", tri_undo_position},
+      {"tri_alarm_reports", tri_alarm_reports},
+      {"tri_reused_point", tri_reused_point},
+      {"tri_forward_storage", tri_forward_storage},
   };
   int passed = 0, failed = 0;
   for (const auto &test : tests) {
