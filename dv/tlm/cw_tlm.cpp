@@ -1005,20 +1005,20 @@ void Recovery::begin_forward(uint64_t cycle, bool third) {
 void Recovery::decide_forward(uint64_t cycle) {
   RollbackResult &rollback = rollbacks_.back();
   uint64_t alarm = rollback.alarm_cycle;
-  int minority = kCoreThird;
+  int minority = kMinorityThird;
   if (!rollback.third_alarm) {
     auto found = votes_.find(alarm);
     Vote vote = found == votes_.end() ? Vote() : found->second;
     if (vote.check && !vote.main) {
-      minority = kCoreMain;
+      minority = kMinorityMain;
     } else if (vote.main && !vote.check) {
-      minority = kCoreChecker;
+      minority = kMinorityChecker;
     } else {
       fallback(cycle, vote.split ? kFallbackSplit : kFallbackNoMajority);
       return;
     }
   }
-  int donor = rollback.third_alarm ? kCoreChecker : kCoreThird;
+  int donor = rollback.third_alarm ? kMinorityChecker : kMinorityThird;
   bool shown = false;
   uint64_t step = 0;
   for (const auto &event : core_events_[donor])
@@ -1041,7 +1041,7 @@ void Recovery::decide_forward(uint64_t cycle) {
   bool counted_c = at_c && main_before, counted_c1 = at_c1 && shown;
   position += (counted_c ? 1 : 0) + (counted_c1 ? 1 : 0);
   position = std::min(position, undo_.size());
-  if (minority == kCoreMain && (counted_c || counted_c1)) {
+  if (minority == kMinorityMain && (counted_c || counted_c1)) {
     fallback(cycle, kFallbackDtcmWrite);
     return;
   }

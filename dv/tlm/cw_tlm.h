@@ -88,7 +88,7 @@ enum RegisterOffset : uint32_t {
 };
 
 // cores of triple-core mode, as FORWARD_STATUS.MINORITY names them
-enum Core { kCoreMain = 0, kCoreChecker = 1, kCoreThird = 2, kCoreNone = 3 };
+enum Minority { kMinorityMain = 0, kMinorityChecker = 1, kMinorityThird = 2, kMinorityNone = 3 };
 
 // reasons of FORWARD_STATUS.FALLBACK
 enum Fallback {

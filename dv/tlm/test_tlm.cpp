@@ -1560,8 +1560,8 @@ struct Trio {
     for (int i = 0; i < count; i++) {
       Recovery::Event event;
       event.step = step;
-      model().core_retire(kCoreChecker, cycle() + 2, step);
-      model().core_retire(kCoreThird, cycle() + 4, step);
+      model().core_retire(kMinorityChecker, cycle() + 2, step);
+      model().core_retire(kMinorityThird, cycle() + 4, step);
       step++;
       model().retire(cycle(), event);
       tick();
@@ -1668,7 +1668,7 @@ void tri_forward_main() {
          "ALARM and STATUS.FORWARD, not ROLLBACK, in T + 1");
   trio.tick(2);
   const Recovery::RollbackResult &recovery = trio.model().rollbacks().back();
-  expect(recovery.forward && recovery.minority == kCoreMain, "main core not outvoted in T + 2");
+  expect(recovery.forward && recovery.minority == kMinorityMain, "main core not outvoted in T + 2");
   expect(recovery.point_step == s + 1, "recovery point is not the state after the third core's event of T - 4");
   uint64_t first = trio.recover(alarm);
   const Recovery::RollbackResult &done = trio.model().rollbacks().back();
@@ -1726,7 +1726,7 @@ void tri_forward_checker_and_third() {
          "ALARM_THIRD and STATUS.FORWARD not set in T + 1");
   third.tick(2);
   const Recovery::RollbackResult &recovery = third.model().rollbacks().back();
-  expect(recovery.forward && recovery.minority == kCoreThird && recovery.third_alarm, "third core not the minority");
+  expect(recovery.forward && recovery.minority == kMinorityThird && recovery.third_alarm, "third core not the minority");
   // the checker shows the main core's event of T - 2, the last of the stream before the alarm
   expect(recovery.point_step == s + 5, "recovery point is not the checker's state in T");
   third.recover(alarm);

@@ -117,6 +117,7 @@ Bench::Bench(VerilatedContext *context, uint64_t seed)
   state.collect();
   cw_tlm::BuildConfig build;
   build.recovery_built = plusarg_number("recovery", recovery_units_present(state) ? 1 : 0) != 0;
+  build.triple = probes_.has_third();
   model_.configure(build);
 }
 
@@ -259,7 +260,8 @@ void Bench::tick() {
     model_.set_init_done(model_.value(cw_tlm::kStatus) & 1);
   } else {
     uint64_t since = cycle_ - functional_release_;
-    if (since == 58) model_.set_selftest_busy(false);
+    // the boot round is 42 steps in triple-core mode
+    if (since == (model_.triple() ? 170u : 58u)) model_.set_selftest_busy(false);
     if (since == 2049) model_.set_init_done(true);
   }
   if (power_on_reset_) model_.set_selftest_busy(true);

@@ -97,7 +97,7 @@ void access_types(Bench &bench) {
   bench.check_write(reg(kScrubInterval), 0x77, "SCRUB_INTERVAL strobe 0x3", 0x3);
   bench.check_write(reg(kScrubInterval), 0x77, "SCRUB_INTERVAL strobe 0", 0x0);
   bench.check_read(reg(kScrubInterval), "SCRUB_INTERVAL after partial strobes");
-  const uint32_t unmapped[] = {kApbRegs + 0x02E, kApbRegs + 0x02D, kApbRegs + 0x08C, kApbRegs + 0x100,
+  const uint32_t unmapped[] = {kApbRegs + 0x02E, kApbRegs + 0x02D, kApbRegs + 0x09C, kApbRegs + 0x100,
                                kApbRegs + 0xFFC, 0x21000,          0x2FFFC,          0x3FFFC};
   for (uint32_t addr : unmapped) {
     bench.check_read(addr, "unmapped read");
