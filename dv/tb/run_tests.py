@@ -55,7 +55,8 @@ EXCEPTIONS = {
 }
 
 # options of triple-core mode and of its forward recoveries
-PLUSARGS |= {"triple", "expect_forward", "expect_minority", "expect_fallback", "expect_recoveries"}
+PLUSARGS |= {"triple", "expect_forward", "expect_minority", "expect_fallback", "expect_recoveries",
+             "status_from_lockstep"}
 
 
 def processors():
@@ -454,10 +455,13 @@ def triple_mode(tests):
                 options["builds"] != "all":
             skipped.append(("triple", test["name"], "runs on a build or mode without triple-core mode"))
             continue
-        if "triple" not in options:
-            options["triple"] = "1"
-            if "expect_rollbacks" in options:
-                options["expect_recoveries"] = options.pop("expect_rollbacks")
+        if "triple" in options:
+            skipped.append(("triple", test["name"], "written for triple-core mode, runs in the plain list"))
+            continue
+        options["triple"] = "1"
+        options["status_from_lockstep"] = "1"
+        if "expect_rollbacks" in options:
+            options["expect_recoveries"] = options.pop("expect_rollbacks")
         options["needs"] = ",".join(sorted(needs | {"triple"}))
         planned.append(dict(test, name=test["name"] + "@triple", options=options))
     return planned, skipped

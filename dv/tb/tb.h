@@ -141,6 +141,7 @@ struct Options {
   std::string expect_minority;
   int expect_fallback = -1;
   int expect_recoveries = -1;
+  bool status_from_lockstep = false;
 };
 
 void fail(const char *fmt, ...) __attribute__((format(printf, 1, 2)));

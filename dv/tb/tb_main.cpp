@@ -969,11 +969,11 @@ void Testbench::finish_checks() {
   }
 }
 
-// A test list value of FAULT_STATUS was written for lockstep mode. In triple-core mode the alarm and
-// recovery bits follow the recoveries that the testbench predicted: ALARM for a main/checker alarm,
-// ALARM_THIRD for a third-core alarm, RECOVERED for a rollback and FORWARD for a forward recovery.
+// A test list value of FAULT_STATUS written for lockstep mode, run in triple-core mode, has its alarm
+// and recovery bits taken from the recoveries that the testbench predicted: ALARM for a main/checker
+// alarm, ALARM_THIRD for a third-core alarm, RECOVERED for a rollback and FORWARD for a forward one.
 uint32_t Testbench::expected_fault_status(uint32_t given) const {
-  if (!triple_) return given;
+  if (!triple_ || !options_.status_from_lockstep) return given;
   uint32_t bits = 1u << kFaultAlarm | 1u << kFaultRecovered | 1u << kFaultAlarmThird | 1u << kFaultForward;
   uint32_t result = given & ~bits;
   for (const Rollback &recovery : rollbacks_) {
@@ -1142,6 +1142,7 @@ int main(int argc, char **argv) {
   if (plusarg(argc, argv, "expect_minority", value)) options.expect_minority = value;
   if (plusarg(argc, argv, "expect_fallback", value)) options.expect_fallback = int(parse_number(value));
   if (plusarg(argc, argv, "expect_recoveries", value)) options.expect_recoveries = int(parse_number(value));
+  if (plusarg(argc, argv, "status_from_lockstep", value)) options.status_from_lockstep = true;
   if (options.elf.empty()) {
     fprintf(stderr, "usage: Vcw_dcls_top +elf=<program> [+out=<dir>] [+seed=<n>] ...\n");
     return 2;
