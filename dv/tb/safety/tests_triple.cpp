@@ -17,10 +17,6 @@ constexpr uint32_t kStatusSelftestBusy = 1u << 6;
 constexpr uint32_t kStatusTripleBit = 1u << 8;
 constexpr uint32_t kStatusForwardBit = 1u << 9;
 
-// a device load of one distinctive word, repeated, added up in result[0]
-constexpr ProgramMode kModeDeviceLoads = ProgramMode(10);
-constexpr uint64_t kLoadPattern = 0x5A17C0DE9E3779B9ull;
-
 uint32_t bit(int source) { return 1u << source; }
 
 bool in_dtcm(uint64_t address) { return address >= kDtcmBase && address < kDtcmBase + kTcmBytes; }
@@ -409,17 +405,41 @@ void tc1_amo_result(Bench &bench) { amo_flip(bench, "u_mem.u_lsu.dreq_wdata_q", 
 void tc1_merge_address(Bench &bench) { amo_flip(bench, "u_mem.u_lsu.dreq_addr_q", 5, "AMO merge address"); }
 void tc1_merge_enable(Bench &bench) { amo_flip(bench, "u_mem.u_lsu.dreq_valid_q", 0, "AMO merge enable"); }
 
-// Every register outside the cores in the lockstep pair that carries the device load's data, in
-// each cycle it carries it, is flipped in a run of its own. The checker's skew and the third core's
-// delay share no flop, so one core is outvoted or the island rolls back, and the sum of the loads
-// is right in the end.
+// A word that the traffic program left in the AXI model's RAM, with enough bits set to be told from
+// other data, and its address
+bool distinctive_word(Bench &bench, uint32_t &address, uint64_t &value) {
+  TripleRun run(bench);
+  if (!run.start(kModeTraffic, 40)) return false;
+  run.bench.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 200000, "the traffic program");
+  std::map<uint32_t, uint64_t> last;
+  for (const AxiAccess &access : bench.axi().log())
+    if (access.write && access.size == 3 && access.addr >= kRamBase && access.addr < kRamBase + kRamBytes)
+      last[access.addr] = access.data;
+  for (const auto &item : last)
+    if (__builtin_popcountll(item.second) >= 20 && __builtin_popcountll(item.second) <= 44) {
+      address = item.first;
+      value = item.second;
+      return true;
+    }
+  fail("the traffic program left no distinctive word in the AXI model's RAM");
+  return false;
+}
+
+// Every register outside the cores in the lockstep pair that carries a device load's data, in the
+// first cycle it carries it, is flipped in a run of its own. The checker's skew and the third core's
+// delay share no flop, so one core is outvoted or the island rolls back, and the load returns the
+// word in the end.
 void tc2_delay_stages(Bench &bench) {
-  constexpr uint32_t kLoads = 6;
+  uint32_t address = 0;
+  uint64_t pattern = 0;
+  if (!distinctive_word(bench, address, pattern)) return;
+  note("device load of 0x%016lx from 0x%08x", pattern, address);
+  auto set_argument = [&] { bench.set_word(program(), "argument", address); };
   std::vector<std::pair<size_t, uint64_t>> carriers;
   std::vector<std::string> names;
   {
     TripleRun run(bench);
-    if (!run.start(kModeDeviceLoads, kLoads)) return;
+    if (!run.start(kModeLoadWord, 1, set_argument)) return;
     run.state.collect();
     std::vector<size_t> registers;
     for (size_t i : run.state.plain_registers())
@@ -429,14 +449,14 @@ void tc2_delay_stages(Bench &bench) {
     const Probe *data = bench.core_signal(0, "dev_rsp_rdata");
     uint64_t first = 0;
     bench.monitors.push_back([&] {
-      if (!first && bench.value(response) && bench.value(data) == kLoadPattern) first = bench.cycle();
+      if (!first && bench.value(response) && bench.value(data) == pattern) first = bench.cycle();
     });
-    if (!run.bench.run_until([&] { return first != 0; }, 20000, "the first device load response")) return;
+    if (!run.bench.run_until([&] { return first != 0; }, 20000, "the device load response")) return;
     for (int cycle = 0; cycle < 9; cycle++) {
       for (size_t i : registers) {
         std::vector<uint32_t> value = run.state.read(i);
         for (size_t w = 0; w + 1 < value.size(); w++)
-          if ((uint64_t(value[w]) | uint64_t(value[w + 1]) << 32) == kLoadPattern &&
+          if ((uint64_t(value[w]) | uint64_t(value[w + 1]) << 32) == pattern &&
               std::find(names.begin(), names.end(), run.state.words[i].name) == names.end()) {
             carriers.push_back({i, bench.cycle() - bench.run_cycle()});
             names.push_back(run.state.words[i].name);
@@ -453,7 +473,7 @@ void tc2_delay_stages(Bench &bench) {
   note("%zu stages carry the load data", carriers.size());
   for (size_t k = 0; k < carriers.size(); k++) {
     TripleRun run(bench);
-    if (!run.start(kModeDeviceLoads, kLoads)) return;
+    if (!run.start(kModeLoadWord, 1, set_argument)) return;
     run.state.collect();
     size_t index = run.state.words.size();
     for (size_t i = 0; i < run.state.words.size(); i++)
@@ -462,7 +482,8 @@ void tc2_delay_stages(Bench &bench) {
       fail("vpi: %s not found again", names[k].c_str());
       continue;
     }
-    // the same cycle of the first load as in the discovery run, counted from RUN
+
+    // the same cycle of the load as in the discovery run, counted from RUN
     uint64_t offset = bench.run_cycle() + carriers[k].second;
     bool flipped = false;
     bench.monitors.push_back([&] {
@@ -482,9 +503,8 @@ void tc2_delay_stages(Bench &bench) {
       fail("%s: safe state after a flip of the load data", names[k].c_str());
       continue;
     }
-    uint64_t sum = uint64_t(read_dtcm(bench, "result", 0)) | uint64_t(read_dtcm(bench, "result", 1)) << 32;
-    if (sum != kLoadPattern * kLoads)
-      fail("%s: loads add up to 0x%lx, expected 0x%lx", names[k].c_str(), sum, kLoadPattern * kLoads);
+    uint64_t loaded = uint64_t(read_dtcm(bench, "result", 0)) | uint64_t(read_dtcm(bench, "result", 1)) << 32;
+    if (loaded != pattern) fail("%s: the load returned 0x%lx, expected 0x%lx", names[k].c_str(), loaded, pattern);
     for (const Recovery::RollbackResult &recovery : run.model().rollbacks())
       note("%s: %s, minority %d, fallback %d", names[k].c_str(), recovery.forward ? "forward" : "rollback",
            recovery.minority, recovery.fallback);

@@ -119,14 +119,6 @@ int main(void) {
       result[0] = input_reads(iterations);
       result[1] = iterations;
       break;
-    case 10:
-      MMIO64(TB_RAM_BASE + 0x100) = 0x5A17C0DE9E3779B9ull;
-      result[0] = 0;
-      for (uint32_t n = 0; n < iterations; n++) {
-        delay(20);
-        result[0] += MMIO64(TB_RAM_BASE + 0x100);
-      }
-      break;
     default:
       for (;;) counter[0]++;
   }
