@@ -435,8 +435,20 @@ void tc2_delay_stages(Bench &bench) {
   if (!distinctive_word(bench, address, pattern)) return;
   note("device load of 0x%016lx from 0x%08x", pattern, address);
   auto set_argument = [&] { bench.set_word(program(), "argument", address); };
-  std::vector<std::pair<size_t, uint64_t>> carriers;
-  std::vector<std::string> names;
+  struct Carrier {
+    std::string name;
+    uint64_t cycle;  // counted from RUN
+    int offset;      // bit position of the data in the register
+  };
+  std::vector<Carrier> carriers;
+  auto find_pattern = [&](const std::vector<uint32_t> &value, int width) {
+    for (int offset = 0; offset + 64 <= width; offset++) {
+      uint64_t chunk = 0;
+      for (int b = 0; b < 64; b++) chunk |= uint64_t((value[(offset + b) / 32] >> ((offset + b) % 32)) & 1) << b;
+      if (chunk == pattern) return offset;
+    }
+    return -1;
+  };
   {
     TripleRun run(bench);
     if (!run.start(kModeLoadWord, 1, set_argument)) return;
@@ -454,14 +466,11 @@ void tc2_delay_stages(Bench &bench) {
     if (!run.bench.run_until([&] { return first != 0; }, 20000, "the device load response")) return;
     for (int cycle = 0; cycle < 9; cycle++) {
       for (size_t i : registers) {
-        std::vector<uint32_t> value = run.state.read(i);
-        for (size_t w = 0; w + 1 < value.size(); w++)
-          if ((uint64_t(value[w]) | uint64_t(value[w + 1]) << 32) == pattern &&
-              std::find(names.begin(), names.end(), run.state.words[i].name) == names.end()) {
-            carriers.push_back({i, bench.cycle() - bench.run_cycle()});
-            names.push_back(run.state.words[i].name);
-            break;
-          }
+        const std::string &name = run.state.words[i].name;
+        bool known = false;
+        for (const Carrier &carrier : carriers) known |= carrier.name == name;
+        int offset = known ? -1 : find_pattern(run.state.read(i), run.state.words[i].width);
+        if (offset >= 0) carriers.push_back({name, bench.cycle() - bench.run_cycle(), offset});
       }
       bench.run(1);
     }
@@ -475,40 +484,43 @@ void tc2_delay_stages(Bench &bench) {
     TripleRun run(bench);
     if (!run.start(kModeLoadWord, 1, set_argument)) return;
     run.state.collect();
+    const Carrier &carrier = carriers[k];
+    const char *name = carrier.name.c_str();
     size_t index = run.state.words.size();
     for (size_t i = 0; i < run.state.words.size(); i++)
-      if (run.state.words[i].name == names[k]) index = i;
+      if (run.state.words[i].name == carrier.name) index = i;
     if (index == run.state.words.size()) {
-      fail("vpi: %s not found again", names[k].c_str());
+      fail("vpi: %s not found again", name);
       continue;
     }
 
     // the same cycle of the load as in the discovery run, counted from RUN
-    uint64_t offset = bench.run_cycle() + carriers[k].second;
+    uint64_t when = bench.run_cycle() + carrier.cycle;
     bool flipped = false;
     bench.monitors.push_back([&] {
-      if (!flipped && bench.cycle() == offset) {
-        std::vector<uint32_t> value = run.state.read(index);
-        bench.set_flipped();
-        run.state.flip(index, 17);
-        bench.top()->eval();
-        flipped = true;
-        note("flipped %s bit 17 in cycle %lu, holding 0x%08x%08x", names[k].c_str(), bench.cycle(),
-             value.size() > 1 ? value[1] : 0, value[0]);
+      if (flipped || bench.cycle() != when) return;
+      flipped = true;
+      if (find_pattern(run.state.read(index), run.state.words[index].width) != carrier.offset) {
+        fail("%s does not hold the load data in cycle %lu as in the first run", name, bench.cycle());
+        return;
       }
+      bench.set_flipped();
+      run.state.flip(index, carrier.offset + 17);
+      bench.top()->eval();
+      note("flipped bit %d of the load data in %s in cycle %lu", 17, name, bench.cycle());
     });
     run.bench.run_until([&] { return flipped; }, 20000, "the stage flip");
     run.bench.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 100000, "the end of the program");
     if (bench.safe_state_seen()) {
-      fail("%s: safe state after a flip of the load data", names[k].c_str());
+      fail("%s: safe state after a flip of the load data", name);
       continue;
     }
     uint64_t loaded = uint64_t(read_dtcm(bench, "result", 0)) | uint64_t(read_dtcm(bench, "result", 1)) << 32;
-    if (loaded != pattern) fail("%s: the load returned 0x%lx, expected 0x%lx", names[k].c_str(), loaded, pattern);
+    if (loaded != pattern) fail("%s: the load returned 0x%lx, expected 0x%lx", name, loaded, pattern);
     for (const Recovery::RollbackResult &recovery : run.model().rollbacks())
-      note("%s: %s, minority %d, fallback %d", names[k].c_str(), recovery.forward ? "forward" : "rollback",
-           recovery.minority, recovery.fallback);
-    run.watch->finish(names[k].c_str());
+      note("%s: %s, minority %d, fallback %d", name, recovery.forward ? "forward" : "rollback", recovery.minority,
+           recovery.fallback);
+    run.watch->finish(name);
   }
 }
 
@@ -599,77 +611,86 @@ void both_alarms(Bench &bench) {
   run.finish(kIterations, "both alarms");
 }
 
-// The donor's state tap is changed on its way to the CSR buffer. Every restored core then holds the
-// changed word, so either the signature check falls back (4) or the restored state is the donor's.
+// The donor is changed while frozen, after its outputs of the alarm cycle were compared and before
+// its state tap is copied. Every restored core then holds the changed word, so either the check
+// before the resume falls back (4) or the restored state is the donor's state at the alarm.
 void donor_copy_flip(Bench &bench) {
   TripleRun run(bench);
   if (!run.start(kModeRecover)) return;
-  run.state.collect();
-  std::vector<size_t> copy;
-  for (size_t i : run.state.plain_registers()) {
-    const std::string &name = run.state.words[i].name;
-    if (name.find("donor_tap") != std::string::npos && run.state.words[i].width >= 64) copy.push_back(i);
-  }
-  if (copy.empty()) {
-    fail("vpi: no register on the donor's tap path (named donor_tap) found outside the cores");
-    return;
-  }
+  const Probe *donor = bench.core_signal(kCoreThird, "u_csr.mscratch_q");
+  const Probe *restored = bench.core_signal(kCoreMain, "u_csr.mscratch_q");
+  if (!donor || !restored) return;
   run.bench.run_until([&] { return run.watch->taps.size() >= 3; }, 60000, "three checkpoints");
   bench.run(150);
   size_t before = run.recoveries();
   if (!run.flip_gpr(kCoreMain, 26, 3)) return;
   if (!run.wait_alarm(before, "the alarm")) return;
-  uint64_t tap = run.recovery().alarm_cycle + 3;
-  run.bench.run_until([&] { return bench.cycle() >= tap; }, 10, "the donor tap");
-  for (size_t i : copy) {
-    bench.set_flipped();
-    run.state.flip(i, run.state.words[i].width > 4 * 64 ? 3 * 64 + 7 : 7);
-    note("flipped %s in cycle %lu", run.state.words[i].name.c_str(), bench.cycle());
-  }
-  bench.top()->eval();
+  uint64_t at_alarm = bench.value(donor);
+  bench.run(1);
+  if (!run.flip_state(kCoreThird, "u_csr.mscratch_q", 7)) return;
   run.model().signature_mismatch();
   if (!run.wait_first_retirement()) return;
+  uint64_t after = bench.value(restored);
   bench.run(20);
   uint32_t status = bench.read(reg(kForwardStatus));
   if (((status >> 4) & 7) != kFallbackSignature)
-    fail("donor copy flipped: FORWARD_STATUS 0x%02x, expected FALLBACK 4 from the signature check", status);
+    fail("donor flipped before its tap: FORWARD_STATUS 0x%02x, no fallback 4, restored mscratch 0x%lx, the donor's "
+         "at the alarm 0x%lx",
+         status, after, at_alarm);
   run.finish(kIterations, "donor copy flip");
 }
 
-// A registered vote result of comparator A is flipped outside any alarm. The two comparators then
-// disagree, which is a comparator pair fault: CMP_PAIR and safe_state two cycles later.
-void vote_lane_flip(Bench &bench) {
+// A flop of comparator A's vote path is flipped outside any alarm: its registered vote results, or the
+// registered mismatch of one lane of a vote compare set. The comparators then disagree on a vote
+// result, which is a comparator pair fault. The pair fault is registered one cycle after the vote
+// results, and CMP_PAIR and safe_state follow one cycle later.
+void vote_flip(Bench &bench, std::initializer_list<const char *> parts, uint64_t delay, const char *what) {
   TripleRun run(bench);
   if (!run.start(kModeTraffic, 1000000, [&] { bench.check_write(reg(kSelftestPeriod), 0, "SELFTEST_PERIOD"); }))
     return;
   run.state.collect();
-  size_t vote = run.state.words.size();
-  for (size_t i = 0; i < run.state.words.size(); i++) {
-    const std::string &name = run.state.words[i].name;
-    if (name.find(".u_cmp.") != std::string::npos && name.find("g_side[0]") != std::string::npos &&
-        name.find("vote") != std::string::npos && run.state.words[i].depth == 0) {
-      vote = i;
-      break;
-    }
+  size_t target = run.state.words.size();
+  for (size_t i = 0; i < run.state.words.size() && target == run.state.words.size(); i++) {
+    bool match = true;
+    for (const char *part : parts) match = match && run.state.words[i].name.find(part) != std::string::npos;
+    if (match) target = i;
   }
-  if (vote == run.state.words.size()) {
-    fail("vpi: no vote result of comparator A found (a register under .u_cmp. in g_side[0] named vote)");
+  if (target == run.state.words.size()) {
+    std::string wanted;
+    for (const char *part : parts) wanted += std::string(" ") + part;
+    fail("%s: no storage word named with%s", what, wanted.c_str());
     return;
   }
   bench.run(3000);
-  if (bench.safe_state_seen()) return;
-  bench.set_flipped({"u_lockstep_chk.a_pair_valid"}, "the vote rail is flipped without a difference behind it");
-  run.state.flip(vote, 0);
+  if (bench.safe_state_seen() || (bench.read(reg(kFaultStatus)) & kFaultMask)) {
+    fail("%s: fault before the flip, FAULT_STATUS 0x%06x", what, bench.read(reg(kFaultStatus)));
+    return;
+  }
+  bench.set_flipped({"a_vote_pair_valid", "a_vote_main", "a_vote_check", "a_vote_split", "a_third_alarm",
+                     "a_third_alarm_cause", "a_pair_valid"},
+                    "a vote flop of one comparator is flipped with no difference behind it");
+  run.state.flip(target, 0);
   bench.top()->eval();
   uint64_t flipped = bench.cycle();
-  note("flipped %s in cycle %lu", run.state.words[vote].name.c_str(), flipped);
-  bench.run(20);
+  note("%s: flipped %s bit 0 in cycle %lu", what, run.state.words[target].name.c_str(), flipped);
+  bench.run(40);
   if (!bench.safe_state_seen())
-    fail("no safe_state after a flip of a vote result");
-  else if (bench.safe_state_cycle() != flipped + 2)
-    fail("safe_state in cycle %lu, expected %lu", bench.safe_state_cycle(), flipped + 2);
+    fail("%s: no safe_state", what);
+  else if (bench.safe_state_cycle() != flipped + delay)
+    fail("%s: safe_state in cycle %lu, expected %lu", what, bench.safe_state_cycle(), flipped + delay);
   uint32_t status = bench.read(reg(kFaultStatus));
-  if (!(status & bit(cw_tlm::kFaultCmpPair))) fail("FAULT_STATUS 0x%06x without CMP_PAIR", status);
+  uint32_t first = bench.read(reg(kFaultFirst));
+  if (!(status & bit(cw_tlm::kFaultCmpPair))) fail("%s: FAULT_STATUS 0x%06x without CMP_PAIR", what, status);
+  if (first != bit(cw_tlm::kFaultCmpPair)) fail("%s: FAULT_FIRST 0x%06x, expected CMP_PAIR alone", what, first);
+}
+
+void vote_result_flip(Bench &bench) {
+  vote_flip(bench, {".u_cmp.", "g_side[0]", "g_vote", "vote_q"}, 2, "vote result of comparator A");
+}
+
+void vote_lane_flip(Bench &bench) {
+  vote_flip(bench, {".u_cmp.", "g_side[0]", "g_vote", "u_lane_third_", "lane_mismatch_q"}, 3,
+            "vote lane of comparator A");
 }
 
 // A device load committed and still outstanding at the alarm. The recovery point reuses the load's
@@ -801,6 +822,7 @@ Register tri_tc4_repeated_fault("tri_tc4_repeated_fault", tc4_repeated_fault, 20
 Register tri_no_majority("tri_no_majority", no_majority, 2000000);
 Register tri_both_alarms("tri_both_alarms", both_alarms, 2000000);
 Register tri_donor_copy_flip("tri_donor_copy_flip", donor_copy_flip, 2000000);
+Register tri_vote_result_flip("tri_vote_result_flip", vote_result_flip, 400000);
 Register tri_vote_lane_flip("tri_vote_lane_flip", vote_lane_flip, 400000);
 Register tri_outstanding_at_alarm("tri_outstanding_at_alarm", outstanding_at_alarm, 2000000);
 Register tri_reset_in_forward("tri_reset_in_forward", reset_in_forward, 12000000);
