@@ -42,6 +42,11 @@ RECOVERY_COPY_FLIP_ADVANCE = 2
 OVERHEAD_TARGET = 3.0
 OVERHEAD_INTERVAL = 1024
 
+# forward recoveries in triple-core mode, one top-level test for each donor and outvoted core
+TRIPLE_RECOVERY = (("donor third core, main core outvoted", "tri_main_gpr"),
+                   ("donor third core, checker outvoted", "tri_checker_gpr"),
+                   ("donor checker, third core outvoted", "tri_third_gpr"))
+
 
 def fail(message):
     print(f"FAIL {message}")
@@ -322,6 +327,39 @@ def command_recovery(args):
     return 0 if verdict == "met" and copy_code == 0 else 1
 
 
+def command_recovery_triple(args):
+    """Recovery time of a forward recovery for each kind of donor, from the top-level tests that flip a GPR of
+    each core in triple-core mode."""
+    slots = run_tests.Slots(args.jobs)
+    sim = args.build_dir / "sim"
+    filelist = Path(args.filelist)
+    binary = run_tests.build_harness(sim, filelist, True, False, slots)
+    if binary is None:
+        return fail("recovery time in triple-core mode: the testbench did not build")
+    spike = str(ROOT / "build" / "venv" / "bin" / "spike")
+    status = 0
+    for label, test in zip((label for label, _ in TRIPLE_RECOVERY),
+                           load_tests([name for _, name in TRIPLE_RECOVERY])):
+        test = dict(test, build="default", filelist=args.filelist)
+        elf, error = run_tests.build_program(sim, test["program"])
+        if error:
+            return fail(f"program {test['program']}: {error}")
+        name, ok, detail = run_tests.run_test(test, {args.filelist: binary}, sim, spike, {}, None)
+        log = sim / "tb" / "run" / name / "sim.log"
+        text = log.read_text(errors="replace") if log.exists() else ""
+        match = re.search(r"recovery: (\d+) cycles from alarm to first retirement, LAST_RECOVERY (\d+)", text)
+        if not ok or not match:
+            print(f"FAIL recovery time, {label}: {detail}")
+            status = 1
+            continue
+        figure = int(match.group(2))
+        verdict = "met" if 0 < figure <= RECOVERY_TARGET else "MISSED"
+        print(f"recovery time, {label}: {figure} cycles from the alarm to the first retirement "
+              f"({match.group(1)} at the retire port), target at most {RECOVERY_TARGET}, {verdict}")
+        status |= verdict != "met"
+    return status
+
+
 def command_overhead(args):
     binary, flops, island = prepare(args)
     # faults, resets, other builds and event-relative pulses are not modelled by the driver
@@ -385,7 +423,7 @@ def command_overhead(args):
 
 def main():
     parser = argparse.ArgumentParser(description="Fault campaign and target measurements of the island.")
-    parser.add_argument("command", choices=["campaign", "ci", "latency", "recovery", "overhead"])
+    parser.add_argument("command", choices=["campaign", "ci", "latency", "recovery", "recovery-triple", "overhead"])
     parser.add_argument("--build-dir", default="build/campaign")
     parser.add_argument("--filelist", default="rtl/cw_default.f")
     parser.add_argument("--source", default=str(ROOT), help="tree that holds rtl/ and its file lists")
@@ -398,7 +436,8 @@ def main():
     args.build_dir = (ROOT / args.build_dir).resolve()
     args.source = Path(args.source)
     handlers = {"campaign": command_campaign, "ci": command_ci, "latency": command_latency,
-                "recovery": command_recovery, "overhead": command_overhead}
+                "recovery": command_recovery, "recovery-triple": command_recovery_triple,
+                "overhead": command_overhead}
     return handlers[args.command](args)
 
 
