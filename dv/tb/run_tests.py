@@ -54,6 +54,10 @@ EXCEPTIONS = {
     "trap_supervisor_ecall": 9, "trap_machine_ecall": 11,
 }
 
+# options of triple-core mode and of its forward recoveries
+PLUSARGS |= {"triple", "expect_forward", "expect_minority", "expect_fallback", "expect_recoveries",
+             "status_from_lockstep"}
+
 
 def processors():
     """Processors this run may use, which taskset and cgroup limits narrow and os.cpu_count() ignores."""
@@ -437,6 +441,32 @@ def plan_builds(tests, names):
     return planned, skipped
 
 
+def triple_mode(tests):
+    """The test list run again with MODE.TRIPLE set. A test written for lockstep mode keeps its checks, and
+    its count of rollbacks becomes a count of recoveries of either kind."""
+    planned, skipped = [], []
+    for test in tests:
+        options = dict(test["options"])
+        needs = set(filter(None, options.get("needs", "").split(",")))
+        if "filelist" in options:
+            skipped.append(("triple", test["name"], "names its own build"))
+            continue
+        if "split" in needs or "builds" in options and "default" not in options["builds"].split(",") and \
+                options["builds"] != "all":
+            skipped.append(("triple", test["name"], "runs on a build or mode without triple-core mode"))
+            continue
+        if "triple" in options:
+            skipped.append(("triple", test["name"], "written for triple-core mode, runs in the plain list"))
+            continue
+        options["triple"] = "1"
+        options["status_from_lockstep"] = "1"
+        if "expect_rollbacks" in options:
+            options["expect_recoveries"] = options.pop("expect_rollbacks")
+        options["needs"] = ",".join(sorted(needs | {"triple"}))
+        planned.append(dict(test, name=test["name"] + "@triple", options=options))
+    return planned, skipped
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests of the island.")
     parser.add_argument("--build-dir", default="build/sim")
@@ -451,11 +481,17 @@ def main():
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers")
     parser.add_argument("--coverage", default=None, help="build with line and cover-point coverage, data to this folder")
     parser.add_argument("--build-only", action="store_true", help="build the testbenches of the selected tests and stop")
+    parser.add_argument("--mode", choices=("lockstep", "triple"), default="lockstep",
+                        help="triple runs every test of the list in triple-core mode, named test@triple")
     parser.add_argument("only", nargs="*", help="run only these tests")
     args = parser.parse_args()
+    if args.mode == "triple" and args.known == parser.get_default("known"):
+        args.known = "dv/tests/triple_known_issues.txt"
 
     build_dir = (ROOT / args.build_dir).resolve()
     tests = parse_tests(ROOT / args.tests)
+    if args.mode == "triple":
+        tests, skipped_triple = triple_mode(tests)
     skipped = []
     if args.builds:
         names = args.builds.split(",")
@@ -476,6 +512,8 @@ def main():
                 skipped.append((selected, test["name"], "needs an option this build leaves out"))
         left_out = {entry[1] for entry in skipped}
         tests = [test for test in tests if test["name"] not in left_out]
+    if args.mode == "triple":
+        skipped += skipped_triple
     if args.only:
         tests = [test for test in tests if test["name"] in args.only or test["name"].split("@")[0] in args.only]
         skipped = [entry for entry in skipped if entry[1] in args.only]
