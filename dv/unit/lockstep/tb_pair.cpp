@@ -345,8 +345,8 @@ void test_stage_flips(uint64_t seed) {
   std::printf("stage flips: %d planted\n", planted);
 }
 
-// outside triple-core mode the third core runs through boot hold and is held in reset from the
-// fifth cycle after the first cycle out of boot hold
+// the third core leaves reset four cycles after the main core in triple-core mode and stays in
+// reset otherwise, through boot hold and the run
 void test_park(uint64_t seed) {
   for (int triple = 0; triple < 2; triple++) {
     Bench bench(seed);
@@ -355,17 +355,12 @@ void test_park(uint64_t seed) {
     bench.halt = true;
     bench.reset(3);
     auto *root = bench.root();
-    uint64_t run_cycle = 0;
     for (int i = 0; i < 60; i++) {
-      if (i == 20) {
-        bench.halt = false;
-        run_cycle = bench.cycle();
-      }
+      if (i == 20) bench.halt = false;
       bench.drive();
       bool third_rst = root->cw_lockstep_pair__DOT__g_third__DOT__third_rst_n;
-      uint64_t since = bench.since_release();
-      bool expected = since >= kThirdDepth && (triple || bench.cycle() < run_cycle + 5 || !run_cycle);
-      if (third_rst != expected) fail(triple ? "third core parked in triple-core mode" : "third core not parked", bench.cycle());
+      bool expected = triple && bench.since_release() >= kThirdDepth;
+      if (third_rst != expected) fail(triple ? "third core not released in triple-core mode" : "third core out of reset outside triple-core mode", bench.cycle());
       bench.edge();
     }
   }
