@@ -480,7 +480,8 @@ cycles in which
 A device wait is bounded by ``BUS_TIMEOUT``. A ``wfi`` wait lasts as long as
 the program's own interrupt sources leave it, as it would without the fault,
 and the watchdog covers a core that is never woken. ``LAST_RECOVERY`` holds
-the recovery time of the most recent completed rollback, counted the same way.
+the recovery time of the most recent completed rollback or forward recovery,
+counted the same way.
 
 The recovery time is at most 400 cycles with a full undo log of 256 entries.
 The unwind dominates at one entry per cycle, the restore of 58 words runs
@@ -499,6 +500,405 @@ validated, and the window stays open until the next validated checkpoint, so a
 fault that repeats at once after the resume escalates instead of rolling back
 to the same checkpoint again. An alarm inside the window
 escalates, whether it arrives during the rollback, during replay or after it.
+
+Forward recovery
+----------------
+
+In triple-core mode (``MODE.TRIPLE`` set) a third core runs the program four
+cycles behind the main core, and after most single faults the island recovers
+forward from the state that two cores agree on. A core that agrees with a
+second core is frozen at the alarm and becomes the donor. Its retired
+architectural state in the freeze cycle is the recovery point P. P is copied
+into a CSR buffer and the register shadow, all three cores are restored to it
+and resume from it, so verified work is not executed again and nothing is
+replayed. The sequence reuses the rollback's flush, unwind, restore and resume
+with P as the target. When no donor can be trusted, the island rolls back as
+in lockstep mode.
+
+Two kinds of alarm start the sequence. The main/checker alarm (``cmp_alarm``)
+is high in cycle T for a divergent main core output of cycle T-4, as in
+lockstep mode. The third-core alarm (``cmp_third_alarm``) is high in cycle T
+for a divergent output that the third core drove in cycle T-2, which belongs
+to the main core's program cycle T-6.
+
+.. list-table:: Donor and recovery point
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Alarm in cycle T
+     - Donor candidate
+     - Frozen holding
+     - Recovery cycle C
+   * - main/checker alarm only
+     - third core
+     - its outputs of program cycle T-4
+     - T-4
+   * - third-core alarm only
+     - checker core
+     - its outputs of program cycle T-2
+     - T-2
+   * - both in cycle T
+     - none, rollback
+     -
+     -
+
+The recovery cycle C is the main core's cycle whose outputs the donor drives
+while frozen. A core frozen in a cycle holds every flop at the end of that
+cycle and drives the same outputs until it is released. Its retire port then
+shows the event that completed in the cycle before (the donor event), whose
+register write and CSR effects are already in its flops. P is the state after
+the donor event. Its step count is the step count word of the donor's state
+tap, which is one more than the ``ret_step`` of the donor event.
+
+Vote
+~~~~
+
+Each comparator compares every output of the third core with the main core's
+output delayed four cycles and with the checker's output delayed two cycles.
+The results of the compares of cycle c are presented in cycle c+2: the
+third-core alarm, ``cmp_vote_main`` (every lane agreed with the main core),
+``cmp_vote_check`` (every lane agreed with the checker) and ``cmp_vote_split``
+(every lane agreed with one of the two, not all with the same one).
+``cmp_third_mask`` masks these results as ``cmp_mask`` masks the
+main/checker alarm, so a mask in cycle m suppresses every result presented
+from cycle m+1 on. The third core's compares are always masked outside
+triple-core mode.
+
+After a main/checker alarm in T, the third core drives its outputs of the
+divergent program cycle T-4 in cycle T, and the vote on them is presented in
+cycle T+2. The controller samples the vote in T+2 and in no other cycle.
+
+.. list-table:: Vote decision in cycle T+2
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Vote
+     - Outcome
+   * - ``cmp_vote_check`` only
+     - The main core is the minority, unless the DTCM test below sends the
+       island to rollback (fallback 5).
+   * - ``cmp_vote_main`` only
+     - The checker is the minority.
+   * - ``cmp_vote_split``
+     - Rollback, fallback 3.
+   * - any other combination
+     - Rollback, fallback 1.
+
+After a third-core alarm in T the main core and the checker agree, and the
+checker is the donor when the main/checker compares made up to cycle T pass.
+The compares made in T-1 and T are the last ones that count, and their alarm
+comes in T+1 and T+2. A main/checker alarm in T+1 or T+2 sends the island to
+rollback in that cycle (fallback 1) and does not escalate. The third core is
+the minority when neither comes.
+
+Forward sequence
+~~~~~~~~~~~~~~~~
+
+The sequence starts in cycle T with an alarm of either kind in triple-core
+mode while no rollback or forward recovery is in progress. Every cycle of
+the rollback table keeps its meaning unless this table changes it.
+
+.. list-table:: Forward recovery sequence
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Step
+     - Cycle
+     - Action
+   * - 1
+     - T
+     - Rollback step 1 is taken: the main core is halted, the gate drops
+       every access not committed, a tapped checkpoint awaiting validation
+       becomes invalid, reserved replay entries are released, and the
+       horizon and the target are latched. The verified stream stops for the
+       recorder, the interval counter and the horizon, also after a
+       third-core alarm. The donor candidate is frozen
+       (``rb_freeze_third`` after a main/checker alarm, ``rb_freeze_check``
+       after a third-core alarm) and ``rb_donor_sel`` names it (0 the third
+       core, 1 the checker). Both are held through T+3. ``cmp_mask`` is high
+       from T after a main/checker alarm and from T+2 after a third-core
+       alarm. ``cmp_third_mask`` is high from T+2. When both alarms are high
+       in T, nothing is frozen and the island rolls back (fallback 2).
+   * - 2
+     - T+1
+     - ``FAULT_STATUS.ALARM`` (main/checker alarm) or ``ALARM_THIRD``
+       (third-core alarm) is set, and ``STATUS.FORWARD`` is set.
+   * - 3
+     - T to T+2
+     - After a third-core alarm the register shadow still takes each
+       retirement whose compare passes, up to the compares made in cycle T,
+       and stops at the first main/checker alarm. It then holds every
+       retirement up to the checker's donor event. A main/checker alarm in
+       T+1 or T+2 falls back (fallback 1) in that cycle.
+   * - 4
+     - T+2
+     - Decision. After a main/checker alarm the vote decides as in the table
+       above. When the main core is the minority, the DTCM test (see `Undo
+       position of P`_) is made in this cycle and can fall back (fallback 5).
+       After a third-core alarm the third core is the minority.
+   * - 5
+     - T+3
+     - ``rb_tap_donor`` is high and the donor presents its state tap in the
+       same cycle. When the tap's step count equals the step count of the
+       newest validated checkpoint, nothing has retired since that
+       checkpoint, and it is reused as P: nothing is copied. Otherwise the
+       tap is copied into the inactive CSR buffer, the donor event's register
+       write (``donor_ret_rd``, ``donor_ret_rd_data`` when
+       ``donor_ret_valid`` and ``donor_ret_rd_we`` are set) is written to the
+       shadow's current view, and the undo position of P is latched.
+   * - 6
+     - T+4
+     - The donor is released. It is halted and flushed through its own
+       delay, as the other two cores are.
+   * - 7
+     - flush
+     - The main core is flushed as in rollback step 1 (``ctl_flush`` between
+       T+2 and T+8). The checker takes the flush two cycles later and the
+       third core four cycles later.
+   * - 8
+     - from S
+     - S is flush + 5. The undo log unwinds down to the undo position of P.
+       The restore port writes P into the three cores, word i read in cycle
+       S+i and taken by the main core in S+i+1, the checker in S+i+3 and the
+       third core in S+i+5, each through its own decoder. P's words are the
+       buffer that received the tap and the shadow's current view, or the
+       reused checkpoint.
+   * - 9
+     - S+64
+     - Signature check (see `Signature check`_). A failure falls back
+       (fallback 4) in this cycle.
+   * - 10
+     - S+65
+     - P is validated, unless it was reused: its buffer becomes the newest
+       checkpoint, and the target's step count, serial number, undo position
+       and replay position become P's. The shadow's checkpoint view switches
+       to the current view, undo and replay entries before P are freed, the
+       interval counter restarts and the gate record is retired. The horizon
+       is set to P's step count. ``CKPT_COUNT`` does not count P.
+   * - 11
+     - A
+     - A is the later of S+66 and S+7+n for an unwind of n entries. The
+       replay log is rewound to P's replay position. P is at the horizon, so
+       replay does not start and the past-horizon cause is raised. The gate
+       record is armed when its tag is the target, which can only happen
+       when P reused the newest checkpoint.
+   * - 12
+     - R
+     - R is A+3. The three cores resume from P. The comparators, the vote
+       compares included, are masked until the flushed cores have filled
+       their output delays, and then armed.
+   * - 13
+     - F
+     - The first retirement after the resume completes the forward recovery.
+       ``STATUS.FORWARD`` clears in F+1, and the controller reports the
+       forward recovery in F+1, so ``FAULT_STATUS.FORWARD`` is set,
+       ``LAST_RECOVERY``, ``FORWARD_STATUS.MINORITY`` and the
+       ``FORWARD_COUNT`` register of the minority core are loaded in F+2.
+
+A forward recovery that falls back in cycle d becomes a rollback from that
+cycle. ``STATUS.FORWARD`` clears and ``STATUS.ROLLBACK`` is set in d+1, and
+``FORWARD_STATUS.FALLBACK`` is loaded with the reason in d+2. The rollback
+keeps T as its alarm cycle, the horizon and the target latched in T and the
+flush of step 7, so its remaining steps and cycles are those of the rollback
+table. A fallback in T is a plain rollback with ``STATUS.FORWARD`` never set.
+After a signature failure in S+64 the rollback unwinds from the position of P
+down to the target's position and restores the target, the unwind starting
+and word 0 being read in cycle S+65, which takes the place of S in the
+rollback timing.
+
+In triple-core mode the restore of a rollback also writes the third core,
+through its four-cycle delay and its own decoder, so cycle A of the rollback
+table becomes the later of flush + 71 and flush + 12 + n.
+
+Undo position of P
+~~~~~~~~~~~~~~~~~~
+
+The DTCM writes a merged word two cycles after it accepted the store or AMO,
+and the undo entry is appended in that cycle. A store or SC completes in the
+cycle its request is accepted and appears on the retire port one cycle later,
+an AMO three cycles later, and only the instruction in writeback presents a
+store or AMO. An entry appended in cycle x therefore belongs to the event on
+the main core's retire port in cycle x-1 when there is one, and otherwise to
+an AMO that appears there in cycle x+1. Entries appended up to cycle C-1
+belong to instructions at or before P, and entries appended in C+2 or later
+to instructions past P.
+
+The undo position of P is the log position after the entries appended up to
+cycle C-1, plus one for an entry appended in cycle C when the main core's
+retire port showed an event in C-1, plus one for an entry appended in cycle
+C+1 when the donor's retire port shows the donor event. The main core's
+output of cycle C-1 has passed comparison by the decision, and the donor event
+has agreed with a second core. The log keeps the append flags and positions
+of its last four cycles for this and reads no entry. The unwind then covers
+every entry appended from C (or C+1) until the flush has drained, at most
+about 17. An entry holds the word that was actually overwritten, so a
+write to a wrong address is unwound correctly. When P reuses the newest
+checkpoint, its undo position equals that checkpoint's.
+
+When the main core is the minority, its writes made in or after the
+divergent cycle T-4 are suspect, and a suspect write that belongs to an
+instruction at or before P cannot be undone without losing a retired store.
+The DTCM test sends the island to rollback (fallback 5) when such a write
+exists, that is, when one of the two conditional entries above is counted in
+P's position. Because the test uses only the append cycles, the compared
+retire port of cycle C-1 and the donor event, a wrong value written by the
+main core cannot hide it.
+
+Signature check
+~~~~~~~~~~~~~~~
+
+Each core's signature (``main_sig_value``, ``check_sig_value``,
+``third_sig_value``) folds its architectural state of the cycle before. A
+core's counters hold in every cycle in which it takes a restore word, so in
+the second cycle after its last restore word its signature folds exactly the
+restored state, ``mcycle`` included. The controller folds the 58 words read
+for the restore in the same way. The check passes when the main core's
+signature in cycle S+60, the checker's in S+62 and the third core's in S+64
+all equal that fold. A difference falls back in cycle S+64 (fallback 4).
+
+The donor's own signature in the freeze cycle folds its state before the
+donor event, so it equals the fold of P only when no donor event is shown.
+It is therefore not used by the check.
+
+Recovery window after a forward recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The recovery window opens in T. The validation of P does not close it. It
+closes when a checkpoint tapped after the resume is validated, and the
+past-horizon request served by reusing P does not count, so a fault that
+repeats once per loop iteration escalates at its second alarm. An alarm of
+either kind from R on, while the window is open, escalates by rule 1. The
+third-core alarms in T+1 and T+2 after a main/checker alarm, and the
+main/checker alarms in T+1 and T+2 after a third-core alarm, belong to the
+decision and never escalate.
+
+Recovery time
+~~~~~~~~~~~~~
+
+The recovery time of a forward recovery is counted from T to F as for a
+rollback, with the same exclusions and the same limit of 400 counted cycles
+(rule 2). With the flush in T+2, R is T+76 and the first retirement follows
+after the pipeline refill, about 82 cycles after the alarm. A flush that waits
+the full seven halted cycles adds 6, and an unwind of more than 59 entries,
+which the flush drain cannot produce, would move A. After a signature failure
+the rollback that follows takes its own unwind and restore from S+65, so with
+a full undo log the total is about 345 cycles.
+
+Fallbacks, status and faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Fallbacks to rollback
+   :header-rows: 1
+   :widths: 10 44 16 30
+
+   * - Reason
+     - Condition
+     - Cycle d
+     - Checked after
+   * - 1
+     - No majority: the vote agrees with neither core, or with both, or a
+       main/checker alarm follows a third-core alarm.
+     - T+2 after a main/checker alarm, T+1 or T+2 after a third-core alarm
+     - either
+   * - 2
+     - Both alarms in one cycle.
+     - T
+     - either
+   * - 3
+     - Lanes split between the two compares.
+     - T+2
+     - main/checker alarm
+   * - 4
+     - Signature check failed.
+     - S+64
+     - either
+   * - 5
+     - A main-core DTCM write in or after cycle T-4 for an instruction at or
+       before P.
+     - T+2
+     - main/checker alarm, main core minority
+
+.. list-table:: Registers and fault bits
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Behaviour
+   * - ``STATUS.FORWARD``
+     - Set in T+1 when the sequence starts as a forward recovery, clear in
+       F+1, in d+1 after a fallback, or in e+1 after an escalation in e.
+   * - ``FAULT_STATUS.ALARM_THIRD``
+     - Set in T+1 for a third-core alarm in T that starts the sequence, comes
+       with a main/checker alarm, or escalates inside the recovery window.
+       ``ALARM_COUNT`` counts it like ``ALARM``.
+   * - ``FAULT_STATUS.FORWARD``
+     - Set in F+2 of a forward recovery, in the recovered class.
+       ``FAULT_STATUS.RECOVERED`` and ``ROLLBACK_COUNT`` are left to
+       rollbacks, fallbacks included.
+   * - ``LAST_RECOVERY``
+     - Loaded in F+2 with the recovery time of a rollback or a forward
+       recovery, whichever completed last.
+   * - ``FORWARD_STATUS.MINORITY``
+     - Loaded in F+2 with the minority core (0 main, 1 checker, 2 third
+       core). 3 until the first forward recovery after power-on.
+   * - ``FORWARD_STATUS.FALLBACK``
+     - Loaded in d+2 with the reason of the newest fallback. 0 until the
+       first fallback after power-on. A forward recovery leaves it unchanged.
+   * - ``FORWARD_COUNT_MAIN``, ``_CHECK``, ``_THIRD``
+     - The counter of the minority core increments in F+2, saturating.
+
+Escalation during a forward recovery follows the rollback's rules. Rule 1
+applies as given above, rule 6 also covers the third core's decoder, whose
+report of word i comes four cycles after the main core's (flush + 11 + i),
+and rules 4, 7, 8 and 9 cannot apply because nothing is replayed.
+
+Interface to the lockstep pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Signal
+     - Dir
+     - Timing
+   * - ``cfg_triple``
+     - in
+     - ``MODE.TRIPLE``.
+   * - ``cmp_third_alarm``
+     - in
+     - Cycle c+2 for a divergent third-core output of cycle c.
+   * - ``cmp_vote_main``, ``cmp_vote_check``, ``cmp_vote_split``
+     - in
+     - Cycle c+2 for the vote compares of cycle c.
+   * - ``cmp_third_mask``
+     - out
+     - Masks the third-core alarm and the vote from the next cycle on. High
+       outside triple-core mode.
+   * - ``rb_freeze_third``, ``rb_freeze_check``
+     - out
+     - The core holds every flop at the end of each cycle in which its
+       freeze is high. Applied directly, not through a delay.
+   * - ``rb_donor_sel``
+     - out
+     - Selects the donor for the tap and retire port, 0 third core, 1
+       checker.
+   * - ``rb_tap_donor``
+     - out
+     - The donor's ``ctl_tap``. ``donor_tap_valid`` and ``donor_tap_data``
+       answer in the same cycle.
+   * - ``donor_ret_valid``, ``donor_ret_step``, ``donor_ret_rd``,
+       ``donor_ret_rd_we``, ``donor_ret_rd_data``
+     - in
+     - The selected donor's retire port as it drives it, so while frozen the
+       donor event.
+   * - ``main_sig_value``, ``check_sig_value``, ``third_sig_value``
+     - in
+     - Each core's signature as it drives it, not delayed.
+   * - ``restore_uncorr_third``
+     - in
+     - High in the cycle in which the third core takes an uncorrectable
+       restore word.
 
 Escalation
 ----------
@@ -522,6 +922,8 @@ cycle decides the rule.
      - Fault bits
    * - 1
      - An alarm inside the recovery window, including during the rollback.
+       In triple-core mode a third-core alarm counts as well (see `Recovery
+       window after a forward recovery`_).
      - ``RB_WINDOW``, ``ESCALATED``
    * - 2
      - The rollback has not reached its first retirement after 400 counted
@@ -542,7 +944,8 @@ cycle decides the rule.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 6
      - An uncorrectable word of the target CSR buffer or of the shadow's
-       checkpoint view read by the restore.
+       checkpoint view read by the restore, or of P's words in a forward
+       recovery, including the third core's decoder in triple-core mode.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 7
      - During replay, an input read whose next entry is not an input read of
