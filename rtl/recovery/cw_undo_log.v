@@ -20,7 +20,13 @@ module cw_undo_log (
     tcm_data,
     tcm_ready,
     err_corr,
-    err_uncorr
+    err_uncorr,
+    ret_valid,
+    fwd_mark,
+    fwd_third,
+    fwd_donor_event,
+    fwd_pos,
+    fwd_suspect
 );
 
   `include "cw_params.vh"
@@ -30,6 +36,7 @@ module cw_undo_log (
   parameter DEPTH = CW_UNDO_DEPTH;
   parameter HIGH = CW_UNDO_HIGH;
   parameter POS_W = CW_UNDO_POS_W;
+  parameter TRIPLE = 1;
 
   localparam INDEX_W = POS_W - 1;
   localparam [POS_W-1:0] POS_ONE = 1;
@@ -85,6 +92,14 @@ module cw_undo_log (
 
   output reg err_corr;
   output reg err_uncorr;
+
+  // position of a forward recovery point
+  input wire ret_valid;
+  input wire fwd_mark;
+  input wire fwd_third;
+  input wire fwd_donor_event;
+  output wire [POS_W-1:0] fwd_pos;
+  output wire fwd_suspect;
 
   reg alive_q;
   reg [POS_W-1:0] head_q;
@@ -311,6 +326,73 @@ module cw_undo_log (
       err_uncorr <= read_taken && dec_uncorr;
     end
   end
+
+  // forward recovery point
+  // an entry lands two cycles after its store was accepted, one cycle after a store retires and
+  // one cycle before an amo does, so only the entries of the recovery cycle and the one after it
+  // depend on the retire port
+  generate
+    if (TRIPLE != 0) begin : g_forward
+      localparam HIST = 4;
+      localparam RET_HIST = 5;
+
+      reg [POS_W-1:0] hist_head_q[0:HIST-1];
+      reg [HIST-1:0] hist_app_q;
+      reg [RET_HIST-1:0] hist_ret_q;
+      reg [POS_W-1:0] base_q;
+      reg app_first_q;
+      reg app_second_q;
+      reg ret_before_q;
+      wire entry_first;
+      wire entry_second;
+
+      integer age;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (age = 0; age < HIST; age = age + 1) begin
+            hist_head_q[age] <= {POS_W{1'b0}};
+          end
+          hist_app_q <= {HIST{1'b0}};
+          hist_ret_q <= {RET_HIST{1'b0}};
+        end else begin
+          hist_head_q[0] <= head_q;
+          for (age = 1; age < HIST; age = age + 1) begin
+            hist_head_q[age] <= hist_head_q[age-1];
+          end
+          hist_app_q <= {hist_app_q[HIST-2:0], app_write};
+          hist_ret_q <= {hist_ret_q[RET_HIST-2:0], ret_valid};
+        end
+      end
+
+      // recovery cycle four cycles before the mark after a main/checker alarm, two after a
+      // third-core alarm
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          base_q <= {POS_W{1'b0}};
+          app_first_q <= 1'b0;
+          app_second_q <= 1'b0;
+          ret_before_q <= 1'b0;
+        end else if (fwd_mark) begin
+          base_q <= fwd_third ? hist_head_q[1] : hist_head_q[3];
+          app_first_q <= fwd_third ? hist_app_q[1] : hist_app_q[3];
+          app_second_q <= fwd_third ? hist_app_q[0] : hist_app_q[2];
+          ret_before_q <= fwd_third ? hist_ret_q[2] : hist_ret_q[4];
+        end
+      end
+
+      assign entry_first = app_first_q && ret_before_q;
+      assign entry_second = app_second_q && fwd_donor_event;
+      assign fwd_pos = base_q + {{(POS_W - 1) {1'b0}}, entry_first} +
+          {{(POS_W - 1) {1'b0}}, entry_second};
+      assign fwd_suspect = entry_first || entry_second;
+    end else begin : g_no_forward
+      assign fwd_pos = {POS_W{1'b0}};
+      assign fwd_suspect = 1'b0;
+
+      wire unused_forward = &{1'b0, ret_valid, fwd_mark, fwd_third, fwd_donor_event};
+    end
+  endgenerate
 
   // the tap lands two cycles after the store was performed, which can be the boundary cycle,
   // so the head latched there counts an append in the same cycle
