@@ -36,7 +36,20 @@ module cw_ckpt (
     rst_code,
     rb_restore_done,
     stat_ckpt_valid,
-    stat_ckpt_hold
+    stat_ckpt_hold,
+    vfy_late,
+    fwd_tap,
+    fwd_validate,
+    fwd_drop,
+    donor_tap_valid,
+    donor_tap_data,
+    donor_ret_valid,
+    donor_ret_rd,
+    donor_ret_rd_we,
+    donor_ret_rd_data,
+    fwd_undo,
+    fwd_step,
+    fwd_target_undo
 );
 
   `include "cw_params.vh"
@@ -49,6 +62,7 @@ module cw_ckpt (
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
   parameter WORDS = CW_ARCH_WORDS;
   parameter DATA_W = CW_XLEN;
+  parameter TRIPLE = 1;
 
   localparam CFG_W = CW_REG_DATA_W;
 
@@ -126,6 +140,21 @@ module cw_ckpt (
   output wire stat_ckpt_valid;
   output wire stat_ckpt_hold;
 
+  // forward recovery point from the donor
+  input wire vfy_late;
+  input wire fwd_tap;
+  input wire fwd_validate;
+  input wire fwd_drop;
+  input wire donor_tap_valid;
+  input wire [CW_TAP_W-1:0] donor_tap_data;
+  input wire donor_ret_valid;
+  input wire [CW_REG_IDX_W-1:0] donor_ret_rd;
+  input wire donor_ret_rd_we;
+  input wire [CW_XLEN-1:0] donor_ret_rd_data;
+  input wire [UNDO_POS_W-1:0] fwd_undo;
+  output wire [CW_STEP_W-1:0] fwd_step;
+  output wire [UNDO_POS_W-1:0] fwd_target_undo;
+
   reg rb_active_q;
   reg req_held_q;
   reg req_sent_q;
@@ -149,6 +178,15 @@ module cw_ckpt (
   reg [CW_RESTORE_CODE_W-1:0] rst_code_q;
 
   wire validate;
+  wire point_validate;
+  wire point_pending;
+  wire point_copy;
+  wire [CW_STEP_W-1:0] point_step;
+  wire [UNDO_POS_W-1:0] point_undo;
+  wire core_tap_write;
+  wire [CW_TAP_W-1:0] buffer_tap_data;
+  wire [CW_REG_IDX_W-1:0] shadow_index;
+  wire [CW_XLEN-1:0] shadow_data;
   wire [CW_STEP_W-1:0] tap_step;
   wire tap_taken;
   wire tap_reuse;
@@ -236,7 +274,7 @@ module cw_ckpt (
 
   // interval, counting verified retirements since the last validation
   assign retire = vfy_valid && !vfy_trap;
-  assign interval_count_next = (rb_start || validate) ? {INTERVAL_W{1'b0}} :
+  assign interval_count_next = (rb_start || validate || point_validate) ? {INTERVAL_W{1'b0}} :
       interval_count_q + {{(INTERVAL_W - 1) {1'b0}}, retire && (interval_count_q != INTERVAL_SAT)};
 
   always @(posedge clk or negedge rst_n) begin
@@ -247,7 +285,7 @@ module cw_ckpt (
     end else begin
       interval_count_q <= interval_count_next;
       interval_reach_q <= ({{(CFG_W - INTERVAL_W) {1'b0}}, interval_count_next} >= cfg_interval);
-      if (rb_start || validate) begin
+      if (rb_start || validate || point_validate) begin
         interval_armed_q <= 1'b1;
       end else if (interval_due) begin
         interval_armed_q <= 1'b0;
@@ -284,7 +322,10 @@ module cw_ckpt (
 
   // every tap loads the inactive buffer with its step and undo position, and the step compare is
   // left out of the load enable because a reuse or a dropped tap never makes that buffer the newest
-  assign tap_write = core_tap_valid && !await_q;
+  // a core tap is kept off the buffer that holds the forward recovery point
+  assign core_tap_write = core_tap_valid && !await_q && !point_pending && !fwd_tap;
+  assign tap_write = core_tap_write || point_copy;
+  assign buffer_tap_data = point_copy ? donor_tap_data : core_tap_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,10 +338,10 @@ module cw_ckpt (
       target_undo_q <= {UNDO_POS_W{1'b0}};
       target_replay_q <= {REPLAY_POS_W{1'b0}};
     end else begin
-      if (tap_taken && !tap_reuse) begin
+      if ((tap_taken && !tap_reuse) || point_validate) begin
         tap_serial_q <= tap_serial_q + 1'b1;
       end
-      if (tap_write) begin
+      if (core_tap_write) begin
         tap_step_q <= tap_step;
         tap_undo_q <= undo_head;
       end
@@ -310,22 +351,80 @@ module cw_ckpt (
         target_serial_q <= tap_serial_q;
         target_undo_q <= tap_undo_q;
         target_replay_q <= replay_vpos;
+      end else if (point_validate) begin
+        newest_q <= !newest_q;
+        target_step_q <= point_step;
+        target_serial_q <= tap_serial_q + 1'b1;
+        target_undo_q <= point_undo;
+        target_replay_q <= replay_vpos;
       end
     end
   end
 
-  assign valid_pulse = validate;
-  assign valid_step = tap_step_q;
-  assign valid_undo = tap_undo_q;
+  assign valid_pulse  = validate || point_validate;
+  assign valid_step   = point_validate ? point_step : tap_step_q;
+  assign valid_undo   = point_validate ? point_undo : tap_undo_q;
   assign valid_replay = replay_vpos;
+
+  // forward recovery point, copied from the donor unless nothing has retired since the newest
+  // checkpoint, and validated only after the restored cores have passed the signature check
+  generate
+    if (TRIPLE != 0) begin : g_point
+      reg pending_q;
+      reg [CW_STEP_W-1:0] step_q;
+      reg [UNDO_POS_W-1:0] undo_q;
+      wire [CW_STEP_W-1:0] donor_step;
+      wire donor_taken;
+
+      assign donor_step  = donor_tap_data[TAP_STEP_WORD*CW_XLEN+:CW_XLEN];
+      assign donor_taken = fwd_tap && donor_tap_valid;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pending_q <= 1'b0;
+          step_q <= {CW_STEP_W{1'b0}};
+          undo_q <= {UNDO_POS_W{1'b0}};
+        end else begin
+          if (donor_taken) begin
+            pending_q <= (donor_step != target_step_q);
+            step_q <= donor_step;
+            undo_q <= fwd_undo;
+          end else if (fwd_validate || fwd_drop) begin
+            pending_q <= 1'b0;
+          end
+        end
+      end
+
+      assign point_copy = donor_taken && (donor_step != target_step_q);
+      assign point_pending = pending_q;
+      assign point_validate = fwd_validate && pending_q;
+      assign point_step = step_q;
+      assign point_undo = undo_q;
+    end else begin : g_no_point
+      assign point_copy = 1'b0;
+      assign point_pending = 1'b0;
+      assign point_validate = 1'b0;
+      assign point_step = {CW_STEP_W{1'b0}};
+      assign point_undo = {UNDO_POS_W{1'b0}};
+
+      wire unused_point = &{1'b0, fwd_tap, fwd_validate, fwd_drop, donor_tap_valid, fwd_undo};
+    end
+  endgenerate
+
+  assign fwd_step = point_step;
+  assign fwd_target_undo = point_undo;
 
   assign target_step = target_step_q;
   assign target_serial = target_serial_q;
   assign target_undo = target_undo_q;
   assign target_replay = target_replay_q;
 
-  // register shadow
-  assign shadow_write = vfy_valid && vfy_rd_we && !vfy_trap;
+  // register shadow, which also takes the retirements compared after a third-core alarm and the
+  // donor's own retirement
+  assign shadow_write = ((vfy_valid || vfy_late) && vfy_rd_we && !vfy_trap) ||
+      (point_copy && donor_ret_valid && donor_ret_rd_we);
+  assign shadow_index = point_copy ? donor_ret_rd : vfy_rd;
+  assign shadow_data = point_copy ? donor_ret_rd_data : vfy_rd_data;
 
   cw_ckpt_shadow #(
       .WORDS (WORDS),
@@ -334,10 +433,11 @@ module cw_ckpt (
       .clk        (clk),
       .rst_n      (rst_n),
       .wr_valid   (shadow_write),
-      .wr_index   (vfy_rd),
-      .wr_data    (vfy_rd_data),
-      .view_switch(validate),
-      .view_revert(rb_restore_done),
+      .wr_index   (shadow_index),
+      .wr_data    (shadow_data),
+      .view_switch(validate || point_validate),
+      .view_revert(rb_restore_done && !point_validate),
+      .rd_current (point_pending),
       .rd_index   (rst_index[CW_REG_IDX_W-1:0]),
       .rd_code    (shadow_code)
   );
@@ -354,8 +454,8 @@ module cw_ckpt (
       .cfg_boot_addr(cfg_boot_addr),
       .tap_write    (tap_write),
       .tap_buffer   (tap_buffer),
-      .tap_data     (core_tap_data),
-      .rd_buffer    (newest_q),
+      .tap_data     (buffer_tap_data),
+      .rd_buffer    (newest_q ^ point_pending),
       .rd_index     (rst_index),
       .rd_code      (csr_code)
   );

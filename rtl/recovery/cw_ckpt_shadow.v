@@ -6,6 +6,7 @@ module cw_ckpt_shadow (
     wr_data,
     view_switch,
     view_revert,
+    rd_current,
     rd_index,
     rd_code
 );
@@ -36,7 +37,8 @@ module cw_ckpt_shadow (
   input wire view_switch;
   input wire view_revert;
 
-  // checkpoint view read
+  // checkpoint or current view read
+  input wire rd_current;
   input wire [CW_REG_IDX_W-1:0] rd_index;
   output wire [CW_RESTORE_CODE_W-1:0] rd_code;
 
@@ -44,6 +46,10 @@ module cw_ckpt_shadow (
   wire [KEPT_W-1:0] wr_code;
   wire [CW_REGS*KEPT_W-1:0] ckpt_codes;
   wire [CW_REGS-1:0] ckpt_zero;
+  wire [CW_REGS*KEPT_W-1:0] current_codes;
+  wire [CW_REGS-1:0] current_zero;
+  wire [CW_REGS*KEPT_W-1:0] read_codes;
+  wire [CW_REGS-1:0] read_zero;
   wire [CW_TCM_CHECK_W-1:0] zero_check;
   wire [KEPT_W-1:0] stored_code;
   wire [CW_XLEN-1:0] stored_data;
@@ -62,6 +68,8 @@ module cw_ckpt_shadow (
   // x0 has no shadow and reads as the zero codeword of index 0
   assign ckpt_codes[KEPT_W-1:0] = {KEPT_W{1'b0}};
   assign ckpt_zero[0] = 1'b1;
+  assign current_codes[KEPT_W-1:0] = {KEPT_W{1'b0}};
+  assign current_zero[0] = 1'b1;
 
   // two codewords per register, where view_sel_q names the one that holds the checkpoint view
   // and verified writes go to the other one, the current view while the register is dirty
@@ -110,15 +118,24 @@ module cw_ckpt_shadow (
 
       assign ckpt_codes[reg_index*KEPT_W+:KEPT_W] = view_sel_q ? view1_q : view0_q;
       assign ckpt_zero[reg_index] = reset_view_q;
+
+      // a dirty register holds its current value in the other codeword
+      assign current_codes[reg_index*KEPT_W+:KEPT_W] = (view_sel_q ^ dirty_q) ? view1_q : view0_q;
+      assign current_zero[reg_index] = reset_view_q && !dirty_q;
     end
 
     for (reg_index = KEPT_REGS; reg_index < CW_REGS; reg_index = reg_index + 1) begin : g_absent
       assign ckpt_codes[reg_index*KEPT_W+:KEPT_W] = {KEPT_W{1'b0}};
       assign ckpt_zero[reg_index] = 1'b1;
+      assign current_codes[reg_index*KEPT_W+:KEPT_W] = {KEPT_W{1'b0}};
+      assign current_zero[reg_index] = 1'b1;
     end
   endgenerate
 
-  // checkpoint view read
+  assign read_codes = rd_current ? current_codes : ckpt_codes;
+  assign read_zero  = rd_current ? current_zero : ckpt_zero;
+
+  // view read
   cw_secded_enc #(
       .ADDR_W(CW_ARCH_IDX_W)
   ) u_zero_enc (
@@ -127,7 +144,7 @@ module cw_ckpt_shadow (
       .enc_check(zero_check)
   );
 
-  assign stored_code = ckpt_codes[rd_index*KEPT_W+:KEPT_W];
+  assign stored_code = read_codes[rd_index*KEPT_W+:KEPT_W];
 
   generate
     if (DATA_W < CW_XLEN) begin : g_pad
@@ -137,7 +154,7 @@ module cw_ckpt_shadow (
     end
   endgenerate
 
-  assign rd_code = ckpt_zero[rd_index] ? {zero_check, {CW_XLEN{1'b0}}} :
+  assign rd_code = read_zero[rd_index] ? {zero_check, {CW_XLEN{1'b0}}} :
       {stored_code[KEPT_W-1:DATA_W], stored_data};
 
 endmodule
