@@ -64,7 +64,36 @@ module cw_rb_ctl (
     flt_rb_window,
     flt_rb_limit,
     flt_rb_mismatch,
-    flt_rb_interrupted
+    flt_rb_interrupted,
+    cfg_triple,
+    third_alarm,
+    vote_main,
+    vote_check,
+    vote_split,
+    cmp_third_mask,
+    stream_extend,
+    rb_freeze_third,
+    rb_freeze_check,
+    rb_donor_sel,
+    rb_tap_donor,
+    fwd_mark,
+    fwd_third,
+    fwd_suspect,
+    fwd_validate,
+    fwd_drop,
+    fwd_step,
+    fwd_target_undo,
+    main_sig_value,
+    check_sig_value,
+    third_sig_value,
+    restore_uncorr_third,
+    stat_forward,
+    stat_forward_minority,
+    stat_forward_fallback,
+    stat_forward_event,
+    stat_fallback_event,
+    flt_forward,
+    flt_alarm_third
 );
 
   `include "cw_params.vh"
@@ -78,6 +107,7 @@ module cw_rb_ctl (
   parameter LIMIT = CW_RB_LIMIT;
   parameter COUNT_W = CW_RB_COUNT_W;
   parameter WORDS = CW_ARCH_WORDS;
+  parameter TRIPLE = 1;
 
   localparam REG_DATA_W = CW_REG_DATA_W;
   localparam [COUNT_W-1:0] COUNT_LIMIT = LIMIT;
@@ -105,8 +135,35 @@ module cw_rb_ctl (
   // completed by then
   localparam [DRAIN_W-1:0] FLUSH_LIMIT = 3'd7;
 
-  // restore words are decoded in the top, the checker copy two cycles later through the skew
+  // restore words are decoded in the top, the checker copy two cycles later through the skew and
+  // the third core's two cycles after that
   localparam [DRAIN_W-1:0] DECODE_CYCLES = 3'd4;
+  localparam [DRAIN_W-1:0] DECODE_CYCLES_TRIPLE = 3'd6;
+
+  // restored signatures in the second cycle after each core's last word, counted down to the
+  // third core's
+  localparam [DRAIN_W-1:0] SIG_MAIN_DELAY = 3'd4;
+  localparam [DRAIN_W-1:0] SIG_CHECK_DELAY = 3'd2;
+  localparam [CW_ARCH_IDX_W:0] ROTATE_SPAN = CW_XLEN;
+
+  // forward decision cycles after the alarm
+  localparam AGE_W = 3;
+  localparam [AGE_W-1:0] AGE_MASK = 3'd1;
+  localparam [AGE_W-1:0] AGE_DECIDE = 3'd2;
+  localparam [AGE_W-1:0] AGE_TAP = 3'd3;
+  localparam [AGE_W-1:0] AGE_RELEASE = 3'd4;
+
+  // minority and fallback codes of FORWARD_STATUS
+  localparam MINORITY_W = 2;
+  localparam [MINORITY_W-1:0] MINORITY_MAIN = 2'd0;
+  localparam [MINORITY_W-1:0] MINORITY_CHECK = 2'd1;
+  localparam [MINORITY_W-1:0] MINORITY_THIRD = 2'd2;
+  localparam FALLBACK_W = 3;
+  localparam [FALLBACK_W-1:0] FALLBACK_NO_MAJORITY = 3'd1;
+  localparam [FALLBACK_W-1:0] FALLBACK_BOTH = 3'd2;
+  localparam [FALLBACK_W-1:0] FALLBACK_SPLIT = 3'd3;
+  localparam [FALLBACK_W-1:0] FALLBACK_SIGNATURE = 3'd4;
+  localparam [FALLBACK_W-1:0] FALLBACK_DTCM = 3'd5;
 
   // the replay log fetches its first entry before the core resumes
   localparam [DRAIN_W-1:0] SETTLE_CYCLES = 3'd2;
@@ -201,6 +258,37 @@ module cw_rb_ctl (
   output reg flt_rb_mismatch;
   output wire flt_rb_interrupted;
 
+  // triple-core mode
+  input wire cfg_triple;
+  input wire third_alarm;
+  input wire vote_main;
+  input wire vote_check;
+  input wire vote_split;
+  output wire cmp_third_mask;
+  output wire stream_extend;
+  output wire rb_freeze_third;
+  output wire rb_freeze_check;
+  output wire rb_donor_sel;
+  output wire rb_tap_donor;
+  output wire fwd_mark;
+  output wire fwd_third;
+  input wire fwd_suspect;
+  output wire fwd_validate;
+  output wire fwd_drop;
+  input wire [CW_STEP_W-1:0] fwd_step;
+  input wire [UNDO_POS_W-1:0] fwd_target_undo;
+  input wire [CW_XLEN-1:0] main_sig_value;
+  input wire [CW_XLEN-1:0] check_sig_value;
+  input wire [CW_XLEN-1:0] third_sig_value;
+  input wire restore_uncorr_third;
+  output wire stat_forward;
+  output reg [MINORITY_W-1:0] stat_forward_minority;
+  output reg [FALLBACK_W-1:0] stat_forward_fallback;
+  output reg stat_forward_event;
+  output reg stat_fallback_event;
+  output reg flt_forward;
+  output wire flt_alarm_third;
+
   reg [STATE_W-1:0] rb_state_q;
   reg [CW_STEP_W-1:0] horizon_live_q;
   reg [CW_STEP_W-1:0] horizon_q;
@@ -221,8 +309,45 @@ module cw_rb_ctl (
   reg record_arm_q;
   reg open_q;
 
+  reg start_q;
+  reg fwd_q;
+  reg kind_third_q;
+  reg [AGE_W-1:0] age_q;
+  reg freeze_q;
+  reg extend_q;
+  reg [MINORITY_W-1:0] minority_q;
+  reg sig_pending_q;
+  reg sig_main_ok_q;
+  reg sig_check_ok_q;
+  reg sig_third_ok_q;
+  reg sig_word_valid_q;
+  reg [CW_ARCH_IDX_W-1:0] sig_index_q;
+  reg [CW_XLEN-1:0] sig_word_q;
+  reg [CW_XLEN-1:0] sig_fold_q;
+
   wire busy;
   wire start;
+  wire in_sequence;
+  wire triple;
+  wire third_live;
+  wire start_forward;
+  wire start_third;
+  wire decide;
+  wire vote_main_only;
+  wire vote_check_only;
+  wire fall_both;
+  wire fall_pair;
+  wire fall_split;
+  wire fall_none;
+  wire fall_dtcm;
+  wire fall_signature;
+  wire fallback;
+  wire [FALLBACK_W-1:0] fallback_code;
+  wire esc_third;
+  wire sig_third_match;
+  wire sig_pass;
+  wire [CW_XLEN-1:0] restore_data;
+  wire [CW_XLEN-1:0] sig_rotate;
   wire second_alarm;
   wire outside_wait;
   wire counted;
@@ -243,20 +368,33 @@ module cw_rb_ctl (
   wire gate_rec_uncorr;
 
   // start and status
+  assign triple = (TRIPLE != 0) && cfg_triple && cfg_active;
+  assign third_live = triple && third_alarm;
   assign busy = (rb_state_q != ST_IDLE);
-  assign start = cfg_active && !safe_state && alarm && !busy;
+  assign start = cfg_active && !safe_state && (alarm || third_live) && !busy;
+  assign start_forward = start && triple && !(alarm && third_live);
+  assign start_third = start_forward && !alarm;
   assign rb_start = start;
   assign rb_halt = start || (rb_state_q == ST_HALT) || (rb_state_q == ST_RESTORE) ||
       (rb_state_q == ST_SETUP) || (rb_state_q == ST_STOP);
-  assign stat_rollback = (rb_state_q == ST_HALT) || (rb_state_q == ST_RESTORE) ||
+  assign in_sequence = (rb_state_q == ST_HALT) || (rb_state_q == ST_RESTORE) ||
       (rb_state_q == ST_SETUP) || (rb_state_q == ST_RESUME);
+  assign stat_rollback = in_sequence && !fwd_q;
+  assign stat_forward = in_sequence && fwd_q;
 
   // masked from the alarm until the resume, and for good after an escalation
-  assign cmp_mask = start || mask_q;
-  assign stream_stop = stop_q;
+  // after a third-core alarm the main/checker compares made up to the alarm cycle still count
+  assign cmp_mask = (start && !start_third) || mask_q;
+  assign stream_stop = stop_q || start;
 
-  // an alarm right after a masked cycle cannot come from a new compare
-  assign second_alarm = busy && (rb_state_q != ST_STOP) && alarm && !mask_q;
+  // the vote of the divergent cycle is presented two cycles after the alarm
+  assign cmp_third_mask = !triple || (mask_q && !start_q);
+
+  // an alarm right after a masked cycle cannot come from a new compare, and a main/checker alarm
+  // in the cycle after a third-core alarm belongs to the forward decision
+  assign second_alarm = busy && (rb_state_q != ST_STOP) && alarm && !mask_q &&
+      !(start_q && kind_third_q);
+  assign esc_third = busy && (rb_state_q != ST_STOP) && third_live && !mask_q && !start_q;
 
   // recovery time leaves out the cycles in which the resumed core waits for a bus response or in
   // a wfi, except that a wfi during replay retires without waiting and is counted
@@ -264,7 +402,7 @@ module cw_rb_ctl (
       (gate_rsp_wait || (main_stat_wfi && !replay_active));
   assign counted = !outside_wait;
   assign first_retire = (rb_state_q == ST_RESUME) && main_ret_valid;
-  assign over_limit = stat_rollback && counted && (count_q == COUNT_LIMIT);
+  assign over_limit = in_sequence && counted && (count_q == COUNT_LIMIT);
 
   // restore sequence
   assign rst_index = word_q;
@@ -279,7 +417,7 @@ module cw_rb_ctl (
   ) u_restore_dec (
       .dec_code    (rst_code),
       .dec_addr    (restore_index),
-      .dec_data    (),
+      .dec_data    (restore_data),
       .dec_single  (restore_single),
       .dec_double  (),
       .dec_syndrome()
@@ -287,7 +425,7 @@ module cw_rb_ctl (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // targets and replay setup
-  assign unwind_to = target_undo;
+  assign unwind_to = fwd_q ? fwd_target_undo : target_undo;
   assign replay_from = target_replay;
   assign replay_step = target_step;
   assign replay_horizon = horizon_q;
@@ -304,10 +442,11 @@ module cw_rb_ctl (
 
   // escalation rules
   assign gate_rec_uncorr = gate_rec_double && rec_read;
-  assign esc_window = second_alarm;
+  assign esc_window = second_alarm || esc_third;
   assign esc_limit = over_limit;
   assign esc_uncorr = busy && (rb_state_q != ST_STOP) && (undo_err_uncorr || replay_err_uncorr ||
-      restore_uncorr_main || restore_uncorr_check || gate_rec_uncorr);
+      restore_uncorr_main || restore_uncorr_check || (triple && restore_uncorr_third) ||
+      gate_rec_uncorr);
   assign esc_mismatch = busy && (rb_state_q != ST_STOP) && (replay_mismatch ||
       (gate_replay_mismatch && !gate_rec_uncorr) || (main_ret_valid && gate_replay_armed));
   assign escalate = esc_window || esc_limit || esc_uncorr || esc_mismatch;
@@ -358,7 +497,7 @@ module cw_rb_ctl (
         horizon_live_q <= vfy_step + STEP_ONE;
       end
 
-      if (stat_rollback && counted) begin
+      if (in_sequence && counted) begin
         count_q <= count_q + 1'b1;
       end
 
@@ -366,7 +505,7 @@ module cw_rb_ctl (
         word_q <= word_q + 1'b1;
         if (restore_last) begin
           restore_busy_q <= 1'b0;
-          delay_q <= DECODE_CYCLES;
+          delay_q <= triple ? DECODE_CYCLES_TRIPLE : DECODE_CYCLES;
         end
       end
       if (unwind_done) begin
@@ -383,7 +522,7 @@ module cw_rb_ctl (
           if (start) begin
             rb_state_q <= ST_HALT;
             horizon_q <= horizon_live_q;
-            mask_q <= 1'b1;
+            mask_q <= !start_third;
             stop_q <= 1'b1;
             flushed_q <= 1'b0;
             delay_q <= {DRAIN_W{1'b0}};
@@ -416,12 +555,23 @@ module cw_rb_ctl (
           if (!restore_busy_q && (delay_q != {DRAIN_W{1'b0}})) begin
             delay_q <= delay_q - 1'b1;
           end
-          if (restore_finished) begin
+          if (restore_finished && fall_signature) begin
+            // the rollback unwinds on from the recovery point and restores the target instead
+            unwind_start <= 1'b1;
+            unwind_busy_q <= 1'b1;
+            restore_busy_q <= 1'b1;
+            word_q <= CW_ARCH_PC;
+            past_horizon_q <= (target_step >= horizon_q);
+          end else if (restore_finished) begin
             rb_state_q <= ST_SETUP;
             setup_first_q <= 1'b1;
             delay_q <= SETTLE_CYCLES;
             restore_done <= 1'b1;
             stop_q <= 1'b0;
+            if (fwd_q) begin
+              horizon_q <= fwd_step;
+              past_horizon_q <= 1'b1;
+            end
           end
         end
         ST_SETUP: begin
@@ -454,6 +604,10 @@ module cw_rb_ctl (
 
       if (replay_end && ((rb_state_q == ST_RESUME) || (rb_state_q == ST_WINDOW))) begin
         horizon_req <= 1'b1;
+      end
+
+      if (start_q && kind_third_q) begin
+        mask_q <= 1'b1;
       end
 
       // an escalation or the safe state ends the sequence and keeps the comparators quiet
@@ -492,7 +646,7 @@ module cw_rb_ctl (
       flt_rb_mismatch <= 1'b0;
     end else begin
       stat_recovery_valid <= complete;
-      flt_recovered <= complete;
+      flt_recovered <= complete && !fwd_q;
       if (complete) begin
         stat_recovery_cycles <= {{(REG_DATA_W - COUNT_W) {1'b0}}, count_q + 1'b1};
       end
@@ -507,6 +661,151 @@ module cw_rb_ctl (
       flt_rb_limit <= esc_limit;
       flt_rb_mismatch <= esc_mismatch;
       flt_log_uncorr <= esc_uncorr;
+    end
+  end
+
+  // forward decision
+  assign decide = fwd_q && (age_q == AGE_DECIDE) && !kind_third_q;
+  assign vote_main_only = vote_main && !vote_check && !vote_split;
+  assign vote_check_only = vote_check && !vote_main && !vote_split;
+  assign fall_both = start && triple && alarm && third_alarm;
+  assign fall_pair = fwd_q && kind_third_q && alarm &&
+      ((age_q == AGE_MASK) || (age_q == AGE_DECIDE));
+  assign fall_split = decide && vote_split;
+  assign fall_none = decide && !vote_split && !vote_main_only && !vote_check_only;
+  assign fall_dtcm = decide && vote_check_only && fwd_suspect;
+  assign fall_signature = fwd_q && (rb_state_q == ST_RESTORE) && restore_finished && !sig_pass;
+  assign fallback = !escalate &&
+      (fall_both || fall_pair || fall_split || fall_none || fall_dtcm || fall_signature);
+
+  assign fallback_code = fall_both ? FALLBACK_BOTH :
+      (fall_split ? FALLBACK_SPLIT : (fall_dtcm ? FALLBACK_DTCM :
+      (fall_signature ? FALLBACK_SIGNATURE : FALLBACK_NO_MAJORITY)));
+
+  // donor freeze, tap and the verified stream kept after a third-core alarm
+  assign rb_freeze_third = (start_forward && !start_third) || (freeze_q && !kind_third_q);
+  assign rb_freeze_check = start_third || (freeze_q && kind_third_q);
+  assign rb_donor_sel = start ? start_third : kind_third_q;
+  assign rb_tap_donor = fwd_q && (age_q == AGE_TAP) && (rb_state_q != ST_STOP);
+  assign stream_extend = start_third || extend_q;
+  assign fwd_mark = start && triple;
+  assign fwd_third = !alarm;
+  assign fwd_validate = fwd_q && restore_done;
+  assign fwd_drop = fall_signature && !escalate;
+
+  // signature check against the fold of the words read for the restore
+  assign sig_rotate = (sig_word_q << sig_index_q) |
+      (sig_word_q >> (ROTATE_SPAN - {1'b0, sig_index_q}));
+  assign sig_third_match = (third_sig_value == sig_fold_q);
+  assign sig_pass = sig_main_ok_q && sig_check_ok_q &&
+      (sig_pending_q ? sig_third_match : sig_third_ok_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+      fwd_q <= 1'b0;
+      kind_third_q <= 1'b0;
+      age_q <= {AGE_W{1'b0}};
+      freeze_q <= 1'b0;
+      extend_q <= 1'b0;
+      minority_q <= MINORITY_MAIN;
+      sig_pending_q <= 1'b0;
+      sig_main_ok_q <= 1'b0;
+      sig_check_ok_q <= 1'b0;
+      sig_third_ok_q <= 1'b0;
+      sig_word_valid_q <= 1'b0;
+      sig_index_q <= CW_ARCH_PC;
+      sig_word_q <= {CW_XLEN{1'b0}};
+      sig_fold_q <= {CW_XLEN{1'b0}};
+    end else begin
+      start_q <= start;
+
+      if (start) begin
+        age_q <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+      end else if (busy && (age_q != AGE_RELEASE)) begin
+        age_q <= age_q + 1'b1;
+      end
+
+      if (start) begin
+        kind_third_q <= start_third;
+      end
+
+      if (start_forward) begin
+        freeze_q <= 1'b1;
+      end else if (age_q == AGE_TAP) begin
+        freeze_q <= 1'b0;
+      end
+
+      if (start_third) begin
+        extend_q <= 1'b1;
+      end else if (alarm || (age_q == AGE_DECIDE)) begin
+        extend_q <= 1'b0;
+      end
+
+      // minority of the forward recovery in progress
+      if (start_third) begin
+        minority_q <= MINORITY_THIRD;
+      end else if (decide) begin
+        minority_q <= vote_check_only ? MINORITY_MAIN : MINORITY_CHECK;
+      end
+
+      if (start_forward) begin
+        fwd_q <= 1'b1;
+      end else if (fallback || complete || escalate || safe_state || (rb_state_q == ST_STOP)) begin
+        fwd_q <= 1'b0;
+      end
+
+      // restored words folded as the cores fold their state
+      sig_word_valid_q <= restore_valid;
+      sig_index_q <= restore_index;
+      sig_word_q <= restore_data;
+      if (rb_state_q == ST_HALT) begin
+        sig_fold_q <= {CW_XLEN{1'b0}};
+      end else if (sig_word_valid_q) begin
+        sig_fold_q <= sig_fold_q ^ sig_rotate;
+      end
+
+      // each core's signature in the second cycle after its last restore word
+      if (restore_last) begin
+        sig_pending_q <= fwd_q;
+      end else if (sig_pending_q && !restore_busy_q && (rb_state_q == ST_RESTORE)) begin
+        if (delay_q == SIG_MAIN_DELAY) begin
+          sig_main_ok_q <= (main_sig_value == sig_fold_q);
+        end
+        if (delay_q == SIG_CHECK_DELAY) begin
+          sig_check_ok_q <= (check_sig_value == sig_fold_q);
+        end
+        if (delay_q == {DRAIN_W{1'b0}}) begin
+          sig_third_ok_q <= sig_third_match;
+          sig_pending_q  <= 1'b0;
+        end
+      end
+      if (!fwd_q || (rb_state_q == ST_STOP)) begin
+        sig_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // forward reports
+  assign flt_alarm_third = third_live && (start || esc_third);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_forward_minority <= MINORITY_MAIN;
+      stat_forward_fallback <= {FALLBACK_W{1'b0}};
+      stat_forward_event <= 1'b0;
+      stat_fallback_event <= 1'b0;
+      flt_forward <= 1'b0;
+    end else begin
+      stat_forward_event <= complete && fwd_q;
+      flt_forward <= complete && fwd_q;
+      if (complete && fwd_q) begin
+        stat_forward_minority <= minority_q;
+      end
+      stat_fallback_event <= fallback;
+      if (fallback) begin
+        stat_forward_fallback <= fallback_code;
+      end
     end
   end
 
