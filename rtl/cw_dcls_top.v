@@ -332,6 +332,36 @@ module cw_dcls_top (
   wire flt_rb_mismatch;
   wire flt_rb_interrupted;
 
+  // forward recovery in triple-core mode
+  wire cfg_triple;
+  wire cmp_third_alarm;
+  wire cmp_third_mask;
+  wire cmp_vote_main;
+  wire cmp_vote_check;
+  wire cmp_vote_split;
+  wire rb_freeze_third;
+  wire rb_freeze_check;
+  wire rb_tap_donor;
+  wire rb_donor_sel;
+  wire donor_tap_valid;
+  wire [CW_TAP_W-1:0] donor_tap_data;
+  wire donor_ret_valid;
+  wire [CW_STEP_W-1:0] donor_ret_step;
+  wire [CW_REG_IDX_W-1:0] donor_ret_rd;
+  wire donor_ret_rd_we;
+  wire [CW_XLEN-1:0] donor_ret_rd_data;
+  wire [CW_XLEN-1:0] main_sig_value;
+  wire [CW_XLEN-1:0] check_sig_value;
+  wire [CW_XLEN-1:0] third_sig_value;
+  wire restore_uncorr_third;
+  wire stat_forward;
+  wire [1:0] stat_forward_minority;
+  wire [2:0] stat_forward_fallback;
+  wire stat_forward_event;
+  wire stat_fallback_event;
+  wire flt_forward;
+  wire flt_alarm_third;
+
   // resets
   cw_rst_sync u_rst (
       .clk         (clk),
@@ -549,7 +579,9 @@ module cw_dcls_top (
   // answered as the compare of its request passes
   generate
     if (CW_HAS_ROLLBACK != 0) begin : g_recovery
-      cw_recovery u_recovery (
+      cw_recovery #(
+          .TRIPLE(CW_HAS_TRIPLE)
+      ) u_recovery (
           .clk                  (clk),
           .rst_n                (func_rst_n),
           .por_rst_n            (por_rst_n),
@@ -632,7 +664,35 @@ module cw_dcls_top (
           .flt_rb_window        (flt_rb_window),
           .flt_rb_limit         (flt_rb_limit),
           .flt_rb_mismatch      (flt_rb_mismatch),
-          .flt_rb_interrupted   (flt_rb_interrupted)
+          .flt_rb_interrupted   (flt_rb_interrupted),
+          .cfg_triple           (cfg_triple),
+          .cmp_third_alarm      (cmp_third_alarm),
+          .cmp_third_mask       (cmp_third_mask),
+          .cmp_vote_main        (cmp_vote_main),
+          .cmp_vote_check       (cmp_vote_check),
+          .cmp_vote_split       (cmp_vote_split),
+          .rb_freeze_third      (rb_freeze_third),
+          .rb_freeze_check      (rb_freeze_check),
+          .rb_tap_donor         (rb_tap_donor),
+          .rb_donor_sel         (rb_donor_sel),
+          .donor_tap_valid      (donor_tap_valid),
+          .donor_tap_data       (donor_tap_data),
+          .donor_ret_valid      (donor_ret_valid),
+          .donor_ret_step       (donor_ret_step),
+          .donor_ret_rd         (donor_ret_rd),
+          .donor_ret_rd_we      (donor_ret_rd_we),
+          .donor_ret_rd_data    (donor_ret_rd_data),
+          .main_sig_value       (main_sig_value),
+          .check_sig_value      (check_sig_value),
+          .third_sig_value      (third_sig_value),
+          .restore_uncorr_third (restore_uncorr_third),
+          .stat_forward         (stat_forward),
+          .stat_forward_minority(stat_forward_minority),
+          .stat_forward_fallback(stat_forward_fallback),
+          .stat_forward_event   (stat_forward_event),
+          .stat_fallback_event  (stat_fallback_event),
+          .flt_forward          (flt_forward),
+          .flt_alarm_third      (flt_alarm_third)
       );
     end else begin : g_no_recovery
       cw_skew #(
@@ -683,8 +743,55 @@ module cw_dcls_top (
       assign flt_rb_limit = 1'b0;
       assign flt_rb_mismatch = 1'b0;
       assign flt_rb_interrupted = 1'b0;
+      assign cmp_third_mask = 1'b1;
+      assign rb_freeze_third = 1'b0;
+      assign rb_freeze_check = 1'b0;
+      assign rb_tap_donor = 1'b0;
+      assign rb_donor_sel = 1'b0;
+      assign stat_forward = 1'b0;
+      assign stat_forward_minority = 2'd0;
+      assign stat_forward_fallback = 3'd0;
+      assign stat_forward_event = 1'b0;
+      assign stat_fallback_event = 1'b0;
+      assign flt_forward = 1'b0;
+      assign flt_alarm_third = 1'b0;
     end
   endgenerate
+
+  // the third core, its vote and the MODE.TRIPLE bit are not part of this island yet, so the
+  // forward recovery inputs are held at their lockstep-mode values
+  assign cfg_triple = 1'b0;
+  assign cmp_third_alarm = 1'b0;
+  assign cmp_vote_main = 1'b0;
+  assign cmp_vote_check = 1'b0;
+  assign cmp_vote_split = 1'b0;
+  assign donor_tap_valid = 1'b0;
+  assign donor_tap_data = {CW_TAP_W{1'b0}};
+  assign donor_ret_valid = 1'b0;
+  assign donor_ret_step = {CW_STEP_W{1'b0}};
+  assign donor_ret_rd = {CW_REG_IDX_W{1'b0}};
+  assign donor_ret_rd_we = 1'b0;
+  assign donor_ret_rd_data = {CW_XLEN{1'b0}};
+  assign main_sig_value = {CW_XLEN{1'b0}};
+  assign check_sig_value = {CW_XLEN{1'b0}};
+  assign third_sig_value = {CW_XLEN{1'b0}};
+  assign restore_uncorr_third = 1'b0;
+
+  wire unused_forward = &{
+    1'b0,
+    cmp_third_mask,
+    rb_freeze_third,
+    rb_freeze_check,
+    rb_tap_donor,
+    rb_donor_sel,
+    stat_forward,
+    stat_forward_minority,
+    stat_forward_fallback,
+    stat_forward_event,
+    stat_fallback_event,
+    flt_forward,
+    flt_alarm_third
+  };
 
   // commit gate, axi master, apb slave, registers, fault collection and watchdog
   cw_bus_regs u_bus (
@@ -860,7 +967,23 @@ module cw_dcls_top (
     dtcm_undo_valid,
     dtcm_undo_addr,
     dtcm_undo_data,
-    dtcm_unwind_ready
+    dtcm_unwind_ready,
+    cfg_triple,
+    cmp_third_alarm,
+    cmp_vote_main,
+    cmp_vote_check,
+    cmp_vote_split,
+    donor_tap_valid,
+    donor_tap_data,
+    donor_ret_valid,
+    donor_ret_step,
+    donor_ret_rd,
+    donor_ret_rd_we,
+    donor_ret_rd_data,
+    main_sig_value,
+    check_sig_value,
+    third_sig_value,
+    restore_uncorr_third
   };
 
 endmodule

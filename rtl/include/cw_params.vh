@@ -11,6 +11,13 @@ localparam CW_HAS_ROLLBACK = 0;
 `else
 localparam CW_HAS_ROLLBACK = 1;
 `endif
+`ifdef CW_NO_TRIPLE
+localparam CW_HAS_TRIPLE = 0;
+`elsif CW_NO_ROLLBACK
+localparam CW_HAS_TRIPLE = 0;
+`else
+localparam CW_HAS_TRIPLE = 1;
+`endif
 `ifdef CW_NO_PERIODIC_SELFTEST
 localparam CW_HAS_PERIODIC_SELFTEST = 0;
 `else

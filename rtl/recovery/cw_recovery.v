@@ -81,7 +81,35 @@ module cw_recovery (
     flt_rb_window,
     flt_rb_limit,
     flt_rb_mismatch,
-    flt_rb_interrupted
+    flt_rb_interrupted,
+    cfg_triple,
+    cmp_third_alarm,
+    cmp_third_mask,
+    cmp_vote_main,
+    cmp_vote_check,
+    cmp_vote_split,
+    rb_freeze_third,
+    rb_freeze_check,
+    rb_tap_donor,
+    rb_donor_sel,
+    donor_tap_valid,
+    donor_tap_data,
+    donor_ret_valid,
+    donor_ret_step,
+    donor_ret_rd,
+    donor_ret_rd_we,
+    donor_ret_rd_data,
+    main_sig_value,
+    check_sig_value,
+    third_sig_value,
+    restore_uncorr_third,
+    stat_forward,
+    stat_forward_minority,
+    stat_forward_fallback,
+    stat_forward_event,
+    stat_fallback_event,
+    flt_forward,
+    flt_alarm_third
 );
 
   `include "cw_params.vh"
@@ -98,6 +126,7 @@ module cw_recovery (
   parameter REPLAY_POS_W = CW_REPLAY_POS_W;
   parameter RB_LIMIT = CW_RB_LIMIT;
   parameter RB_COUNT_W = CW_RB_COUNT_W;
+  parameter TRIPLE = 1;
 
   // restored words and their data bits, reduced only by the formal bench
   parameter RESTORE_WORDS = CW_ARCH_WORDS;
@@ -209,6 +238,38 @@ module cw_recovery (
   output wire flt_rb_mismatch;
   output wire flt_rb_interrupted;
 
+  // triple-core mode, vote and donor of the lockstep pair
+  input wire cfg_triple;
+  input wire cmp_third_alarm;
+  output wire cmp_third_mask;
+  input wire cmp_vote_main;
+  input wire cmp_vote_check;
+  input wire cmp_vote_split;
+  output wire rb_freeze_third;
+  output wire rb_freeze_check;
+  output wire rb_tap_donor;
+  output wire rb_donor_sel;
+  input wire donor_tap_valid;
+  input wire [CW_TAP_W-1:0] donor_tap_data;
+  input wire donor_ret_valid;
+  input wire [CW_STEP_W-1:0] donor_ret_step;
+  input wire [CW_REG_IDX_W-1:0] donor_ret_rd;
+  input wire donor_ret_rd_we;
+  input wire [CW_XLEN-1:0] donor_ret_rd_data;
+  input wire [CW_XLEN-1:0] main_sig_value;
+  input wire [CW_XLEN-1:0] check_sig_value;
+  input wire [CW_XLEN-1:0] third_sig_value;
+  input wire restore_uncorr_third;
+
+  // forward recovery status and fault sources
+  output wire stat_forward;
+  output wire [1:0] stat_forward_minority;
+  output wire [2:0] stat_forward_fallback;
+  output wire stat_forward_event;
+  output wire stat_fallback_event;
+  output wire flt_forward;
+  output wire flt_alarm_third;
+
   reg vfy_valid_q;
   reg [CW_INSN_W-1:0] vfy_insn_q;
   reg [CW_STEP_W-1:0] vfy_step_q;
@@ -272,6 +333,17 @@ module cw_recovery (
   wire replay_err_corr;
   wire replay_err_uncorr;
 
+  wire stream_extend;
+  wire vfy_late;
+  wire fwd_mark;
+  wire fwd_third;
+  wire [UNDO_POS_W-1:0] fwd_pos;
+  wire fwd_suspect;
+  wire fwd_validate;
+  wire fwd_drop;
+  wire [CW_STEP_W-1:0] fwd_step;
+  wire [UNDO_POS_W-1:0] fwd_target_undo;
+
   // split mode leaves every recovery unit idle
   assign cfg_active = !cfg_split;
 
@@ -322,81 +394,105 @@ module cw_recovery (
   assign vfy_valid = vfy_valid_q && !cmp_alarm && !stream_stop;
   assign vfy_trap  = (vfy_trap_kind_q != CW_TRAP_NONE);
 
+  // after a third-core alarm the shadow alone takes the retirements compared up to that cycle
+  assign vfy_late  = vfy_valid_q && stream_extend && !cmp_alarm;
+
   // checkpoint engine and register shadow
   cw_ckpt #(
       .UNDO_POS_W  (UNDO_POS_W),
       .REPLAY_POS_W(REPLAY_POS_W),
       .WORDS       (RESTORE_WORDS),
-      .DATA_W      (RESTORE_DATA_W)
+      .DATA_W      (RESTORE_DATA_W),
+      .TRIPLE      (TRIPLE)
   ) u_ckpt (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_active     (cfg_active),
-      .cfg_interval   (cfg_ckpt_interval),
-      .cfg_boot_addr  (cfg_boot_addr),
-      .alarm          (cmp_alarm),
-      .gate_ckpt_req  (gate_ckpt_req),
-      .undo_high      (undo_high),
-      .replay_high    (replay_high),
-      .horizon_req    (horizon_req),
-      .core_ckpt_req  (rb_ckpt_req),
-      .core_hold      (main_ckpt_hold),
-      .core_tap_valid (main_ckpt_tap_valid),
-      .core_tap_data  (main_ckpt_tap_data),
-      .gate_ckpt_wait (gate_ckpt_wait),
-      .vfy_valid      (vfy_valid),
-      .vfy_trap       (vfy_trap),
-      .vfy_rd         (vfy_rd_q),
-      .vfy_rd_we      (vfy_rd_we_q),
-      .vfy_rd_data    (vfy_rd_data_q),
-      .undo_head      (undo_head),
-      .replay_vpos    (replay_vpos),
-      .valid_pulse    (valid_pulse),
-      .valid_step     (valid_step),
-      .valid_undo     (valid_undo),
-      .valid_replay   (valid_replay),
-      .gate_ckpt_done (gate_ckpt_done),
-      .gate_ckpt_tag  (gate_ckpt_tag),
-      .rb_start       (rb_start),
-      .target_step    (target_step),
-      .target_serial  (target_serial),
-      .target_undo    (target_undo),
-      .target_replay  (target_replay),
-      .rst_index      (rst_index),
-      .rst_code       (rst_code),
-      .rb_restore_done(restore_done),
-      .stat_ckpt_valid(stat_ckpt_valid),
-      .stat_ckpt_hold (stat_ckpt_hold)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_active       (cfg_active),
+      .cfg_interval     (cfg_ckpt_interval),
+      .cfg_boot_addr    (cfg_boot_addr),
+      .alarm            (cmp_alarm),
+      .gate_ckpt_req    (gate_ckpt_req),
+      .undo_high        (undo_high),
+      .replay_high      (replay_high),
+      .horizon_req      (horizon_req),
+      .core_ckpt_req    (rb_ckpt_req),
+      .core_hold        (main_ckpt_hold),
+      .core_tap_valid   (main_ckpt_tap_valid),
+      .core_tap_data    (main_ckpt_tap_data),
+      .gate_ckpt_wait   (gate_ckpt_wait),
+      .vfy_valid        (vfy_valid),
+      .vfy_trap         (vfy_trap),
+      .vfy_rd           (vfy_rd_q),
+      .vfy_rd_we        (vfy_rd_we_q),
+      .vfy_rd_data      (vfy_rd_data_q),
+      .undo_head        (undo_head),
+      .replay_vpos      (replay_vpos),
+      .valid_pulse      (valid_pulse),
+      .valid_step       (valid_step),
+      .valid_undo       (valid_undo),
+      .valid_replay     (valid_replay),
+      .gate_ckpt_done   (gate_ckpt_done),
+      .gate_ckpt_tag    (gate_ckpt_tag),
+      .rb_start         (rb_start),
+      .target_step      (target_step),
+      .target_serial    (target_serial),
+      .target_undo      (target_undo),
+      .target_replay    (target_replay),
+      .rst_index        (rst_index),
+      .rst_code         (rst_code),
+      .rb_restore_done  (restore_done),
+      .stat_ckpt_valid  (stat_ckpt_valid),
+      .stat_ckpt_hold   (stat_ckpt_hold),
+      .vfy_late         (vfy_late),
+      .fwd_tap          (rb_tap_donor),
+      .fwd_validate     (fwd_validate),
+      .fwd_drop         (fwd_drop),
+      .donor_tap_valid  (donor_tap_valid),
+      .donor_tap_data   (donor_tap_data),
+      .donor_ret_valid  (donor_ret_valid),
+      .donor_ret_rd     (donor_ret_rd),
+      .donor_ret_rd_we  (donor_ret_rd_we),
+      .donor_ret_rd_data(donor_ret_rd_data),
+      .fwd_undo         (fwd_pos),
+      .fwd_step         (fwd_step),
+      .fwd_target_undo  (fwd_target_undo)
   );
 
   // undo log
   cw_undo_log #(
-      .DEPTH(UNDO_DEPTH),
-      .HIGH (UNDO_HIGH),
-      .POS_W(UNDO_POS_W)
+      .DEPTH (UNDO_DEPTH),
+      .HIGH  (UNDO_HIGH),
+      .POS_W (UNDO_POS_W),
+      .TRIPLE(TRIPLE)
   ) u_undo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_active  (cfg_active),
-      .app_valid   (undo_valid),
-      .app_addr    (undo_addr),
-      .app_data    (undo_data),
-      .app_ready   (undo_ready),
-      .head        (undo_head),
-      .high        (undo_high),
-      .free_valid  (valid_pulse),
-      .free_pos    (valid_undo),
-      .unwind_start(unwind_start),
-      .unwind_stop (rb_stop),
-      .unwind_to   (unwind_to),
-      .unwind_busy (unwind_busy),
-      .unwind_done (unwind_done),
-      .tcm_valid   (unwind_valid),
-      .tcm_addr    (unwind_addr),
-      .tcm_data    (unwind_data),
-      .tcm_ready   (unwind_ready),
-      .err_corr    (undo_err_corr),
-      .err_uncorr  (undo_err_uncorr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_active     (cfg_active),
+      .app_valid      (undo_valid),
+      .app_addr       (undo_addr),
+      .app_data       (undo_data),
+      .app_ready      (undo_ready),
+      .head           (undo_head),
+      .high           (undo_high),
+      .free_valid     (valid_pulse),
+      .free_pos       (valid_undo),
+      .unwind_start   (unwind_start),
+      .unwind_stop    (rb_stop),
+      .unwind_to      (unwind_to),
+      .unwind_busy    (unwind_busy),
+      .unwind_done    (unwind_done),
+      .tcm_valid      (unwind_valid),
+      .tcm_addr       (unwind_addr),
+      .tcm_data       (unwind_data),
+      .tcm_ready      (unwind_ready),
+      .err_corr       (undo_err_corr),
+      .err_uncorr     (undo_err_uncorr),
+      .ret_valid      (main_ret_valid),
+      .fwd_mark       (fwd_mark),
+      .fwd_third      (fwd_third),
+      .fwd_donor_event(donor_ret_valid),
+      .fwd_pos        (fwd_pos),
+      .fwd_suspect    (fwd_suspect)
   );
 
   // replay log
@@ -451,74 +547,104 @@ module cw_recovery (
       .REPLAY_POS_W(REPLAY_POS_W),
       .LIMIT       (RB_LIMIT),
       .COUNT_W     (RB_COUNT_W),
-      .WORDS       (RESTORE_WORDS)
+      .WORDS       (RESTORE_WORDS),
+      .TRIPLE      (TRIPLE)
   ) u_rb_ctl (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .por_rst_n           (por_rst_n),
-      .func_quiesce        (func_quiesce),
-      .cfg_active          (cfg_active),
-      .safe_state          (safe_state),
-      .alarm               (cmp_alarm),
-      .cmp_mask            (cmp_mask),
-      .main_stat_idle      (main_stat_idle),
-      .main_stat_wfi       (main_stat_wfi),
-      .main_ret_valid      (main_ret_valid),
-      .vfy_valid           (vfy_valid),
-      .vfy_step            (vfy_step_q),
-      .stream_stop         (stream_stop),
-      .rb_start            (rb_start),
-      .rb_halt             (rb_halt),
-      .rb_flush            (rb_flush),
-      .rb_stop             (rb_stop),
-      .target_step         (target_step),
-      .target_serial       (target_serial),
-      .target_undo         (target_undo),
-      .target_replay       (target_replay),
-      .valid_pulse         (valid_pulse),
-      .valid_step          (valid_step),
-      .unwind_start        (unwind_start),
-      .unwind_to           (unwind_to),
-      .unwind_done         (unwind_done),
-      .undo_err_corr       (undo_err_corr),
-      .undo_err_uncorr     (undo_err_uncorr),
-      .rst_index           (rst_index),
-      .rst_code            (rst_code),
-      .restore_valid       (rb_restore_valid),
-      .restore_index       (rb_restore_index),
-      .restore_code        (rb_restore_code),
-      .restore_uncorr_main (restore_uncorr_main),
-      .restore_uncorr_check(restore_uncorr_check),
-      .restore_done        (restore_done),
-      .replay_start        (replay_start),
-      .replay_active       (rb_replay_active),
-      .replay_from         (replay_from),
-      .replay_step         (replay_step),
-      .replay_horizon      (replay_horizon),
-      .replay_end          (replay_end),
-      .replay_mismatch     (replay_mismatch),
-      .replay_err_corr     (replay_err_corr),
-      .replay_err_uncorr   (replay_err_uncorr),
-      .horizon_req         (horizon_req),
-      .gate_replay_arm     (gate_replay_arm),
-      .gate_replay_tag     (gate_replay_tag),
-      .gate_replay_armed   (gate_replay_armed),
-      .gate_replay_mismatch(gate_replay_mismatch),
-      .gate_rec_single     (gate_rec_single),
-      .gate_rec_double     (gate_rec_double),
-      .gate_rsp_wait       (gate_rsp_wait),
-      .core_parked         (core_parked),
-      .stat_rollback       (stat_rollback),
-      .stat_recovery_valid (stat_recovery_valid),
-      .stat_recovery_cycles(stat_recovery_cycles),
-      .flt_log_corr        (flt_log_corr),
-      .flt_log_uncorr      (flt_log_uncorr),
-      .flt_recovered       (flt_recovered),
-      .flt_escalated       (flt_escalated),
-      .flt_rb_window       (flt_rb_window),
-      .flt_rb_limit        (flt_rb_limit),
-      .flt_rb_mismatch     (flt_rb_mismatch),
-      .flt_rb_interrupted  (flt_rb_interrupted)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .por_rst_n            (por_rst_n),
+      .func_quiesce         (func_quiesce),
+      .cfg_active           (cfg_active),
+      .safe_state           (safe_state),
+      .alarm                (cmp_alarm),
+      .cmp_mask             (cmp_mask),
+      .main_stat_idle       (main_stat_idle),
+      .main_stat_wfi        (main_stat_wfi),
+      .main_ret_valid       (main_ret_valid),
+      .vfy_valid            (vfy_valid),
+      .vfy_step             (vfy_step_q),
+      .stream_stop          (stream_stop),
+      .rb_start             (rb_start),
+      .rb_halt              (rb_halt),
+      .rb_flush             (rb_flush),
+      .rb_stop              (rb_stop),
+      .target_step          (target_step),
+      .target_serial        (target_serial),
+      .target_undo          (target_undo),
+      .target_replay        (target_replay),
+      .valid_pulse          (valid_pulse),
+      .valid_step           (valid_step),
+      .unwind_start         (unwind_start),
+      .unwind_to            (unwind_to),
+      .unwind_done          (unwind_done),
+      .undo_err_corr        (undo_err_corr),
+      .undo_err_uncorr      (undo_err_uncorr),
+      .rst_index            (rst_index),
+      .rst_code             (rst_code),
+      .restore_valid        (rb_restore_valid),
+      .restore_index        (rb_restore_index),
+      .restore_code         (rb_restore_code),
+      .restore_uncorr_main  (restore_uncorr_main),
+      .restore_uncorr_check (restore_uncorr_check),
+      .restore_done         (restore_done),
+      .replay_start         (replay_start),
+      .replay_active        (rb_replay_active),
+      .replay_from          (replay_from),
+      .replay_step          (replay_step),
+      .replay_horizon       (replay_horizon),
+      .replay_end           (replay_end),
+      .replay_mismatch      (replay_mismatch),
+      .replay_err_corr      (replay_err_corr),
+      .replay_err_uncorr    (replay_err_uncorr),
+      .horizon_req          (horizon_req),
+      .gate_replay_arm      (gate_replay_arm),
+      .gate_replay_tag      (gate_replay_tag),
+      .gate_replay_armed    (gate_replay_armed),
+      .gate_replay_mismatch (gate_replay_mismatch),
+      .gate_rec_single      (gate_rec_single),
+      .gate_rec_double      (gate_rec_double),
+      .gate_rsp_wait        (gate_rsp_wait),
+      .core_parked          (core_parked),
+      .stat_rollback        (stat_rollback),
+      .stat_recovery_valid  (stat_recovery_valid),
+      .stat_recovery_cycles (stat_recovery_cycles),
+      .flt_log_corr         (flt_log_corr),
+      .flt_log_uncorr       (flt_log_uncorr),
+      .flt_recovered        (flt_recovered),
+      .flt_escalated        (flt_escalated),
+      .flt_rb_window        (flt_rb_window),
+      .flt_rb_limit         (flt_rb_limit),
+      .flt_rb_mismatch      (flt_rb_mismatch),
+      .flt_rb_interrupted   (flt_rb_interrupted),
+      .cfg_triple           (cfg_triple),
+      .third_alarm          (cmp_third_alarm),
+      .vote_main            (cmp_vote_main),
+      .vote_check           (cmp_vote_check),
+      .vote_split           (cmp_vote_split),
+      .cmp_third_mask       (cmp_third_mask),
+      .stream_extend        (stream_extend),
+      .rb_freeze_third      (rb_freeze_third),
+      .rb_freeze_check      (rb_freeze_check),
+      .rb_donor_sel         (rb_donor_sel),
+      .rb_tap_donor         (rb_tap_donor),
+      .fwd_mark             (fwd_mark),
+      .fwd_third            (fwd_third),
+      .fwd_suspect          (fwd_suspect),
+      .fwd_validate         (fwd_validate),
+      .fwd_drop             (fwd_drop),
+      .fwd_step             (fwd_step),
+      .fwd_target_undo      (fwd_target_undo),
+      .main_sig_value       (main_sig_value),
+      .check_sig_value      (check_sig_value),
+      .third_sig_value      (third_sig_value),
+      .restore_uncorr_third (restore_uncorr_third),
+      .stat_forward         (stat_forward),
+      .stat_forward_minority(stat_forward_minority),
+      .stat_forward_fallback(stat_forward_fallback),
+      .stat_forward_event   (stat_forward_event),
+      .stat_fallback_event  (stat_fallback_event),
+      .flt_forward          (flt_forward),
+      .flt_alarm_third      (flt_alarm_third)
   );
 
   // core holds, a validation retires the gate record
@@ -530,6 +656,7 @@ module cw_recovery (
   assign stat_replay = rb_replay_active;
   assign gate_rec_retire = valid_pulse;
 
-  wire unused_inputs = &{1'b0, gate_rec_valid, gate_rec_tag, unwind_busy};
+  // the donor's step count is checked against its tap by the bound checker only
+  wire unused_inputs = &{1'b0, gate_rec_valid, gate_rec_tag, unwind_busy, donor_ret_step};
 
 endmodule
