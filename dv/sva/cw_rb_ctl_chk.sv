@@ -31,7 +31,23 @@ module cw_rb_ctl_chk #(
     input wire flt_rb_limit,
     input wire flt_rb_mismatch,
     input wire flt_log_uncorr,
-    input wire [COUNT_W-1:0] count_q
+    input wire [COUNT_W-1:0] count_q,
+    input wire cfg_triple,
+    input wire third_alarm,
+    input wire cmp_third_mask,
+    input wire stream_extend,
+    input wire rb_freeze_third,
+    input wire rb_freeze_check,
+    input wire rb_donor_sel,
+    input wire rb_tap_donor,
+    input wire fwd_validate,
+    input wire fwd_drop,
+    input wire stat_forward,
+    input wire [2:0] stat_forward_fallback,
+    input wire stat_forward_event,
+    input wire stat_fallback_event,
+    input wire flt_forward,
+    input wire flt_alarm_third
 );
 
   `include "cw_params.vh"
@@ -39,7 +55,8 @@ module cw_rb_ctl_chk #(
 
   // start and split mode
   a_start_on_alarm :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_start |-> alarm && rb_halt && cmp_mask);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_start |-> (alarm || (cfg_triple && third_alarm)) && rb_halt && (cmp_mask || !alarm));
   a_split_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       !cfg_active |-> !(rb_start || rb_halt || cmp_mask || rb_flush || restore_valid));
@@ -88,18 +105,20 @@ module cw_rb_ctl_chk #(
   // the count runs through the halt and stops while the resumed core waits for an outside event
   a_halt_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stat_rollback && rb_halt |=> count_q == $past(
+      (stat_rollback || stat_forward) && rb_halt |=> count_q == $past(
       count_q
   ) + 1'b1);
   a_wait_not_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stat_rollback && !rb_halt && (gate_rsp_wait || (main_stat_wfi && !replay_active)) |=>
+      (stat_rollback || stat_forward) && !rb_halt &&
+      (gate_rsp_wait || (main_stat_wfi && !replay_active)) |=>
       $stable(
       count_q
   ));
   a_resume_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stat_rollback && !rb_halt && !gate_rsp_wait && !(main_stat_wfi && !replay_active) |=>
+      (stat_rollback || stat_forward) && !rb_halt && !gate_rsp_wait &&
+      !(main_stat_wfi && !replay_active) |=>
       count_q == $past(
       count_q
   ) + 1'b1);
@@ -118,7 +137,62 @@ module cw_rb_ctl_chk #(
   a_stop_no_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       rb_stop |=> !(unwind_start || restore_valid || restore_done || replay_start || horizon_req ||
-      flt_recovered));
+      flt_recovered || flt_forward || rb_tap_donor || fwd_validate || stat_fallback_event));
+
+  // triple-core mode only, and the third-core compares stay masked outside it
+  a_third_masked_outside :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_triple |-> cmp_third_mask);
+  a_forward_triple :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rb_freeze_third || rb_freeze_check || rb_tap_donor || stream_extend || stat_forward ||
+       flt_forward) |-> cfg_triple);
+
+  // one donor, frozen from the start for four cycles with the cores halted, tapped in its last
+  // frozen cycle
+  a_freeze_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rb_freeze_third && rb_freeze_check));
+  a_freeze_halted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rb_freeze_third || rb_freeze_check) |-> rb_halt);
+  a_freeze_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rb_freeze_third || rb_freeze_check) |-> rb_donor_sel == rb_freeze_check);
+  a_freeze_third_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rb_freeze_third
+  ) |-> rb_start ##1 rb_freeze_third ##1 rb_freeze_third ##1 rb_freeze_third ##1 !rb_freeze_third);
+  a_freeze_check_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rb_freeze_check
+  ) |-> rb_start ##1 rb_freeze_check ##1 rb_freeze_check ##1 rb_freeze_check ##1 !rb_freeze_check);
+  a_tap_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_tap_donor |-> (rb_freeze_third || rb_freeze_check) && $past(
+      rb_start, 3
+  ));
+  a_extend_checker_donor :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_extend |-> rb_freeze_check);
+
+  // forward and rollback status exclude each other, and the reports name their kind
+  a_forward_status :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stat_forward && stat_rollback));
+  a_forward_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_forward |-> stat_forward_event && stat_recovery_valid && !flt_recovered &&
+      !flt_escalated);
+  a_forward_event :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_forward_event |-> flt_forward);
+  a_fallback_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_fallback_event |-> (stat_forward_fallback != 3'd0) && (stat_forward_fallback <= 3'd5));
+  a_validate_at_restore_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_validate |-> restore_done && rb_halt && cmp_mask);
+  a_drop_not_validated :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_drop |=> !fwd_validate);
+  a_alarm_third_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_alarm_third |-> cfg_triple && third_alarm);
 
 endmodule
 
@@ -155,5 +229,21 @@ bind cw_rb_ctl cw_rb_ctl_chk #(
     .flt_rb_limit(flt_rb_limit),
     .flt_rb_mismatch(flt_rb_mismatch),
     .flt_log_uncorr(flt_log_uncorr),
-    .count_q(count_q)
+    .count_q(count_q),
+    .cfg_triple(cfg_triple),
+    .third_alarm(third_alarm),
+    .cmp_third_mask(cmp_third_mask),
+    .stream_extend(stream_extend),
+    .rb_freeze_third(rb_freeze_third),
+    .rb_freeze_check(rb_freeze_check),
+    .rb_donor_sel(rb_donor_sel),
+    .rb_tap_donor(rb_tap_donor),
+    .fwd_validate(fwd_validate),
+    .fwd_drop(fwd_drop),
+    .stat_forward(stat_forward),
+    .stat_forward_fallback(stat_forward_fallback),
+    .stat_forward_event(stat_forward_event),
+    .stat_fallback_event(stat_fallback_event),
+    .flt_forward(flt_forward),
+    .flt_alarm_third(flt_alarm_third)
 );

@@ -14,6 +14,8 @@
 namespace {
 
 const int kIdxBits = 6;
+const int kMcycleWord = 52;
+const int kThirdUncorrWord = 10;
 
 // checkpoint engine, undo log, replay log, gate and main core stand-ins
 struct Setup {
@@ -37,6 +39,21 @@ struct Setup {
   int replay_end_after = 20;
   int flip_word = -1;
   int flip_bits = 1;
+
+  // triple-core mode: the vote presented two cycles after a main/checker alarm, the DTCM test,
+  // the recovery point from the checkpoint engine, unwind lengths in order, and signature faults
+  bool triple = false;
+  bool vote_main = false;
+  bool vote_check = false;
+  bool vote_split = false;
+  bool suspect = false;
+  uint64_t fwd_step = 131;
+  uint32_t fwd_undo = 0x4C;
+  uint32_t fwd_replay = 0x09;
+  bool point_reused = false;
+  std::vector<int> unwind_lengths;
+  uint64_t sig_fault[3] = {0, 0, 0};
+  bool third_uncorr = false;
 };
 
 struct Trace {
@@ -86,6 +103,33 @@ struct Trace {
   int after_stop = 0;
   int stop_dropped = 0;
   bool replay_seen = false;
+
+  // triple-core mode
+  std::vector<uint64_t> freeze_third;
+  std::vector<uint64_t> freeze_check;
+  int donor_sel_wrong = 0;
+  std::vector<uint64_t> taps;
+  uint64_t mask_from = 0;
+  uint64_t third_mask_from = 0;
+  uint64_t third_mask_until = 0;
+  std::vector<uint64_t> extend;
+  int marks = 0;
+  uint64_t mark_cycle = 0;
+  bool mark_third = false;
+  std::vector<uint64_t> validates;
+  std::vector<uint64_t> drops;
+  std::vector<uint64_t> unwind_cycles;
+  std::vector<uint32_t> unwind_targets;
+  std::vector<uint64_t> forward_status;
+  std::vector<uint64_t> rollback_status;
+  int forwards = 0;
+  uint64_t forward_cycle = 0;
+  int forward_events = 0;
+  int minority = -1;
+  int fallbacks = 0;
+  uint64_t fallback_cycle = 0;
+  int fallback_code = 0;
+  std::vector<uint64_t> alarm_third;
 };
 
 tcm::Secded secded;
@@ -102,6 +146,9 @@ class Bench {
   Trace trace;
   uint64_t cycle = 0;
   std::mt19937 rng;
+  std::mt19937 sig_rng;
+  bool raw_third = false;
+  uint64_t third_uncorr_cycle = 0;
 
   // inputs of the current cycle
   bool rst_n = true;
@@ -124,6 +171,17 @@ class Bench {
   bool inject_restore_uncorr_main = false;
   bool inject_restore_uncorr_check = false;
   bool extra_retire = false;
+  bool want_third = false;
+  bool expect_forward = false;
+
+  // triple-core stand-ins: third-core compare masked after a masked cycle, the cycle in which each
+  // core took its last restore word, and the cycles of the decision after the alarm
+  bool prev_third_mask = true;
+  uint64_t last_word[3] = {0, 0, 0};
+  bool last_seen[3] = {false, false, false};
+  uint64_t seq_start = 0;
+  bool seq_third = false;
+  bool seq_on = false;
 
   // stand-in state
   bool prev_mask = false;
@@ -146,7 +204,7 @@ class Bench {
   bool retire_now = false;
   int replay_end_left = -1;
 
-  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed) {
+  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed), sig_rng(seed + 7) {
     context.reset(new VerilatedContext);
     context->randReset(2);
     context->fatalOnError(false);
@@ -180,6 +238,36 @@ class Bench {
       if (setup.flip_bits > 1) want ^= 1ull << 40;
     }
     return data == want && check == secded.check(word_data(index), uint32_t(index));
+  }
+
+  // signature of core k in cycle c: the fold of its state of cycle c-1, where mcycle counts from the
+  // second cycle after its last restore word
+  uint64_t core_sig(int k, uint64_t c) {
+    if (!last_seen[k] || c < last_word[k] + 2) return sig_rng() ^ (uint64_t(sig_rng()) << 32);
+    uint64_t fold = 0;
+    for (int i = 0; i < rb::kArchWords; i++) {
+      uint64_t word = word_data(i);
+      if (i == kMcycleWord) word += c - 2 - last_word[k];
+      fold ^= i == 0 ? word : (word << i) | (word >> (64 - i));
+    }
+    return fold ^ setup.sig_fault[k];
+  }
+
+  // the vote of the alarm's divergent cycle is presented only two cycles after the alarm
+  void apply_triple() {
+    bool vote_cycle = seq_on && !seq_third && cycle == seq_start + 2;
+    dut->cfg_triple = setup.triple;
+    dut->third_alarm = want_third && (raw_third || !prev_third_mask);
+    dut->vote_main = vote_cycle ? setup.vote_main : !setup.vote_main;
+    dut->vote_check = vote_cycle ? setup.vote_check : !setup.vote_check;
+    dut->vote_split = vote_cycle ? setup.vote_split : !setup.vote_split;
+    dut->fwd_suspect = setup.suspect;
+    dut->fwd_step = setup.point_reused ? setup.target_step : setup.fwd_step;
+    dut->fwd_target_undo = setup.fwd_undo;
+    dut->main_sig_value = core_sig(0, cycle);
+    dut->check_sig_value = core_sig(1, cycle);
+    dut->third_sig_value = core_sig(2, cycle);
+    dut->restore_uncorr_third = setup.third_uncorr && cycle == third_uncorr_cycle;
   }
 
   void apply() {
@@ -216,6 +304,7 @@ class Bench {
     dut->gate_rec_single = inject_rec_single;
     dut->gate_rec_double = inject_rec_double;
     dut->core_parked = setup.parked;
+    apply_triple();
 
     // the waits follow the halt of this very cycle
     dut->clk = 0;
@@ -233,7 +322,10 @@ class Bench {
   void observe() {
     bool alarm = dut->alarm;
     bool halt = dut->rb_halt;
-    if (dut->rb_start) log->check(alarm, "cycle %lu rb_start without alarm", cycle);
+    if (dut->rb_start) {
+      log->check(alarm || (setup.triple && dut->third_alarm), "cycle %lu rb_start without alarm",
+                 cycle);
+    }
     if (!setup.active && (halt || dut->cmp_mask || dut->rb_start)) trace.halt_in_split++;
     if (dut->rb_flush) {
       trace.flushes++;
@@ -309,12 +401,81 @@ class Bench {
       trace.after_stop++;
     }
     if (replay_on) trace.replay_seen = true;
+    observe_triple();
+  }
+
+  void observe_triple() {
+    if (dut->rb_start) {
+      seq_on = true;
+      seq_start = cycle;
+      seq_third = dut->third_alarm && !dut->alarm;
+    }
+    if (dut->rb_freeze_third) trace.freeze_third.push_back(cycle);
+    if (dut->rb_freeze_check) trace.freeze_check.push_back(cycle);
+    if ((dut->rb_freeze_third || dut->rb_freeze_check) && dut->rb_donor_sel != dut->rb_freeze_check) {
+      trace.donor_sel_wrong++;
+    }
+    if (dut->rb_tap_donor) trace.taps.push_back(cycle);
+    if (seq_on && dut->cmp_mask && trace.mask_from == 0) trace.mask_from = cycle;
+    if (seq_on && dut->cmp_third_mask && trace.third_mask_from == 0) trace.third_mask_from = cycle;
+    if (seq_on && trace.third_mask_from != 0 && dut->cmp_third_mask) trace.third_mask_until = cycle;
+    if (dut->stream_extend) trace.extend.push_back(cycle);
+    if (dut->fwd_mark) {
+      trace.marks++;
+      trace.mark_cycle = cycle;
+      trace.mark_third = dut->fwd_third;
+    }
+    if (dut->fwd_validate) trace.validates.push_back(cycle);
+    if (dut->fwd_drop) trace.drops.push_back(cycle);
+    if (dut->unwind_start) {
+      trace.unwind_cycles.push_back(cycle);
+      trace.unwind_targets.push_back(dut->unwind_to);
+    }
+    if (dut->stat_forward) trace.forward_status.push_back(cycle);
+    if (dut->stat_rollback) trace.rollback_status.push_back(cycle);
+    if (dut->flt_forward) {
+      trace.forwards++;
+      trace.forward_cycle = cycle;
+    }
+    if (dut->stat_forward_event) {
+      trace.forward_events++;
+      trace.minority = dut->stat_forward_minority;
+    }
+    if (dut->stat_fallback_event) {
+      trace.fallbacks++;
+      trace.fallback_cycle = cycle;
+      trace.fallback_code = dut->stat_fallback_event ? dut->stat_forward_fallback : 0;
+    }
+    if (dut->flt_alarm_third) trace.alarm_third.push_back(cycle);
+    if (dut->restore_valid && dut->restore_index == kThirdUncorrWord && third_uncorr_cycle == 0) {
+      third_uncorr_cycle = cycle + 4;
+    }
+    if (dut->restore_valid && dut->restore_index == rb::kArchWords - 1) {
+      for (int k = 0; k < 3; k++) {
+        last_word[k] = cycle + 2 * k;
+        last_seen[k] = true;
+      }
+    }
+  }
+
+  // the alarms the rollback model counts: both kinds, except those of the forward decision
+  bool model_alarm() {
+    bool main_alarm = dut->alarm;
+    bool third = setup.triple && dut->third_alarm;
+    bool deciding = seq_on && cycle > seq_start && cycle <= seq_start + 2;
+    if (deciding && seq_third) main_alarm = false;
+    if (deciding) third = false;
+    return main_alarm || third;
   }
 
   // model expectations for the reports of the previous cycle
   void check_reports() {
-    log->check(dut->flt_recovered == model.recovered, "cycle %lu recovered %d expected %d", cycle,
-               dut->flt_recovered, model.recovered);
+    bool rolled = model.recovered && !expect_forward;
+    bool forward = model.recovered && expect_forward;
+    log->check(dut->flt_recovered == rolled, "cycle %lu recovered %d expected %d", cycle,
+               dut->flt_recovered, rolled);
+    log->check(dut->flt_forward == forward, "cycle %lu forward %d expected %d", cycle,
+               dut->flt_forward, forward);
     log->check(dut->stat_recovery_valid == model.recovered, "cycle %lu recovery valid %d expected %d",
                cycle, dut->stat_recovery_valid, model.recovered);
     if (model.recovered) {
@@ -369,7 +530,19 @@ class Bench {
     unwind_done_next = false;
     if (dut->unwind_start) {
       unwind_left = setup.undo_entries;
-      undo_pos = setup.target_undo + setup.undo_entries;
+      if (!setup.unwind_lengths.empty()) {
+        unwind_left = setup.unwind_lengths.front();
+        setup.unwind_lengths.erase(setup.unwind_lengths.begin());
+      }
+      undo_pos = dut->unwind_to + uint32_t(unwind_left);
+    }
+
+    // checkpoint engine: the recovery point becomes the target when it is validated
+    if (dut->fwd_validate && !setup.point_reused) {
+      setup.target_step = setup.fwd_step;
+      setup.target_serial = (setup.target_serial + 1) & 0xFF;
+      setup.target_undo = setup.fwd_undo;
+      setup.target_replay = setup.fwd_replay;
     }
     if (unwind_left == 0) {
       unwind_done_next = true;
@@ -402,7 +575,9 @@ class Bench {
     if (replay_end_left < -1) replay_end_left = -1;
 
     prev_mask = dut->cmp_mask;
+    prev_third_mask = dut->cmp_third_mask;
     prev_halt = halt;
+    if (seq_on && !halt && trace.resumed) seq_on = false;
   }
 
   void tick() {
@@ -419,7 +594,7 @@ class Bench {
     if (wait.rsp || wait.wfi) trace.wait_cycles++;
     if (rb::outside_event(wait) && model.phase == rb::Phase::kRollback) trace.excluded++;
     if (rst_n) {
-      model.step(cycle, setup.active, vfy, vfy_step, dut->alarm, wait, dut->main_ret_valid,
+      model.step(cycle, setup.active, vfy, vfy_step, model_alarm(), wait, dut->main_ret_valid,
                  dut->gate_replay_armed, valid, valid_step);
       if ((model.window || model.limit) && trace.model_stop_cycle == 0) trace.model_stop_cycle = cycle;
     } else {
@@ -444,6 +619,9 @@ class Bench {
   void reset_stand_ins() {
     trace.stop_cycle = 0;
     prev_mask = false;
+    prev_third_mask = true;
+    seq_on = false;
+    for (int k = 0; k < 3; k++) last_seen[k] = false;
     prev_halt = false;
     halted_for = 0;
     core_idle = false;
@@ -497,7 +675,7 @@ class Bench {
   void run_rollback(int limit = 2000) {
     for (int i = 0; i < limit; i++) {
       tick();
-      if (trace.recovered || trace.escalated) break;
+      if (trace.recovered || trace.forwards || trace.escalated) break;
     }
     run(3);
   }
@@ -990,6 +1168,288 @@ void test_split_idle(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+
+enum class AlarmKind { kMain, kThird, kBoth };
+
+struct ForwardCase {
+  const char* name;
+  AlarmKind alarm;
+  bool vote_main;
+  bool vote_check;
+  bool vote_split;
+  bool suspect;
+  int pair_alarm_after;
+  int sig_fault_core;
+  int fallback;
+  int minority;
+};
+
+bool contiguous(const std::vector<uint64_t>& cycles, uint64_t first, uint64_t last) {
+  if (cycles.size() != last - first + 1) return false;
+  for (size_t i = 0; i < cycles.size(); i++) {
+    if (cycles[i] != first + i) return false;
+  }
+  return true;
+}
+
+// one alarm in triple-core mode, checked against the forward recovery sequence table
+void test_forward(TestLog& log, uint32_t seed, const ForwardCase& c) {
+  log.begin(std::string("forward_") + c.name);
+  Bench b(&log, seed);
+  Setup& s = b.setup;
+  s.triple = true;
+  s.undo_entries = 40;
+  s.replay_end_after = 2;
+  s.vote_main = c.vote_main;
+  s.vote_check = c.vote_check;
+  s.vote_split = c.vote_split;
+  s.suspect = c.suspect;
+  if (c.sig_fault_core >= 0) s.sig_fault[c.sig_fault_core] = 1ull << 21;
+  bool forward = c.fallback == 0;
+  bool reached_restore = forward || c.fallback == 4;
+  if (reached_restore) s.unwind_lengths = {4};
+  uint64_t target_undo = s.target_undo;
+  uint32_t serial = s.target_serial;
+  b.expect_forward = forward;
+  b.reset();
+  b.verify_until(s.verified_steps);
+  b.run(5);
+
+  uint64_t t = b.cycle;
+  b.want_alarm = c.alarm != AlarmKind::kThird;
+  b.want_third = c.alarm != AlarmKind::kMain;
+  b.tick();
+  b.want_alarm = false;
+  b.want_third = false;
+  if (c.pair_alarm_after > 0) {
+    b.run(c.pair_alarm_after - 1);
+    b.alarm();
+  }
+  if (forward) b.model.horizon = s.fwd_step;
+  b.run_rollback();
+  const Trace& tr = b.trace;
+
+  // freeze, donor and tap
+  bool candidate = c.alarm != AlarmKind::kBoth;
+  bool third_kind = c.alarm == AlarmKind::kThird;
+  log.check(tr.marks == 1 && tr.mark_cycle == t && tr.mark_third == third_kind,
+            "mark %d at %lu third %d", tr.marks, tr.mark_cycle, tr.mark_third);
+  const std::vector<uint64_t>& frozen = third_kind ? tr.freeze_check : tr.freeze_third;
+  const std::vector<uint64_t>& other = third_kind ? tr.freeze_third : tr.freeze_check;
+  if (candidate) {
+    log.check(contiguous(frozen, t, t + 3) && other.empty(), "freeze for %zu cycles from %lu",
+              frozen.size(), frozen.empty() ? 0 : frozen.front());
+  } else {
+    log.check(frozen.empty() && other.empty(), "freeze after both alarms");
+  }
+  log.check(tr.donor_sel_wrong == 0, "donor select wrong in %d cycles", tr.donor_sel_wrong);
+  bool tapped = forward || c.fallback == 4;
+  log.check(tapped ? (tr.taps.size() == 1 && tr.taps[0] == t + 3) : tr.taps.empty(),
+            "%zu taps, first at %lu", tr.taps.size(), tr.taps.empty() ? 0 : tr.taps[0]);
+
+  // compare masks and the stream kept for the shadow
+  log.check(tr.mask_from == (third_kind ? t + 2 : t), "cmp_mask from %lu", tr.mask_from);
+  log.check(tr.third_mask_from == t + 2, "cmp_third_mask from %lu", tr.third_mask_from);
+  if (third_kind) {
+    uint64_t last = c.pair_alarm_after == 1 ? t + 1 : t + 2;
+    log.check(contiguous(tr.extend, t, last), "stream kept in %zu cycles", tr.extend.size());
+  } else {
+    log.check(tr.extend.empty(), "stream kept after a main/checker alarm");
+  }
+
+  // decision and status
+  uint64_t flush = tr.flush_cycle;
+  uint64_t start = flush + 5;
+  log.check(flush >= t + 2 && flush <= t + 8, "flush at T+%lu", flush - t);
+  uint64_t decided = 0;
+  if (c.fallback == 2) decided = t;
+  if (c.fallback == 1 && c.pair_alarm_after > 0) decided = t + c.pair_alarm_after;
+  if (c.fallback == 1 && c.pair_alarm_after == 0) decided = t + 2;
+  if (c.fallback == 3 || c.fallback == 5) decided = t + 2;
+  if (c.fallback == 4) decided = start + 64;
+  if (forward) {
+    log.check(tr.fallbacks == 0, "fallback %d code %d", tr.fallbacks, tr.fallback_code);
+  } else {
+    log.check(tr.fallbacks == 1 && tr.fallback_cycle == decided + 1 && tr.fallback_code == c.fallback,
+              "fallback %d at %lu code %d, expected at %lu code %d", tr.fallbacks,
+              tr.fallback_cycle, tr.fallback_code, decided + 1, c.fallback);
+  }
+  uint64_t end = tr.retire_cycle;
+  if (forward) {
+    log.check(contiguous(tr.forward_status, t + 1, end) && tr.rollback_status.empty(),
+              "STATUS.FORWARD %zu cycles, STATUS.ROLLBACK %zu", tr.forward_status.size(),
+              tr.rollback_status.size());
+  } else if (candidate) {
+    log.check(contiguous(tr.forward_status, t + 1, decided) &&
+                  contiguous(tr.rollback_status, decided + 1, end),
+              "STATUS.FORWARD %zu cycles, STATUS.ROLLBACK %zu from %lu", tr.forward_status.size(),
+              tr.rollback_status.size(), tr.rollback_status.empty() ? 0 : tr.rollback_status[0]);
+  } else {
+    log.check(tr.forward_status.empty() && contiguous(tr.rollback_status, t + 1, end),
+              "STATUS.FORWARD %zu cycles after both alarms", tr.forward_status.size());
+  }
+  bool third_report = c.alarm != AlarmKind::kMain;
+  log.check(third_report ? (tr.alarm_third.size() == 1 && tr.alarm_third[0] == t)
+                         : tr.alarm_third.empty(),
+            "ALARM_THIRD reported %zu times", tr.alarm_third.size());
+
+  // unwind, restore, signature check and validation
+  log.check(tr.escalated == 0, "escalated %d", tr.escalated);
+  if (reached_restore) {
+    log.check(!tr.unwind_cycles.empty() && tr.unwind_cycles[0] == start &&
+                  tr.unwind_targets[0] == s.fwd_undo,
+              "first unwind at %lu to %x", tr.unwind_cycles.empty() ? 0 : tr.unwind_cycles[0],
+              tr.unwind_targets.empty() ? 0 : tr.unwind_targets[0]);
+    log.check(tr.restore_cycles.size() >= size_t(rb::kArchWords) &&
+                  tr.restore_cycles[0] == start + 1 &&
+                  tr.restore_cycles[rb::kArchWords - 1] == start + rb::kArchWords,
+              "restore words from %lu", tr.restore_cycles.empty() ? 0 : tr.restore_cycles[0]);
+  } else {
+    log.check(tr.unwind_cycles.size() == 1 && tr.unwind_targets[0] == target_undo,
+              "rollback unwind %zu to %x", tr.unwind_cycles.size(),
+              tr.unwind_targets.empty() ? 0 : tr.unwind_targets[0]);
+  }
+  if (forward) {
+    uint64_t a = start + 66;
+    log.check(tr.validates.size() == 1 && tr.validates[0] == start + 65 && tr.drops.empty(),
+              "validation %zu at %lu", tr.validates.size(),
+              tr.validates.empty() ? 0 : tr.validates[0]);
+    log.check(tr.restore_dones == 1 && tr.restore_done_cycle == start + 65, "restore done at %lu",
+              tr.restore_done_cycle);
+    log.check(tr.replay_starts == 1 && tr.replay_start_cycle == a && tr.replay_step == s.fwd_step &&
+                  tr.replay_horizon == s.fwd_step && tr.replay_from == s.fwd_replay,
+              "replay start at %lu step %lu horizon %lu from %x", tr.replay_start_cycle,
+              tr.replay_step, tr.replay_horizon, tr.replay_from);
+    log.check(tr.arms == 1 && tr.arm_cycle == a && tr.arm_tag == ((serial + 1) & 0xFF),
+              "arm at %lu tag %x", tr.arm_cycle, tr.arm_tag);
+    log.check(tr.horizon_reqs == 1 && !tr.replay_seen, "past-horizon requests %d, replay %d",
+              tr.horizon_reqs, tr.replay_seen);
+    log.check(tr.resumed && tr.resume_cycle == a + 3, "resume at %lu, expected %lu",
+              tr.resume_cycle, a + 3);
+    log.check(tr.forwards == 1 && tr.forward_cycle == end + 1 && tr.forward_events == 1 &&
+                  tr.minority == c.minority && tr.recovered == 0,
+              "forward %d at %lu minority %d, recovered %d", tr.forwards, tr.forward_cycle,
+              tr.minority, tr.recovered);
+    log.check(tr.recovery_valid == 1 && tr.recovery_cycles == uint32_t(end - t),
+              "recovery time %u span %lu", tr.recovery_cycles, end - t);
+    std::printf("  %s: forward recovery in %u cycles\n", c.name, tr.recovery_cycles);
+  } else {
+    log.check(tr.forwards == 0 && tr.recovered == 1, "forward %d recovered %d", tr.forwards,
+              tr.recovered);
+    log.check(tr.validates.empty(), "recovery point validated %zu times", tr.validates.size());
+  }
+  if (c.fallback == 4) {
+    log.check(tr.drops.size() == 1 && tr.drops[0] == start + 64, "drop at %lu",
+              tr.drops.empty() ? 0 : tr.drops[0]);
+    log.check(tr.unwind_cycles.size() == 2 && tr.unwind_cycles[1] == start + 65 &&
+                  tr.unwind_targets[1] == target_undo,
+              "second unwind %zu at %lu", tr.unwind_cycles.size(),
+              tr.unwind_cycles.size() > 1 ? tr.unwind_cycles[1] : 0);
+    log.check(tr.restore_cycles.size() == size_t(2 * rb::kArchWords) &&
+                  tr.restore_cycles[rb::kArchWords] == start + 66,
+              "second restore from %lu",
+              tr.restore_cycles.size() > size_t(rb::kArchWords) ? tr.restore_cycles[rb::kArchWords]
+                                                                 : 0);
+  }
+  log.end();
+}
+
+// a third-core alarm outside triple-core mode starts nothing
+void test_third_outside_triple(TestLog& log, uint32_t seed) {
+  log.begin("third_alarm_in_lockstep_mode");
+  Bench b(&log, seed);
+  b.reset();
+  b.verify_until(60);
+  b.raw_third = true;
+  b.want_third = true;
+  b.run(20);
+  b.want_third = false;
+  log.check(b.trace.marks == 0 && b.trace.freeze_third.empty() && b.trace.freeze_check.empty() &&
+                b.trace.flushes == 0 && b.trace.alarm_third.empty(),
+            "sequence started by a third-core alarm in lockstep mode");
+  log.check(b.dut->cmp_third_mask, "third-core compares unmasked in lockstep mode");
+  log.end();
+}
+
+// the recovery window stays open after a forward recovery until a later checkpoint is validated
+void test_forward_window(TestLog& log, uint32_t seed, int variant) {
+  static const char* names[] = {"forward_window_third_alarm", "forward_window_pair_alarm",
+                                "forward_window_closed"};
+  log.begin(names[variant]);
+  Bench b(&log, seed);
+  b.setup.triple = true;
+  b.setup.vote_check = true;
+  b.setup.unwind_lengths = {3};
+  b.expect_forward = true;
+  b.reset();
+  b.verify_until(b.setup.verified_steps);
+  b.run(5);
+  b.want_third = true;
+  b.tick();
+  b.want_third = false;
+  b.model.horizon = b.setup.fwd_step;
+  b.run_rollback();
+  log.check(b.trace.forwards == 1, "forward recoveries %d", b.trace.forwards);
+  b.run(20);
+  if (variant == 2) {
+    b.valid = true;
+    b.valid_step = b.setup.fwd_step;
+    b.tick();
+    b.valid = false;
+    b.run(5);
+  }
+  uint64_t when = b.cycle;
+  b.trace = Trace();
+  b.refill_count = 0;
+  b.setup.unwind_lengths = {3};
+  if (variant == 1) {
+    b.alarm();
+  } else {
+    b.want_third = true;
+    b.tick();
+    b.want_third = false;
+  }
+  b.run(variant == 2 ? 400 : 5);
+  if (variant == 2) {
+    log.check(b.trace.window == 0 && b.trace.escalated == 0 && b.trace.marks == 1 &&
+                  b.trace.forwards == 1,
+              "window escalation %d, new sequence %d, forward %d", b.trace.window, b.trace.marks,
+              b.trace.forwards);
+  } else {
+    log.check(b.trace.window == 1 && b.trace.escalated == 1 && b.trace.marks == 0,
+              "window escalation %d escalated %d", b.trace.window, b.trace.escalated);
+    bool third = variant == 0;
+    log.check(third ? (b.trace.alarm_third.size() == 1 && b.trace.alarm_third[0] == when)
+                    : b.trace.alarm_third.empty(),
+              "ALARM_THIRD reports %zu", b.trace.alarm_third.size());
+    check_stop(log, b);
+  }
+  log.end();
+}
+
+// an uncorrectable restore word in the third core's decoder escalates by rule 6
+void test_forward_third_uncorr(TestLog& log, uint32_t seed) {
+  log.begin("forward_restore_third_uncorrectable");
+  Bench b(&log, seed);
+  b.setup.triple = true;
+  b.setup.vote_main = true;
+  b.setup.third_uncorr = true;
+  b.setup.unwind_lengths = {2};
+  b.expect_forward = true;
+  b.reset();
+  b.verify_until(b.setup.verified_steps);
+  b.run(5);
+  b.alarm();
+  b.run_rollback();
+  log.check(b.trace.uncorr == 1 && b.trace.escalated == 1 && b.trace.forwards == 0,
+            "uncorrectable %d escalated %d forward %d", b.trace.uncorr, b.trace.escalated,
+            b.trace.forwards);
+  log.check(b.trace.escalation_cycle == b.third_uncorr_cycle, "escalation at %lu, word at %lu",
+            b.trace.escalation_cycle, b.third_uncorr_cycle);
+  check_stop(log, b);
+  log.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1030,5 +1490,27 @@ int main(int argc, char** argv) {
   test_outside_wait(log, seed, WaitKind::kInHalt, "counts_waits_in_halt");
   test_reset_during_rollback(log, seed);
   test_split_idle(log, seed);
+  static const ForwardCase forward_cases[] = {
+      {"main_minority", AlarmKind::kMain, false, true, false, false, 0, -1, 0, 0},
+      {"checker_minority", AlarmKind::kMain, true, false, false, false, 0, -1, 0, 1},
+      {"third_minority", AlarmKind::kThird, false, false, false, false, 0, -1, 0, 2},
+      {"no_majority", AlarmKind::kMain, false, false, false, false, 0, -1, 1, -1},
+      {"vote_both", AlarmKind::kMain, true, true, false, false, 0, -1, 1, -1},
+      {"both_alarms", AlarmKind::kBoth, false, true, false, false, 0, -1, 2, -1},
+      {"split", AlarmKind::kMain, false, false, true, false, 0, -1, 3, -1},
+      {"dtcm_write", AlarmKind::kMain, false, true, false, true, 0, -1, 5, -1},
+      {"dtcm_checker_minority", AlarmKind::kMain, true, false, false, true, 0, -1, 0, 1},
+      {"pair_alarm_t1", AlarmKind::kThird, false, false, false, false, 1, -1, 1, -1},
+      {"pair_alarm_t2", AlarmKind::kThird, false, false, false, false, 2, -1, 1, -1},
+      {"signature_main", AlarmKind::kMain, false, true, false, false, 0, 0, 4, -1},
+      {"signature_checker", AlarmKind::kThird, false, false, false, false, 0, 1, 4, -1},
+      {"signature_third", AlarmKind::kMain, true, false, false, false, 0, 2, 4, -1},
+  };
+  for (const ForwardCase& c : forward_cases) test_forward(log, seed, c);
+  test_third_outside_triple(log, seed);
+  test_forward_window(log, seed, 0);
+  test_forward_window(log, seed, 1);
+  test_forward_window(log, seed, 2);
+  test_forward_third_uncorr(log, seed);
   return log.finish("tb_rb");
 }
