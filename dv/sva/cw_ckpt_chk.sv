@@ -23,7 +23,16 @@ module cw_ckpt_chk (
     tap_write,
     tap_buffer,
     newest_q,
-    tap_serial_q
+    tap_serial_q,
+    fwd_tap,
+    fwd_validate,
+    donor_tap_valid,
+    fwd_undo,
+    point_copy,
+    point_pending,
+    point_validate,
+    point_step,
+    core_tap_write
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -64,6 +73,15 @@ module cw_ckpt_chk (
   input wire tap_buffer;
   input wire newest_q;
   input wire [CW_CKPT_TAG_W-1:0] tap_serial_q;
+  input wire fwd_tap;
+  input wire fwd_validate;
+  input wire donor_tap_valid;
+  input wire [CW_UNDO_POS_W-1:0] fwd_undo;
+  input wire point_copy;
+  input wire point_pending;
+  input wire point_validate;
+  input wire [CW_STEP_W-1:0] point_step;
+  input wire core_tap_write;
 
   wire [TARGET_W-1:0] target = {target_step, target_serial, target_undo, target_replay};
 
@@ -83,7 +101,7 @@ module cw_ckpt_chk (
       chk_serial_q <= {CW_CKPT_TAG_W{1'b0}};
     end else begin
       chk_tap_new_q <= {chk_tap_new_q[VALIDATE_DELAY-2:0], tap_new};
-      chk_serial_step_q <= tap_taken && !tap_reuse;
+      chk_serial_step_q <= (tap_taken && !tap_reuse) || point_validate;
       chk_serial_q <= tap_serial_q;
 
       if (rb_start || gate_ckpt_done) begin
@@ -131,13 +149,14 @@ module cw_ckpt_chk (
   // validation
   a_valid_after_tap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_pulse |-> chk_tap_new_q[VALIDATE_DELAY-1]);
+      valid_pulse && !point_validate |-> chk_tap_new_q[VALIDATE_DELAY-1]);
 
   a_valid_no_alarm :
   assert property (@(posedge clk) disable iff (!rst_n) valid_pulse |-> !alarm && !rb_start);
 
   a_valid_not_rollback :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_rollback_q |-> !valid_pulse);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_rollback_q |-> !valid_pulse || point_validate);
 
   a_target_moves_on_valid :
   assert property (@(posedge clk) disable iff (!rst_n) !valid_pulse |=> $stable(target));
@@ -158,6 +177,26 @@ module cw_ckpt_chk (
   a_gate_done_split :
   assert property (@(posedge clk) disable iff (!rst_n)
       !cfg_active |-> gate_ckpt_done == gate_ckpt_req);
+
+
+  // forward recovery point: the donor answers the tap in the same cycle, a reused checkpoint has the
+  // undo position of the recovery point, the buffer that holds the point is never overwritten, and
+  // a validated point lies after the checkpoint it replaces
+  a_donor_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_tap |-> donor_tap_valid);
+  a_point_reuse_undo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_tap && donor_tap_valid && !point_copy |-> fwd_undo == target_undo);
+  a_point_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) point_pending |-> !core_tap_write);
+  a_point_copy_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      point_copy |-> tap_write && (tap_buffer == !newest_q) && !point_pending);
+  a_point_after_target :
+  assert property (@(posedge clk) disable iff (!rst_n) point_validate |-> point_step > target_step);
+  a_point_validate_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      point_validate |-> fwd_validate && !await_q && rb_restore_done);
 
 endmodule
 
@@ -186,5 +225,14 @@ bind cw_ckpt cw_ckpt_chk u_ckpt_chk (
     .tap_write      (tap_write),
     .tap_buffer     (tap_buffer),
     .newest_q       (newest_q),
-    .tap_serial_q   (tap_serial_q)
+    .tap_serial_q   (tap_serial_q),
+    .fwd_tap        (fwd_tap),
+    .fwd_validate   (fwd_validate),
+    .donor_tap_valid(donor_tap_valid),
+    .fwd_undo       (fwd_undo),
+    .point_copy     (point_copy),
+    .point_pending  (point_pending),
+    .point_validate (point_validate),
+    .point_step     (point_step),
+    .core_tap_write (core_tap_write)
 );

@@ -33,7 +33,17 @@ module cw_recovery_chk (
     input wire rb_replay_active,
     input wire late_valid,
     input wire late_input_read,
-    input wire [1:0] late_trap_kind
+    input wire [1:0] late_trap_kind,
+    input wire cfg_triple,
+    input wire rb_tap_donor,
+    input wire rb_freeze_third,
+    input wire rb_freeze_check,
+    input wire donor_tap_valid,
+    input wire [1727:0] donor_tap_data,
+    input wire donor_ret_valid,
+    input wire [63:0] donor_ret_step,
+    input wire vfy_late,
+    input wire cmp_third_mask
 );
 
   // the verified stream never carries an event of an alarm cycle or of a stopped stream
@@ -105,6 +115,25 @@ module cw_recovery_chk (
   a_split_undo :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_split && undo_valid |-> undo_ready);
 
+
+  // the donor's tap (step count in word 2) shows the state after the retirement on its frozen
+  // retire port
+  a_donor_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_tap_donor && donor_tap_valid && donor_ret_valid |->
+      donor_tap_data[128+:64] == donor_ret_step + 64'd1);
+
+  // the shadow takes the compares made up to a third-core alarm only while the checker is frozen,
+  // and in split mode the third core stays masked and nothing is frozen
+  a_late_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) vfy_late |-> rb_freeze_check && !cmp_alarm);
+  a_split_no_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_split |-> cmp_third_mask && !rb_freeze_third && !rb_freeze_check && !rb_tap_donor);
+  a_freeze_only_triple :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rb_freeze_third || rb_freeze_check) |-> cfg_triple);
+
 endmodule
 
 bind cw_recovery cw_recovery_chk u_recovery_chk (
@@ -142,5 +171,15 @@ bind cw_recovery cw_recovery_chk u_recovery_chk (
     .rb_replay_active(rb_replay_active),
     .late_valid(late_valid_q),
     .late_input_read(late_input_read_q),
-    .late_trap_kind(late_trap_kind_q)
+    .late_trap_kind(late_trap_kind_q),
+    .cfg_triple(cfg_triple),
+    .rb_tap_donor(rb_tap_donor),
+    .rb_freeze_third(rb_freeze_third),
+    .rb_freeze_check(rb_freeze_check),
+    .donor_tap_valid(donor_tap_valid),
+    .donor_tap_data(donor_tap_data),
+    .donor_ret_valid(donor_ret_valid),
+    .donor_ret_step(donor_ret_step),
+    .vfy_late(vfy_late),
+    .cmp_third_mask(cmp_third_mask)
 );

@@ -28,7 +28,10 @@ module cw_undo_log_chk (
     read_pending,
     queue_valid,
     queue_push,
-    queue_entry
+    queue_entry,
+    fwd_mark,
+    fwd_pos,
+    fwd_suspect
 );
 
   `include "cw_params.vh"
@@ -71,6 +74,24 @@ module cw_undo_log_chk (
   input wire [1:0] queue_valid;
   input wire queue_push;
   input wire [QUEUE_W-1:0] queue_entry;
+  input wire fwd_mark;
+  input wire [POS_W-1:0] fwd_pos;
+  input wire fwd_suspect;
+
+  reg marked_q;
+
+  // from a forward mark until the next unwind starts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q <= 1'b0;
+    end else if (unwind_start) begin
+      marked_q <= 1'b0;
+    end else if (fwd_mark) begin
+      marked_q <= 1'b1;
+    end
+  end
+
+  wire [POS_W-1:0] fwd_offset = fwd_pos - tail;
 
   wire [POS_W-1:0] head_offset = head_q - tail;
   wire [POS_W-1:0] free_offset = free_pos - tail;
@@ -186,6 +207,20 @@ module cw_undo_log_chk (
       !tcm_valid
   ));
 
+
+  // a forward recovery point lies inside the log, and a conditional entry is one of the newest
+  a_forward_in_log :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marked_q && !unwind_busy |-> fwd_offset <= head_offset);
+  a_forward_unwind_in_log :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marked_q && unwind_start |-> (unwind_to - tail) <= head_offset);
+  a_forward_mark_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_mark |-> !unwind_busy);
+  a_forward_suspect_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marked_q && fwd_suspect |-> fwd_offset != {POS_W{1'b0}});
+
 endmodule
 
 bind cw_undo_log cw_undo_log_chk #(
@@ -222,5 +257,8 @@ bind cw_undo_log cw_undo_log_chk #(
     .read_pending(read_pending_q),
     .queue_valid(queue_valid_q),
     .queue_push(queue_push),
-    .queue_entry(dec_entry)
+    .queue_entry(dec_entry),
+    .fwd_mark(fwd_mark),
+    .fwd_pos(fwd_pos),
+    .fwd_suspect(fwd_suspect)
 );

@@ -52,7 +52,7 @@ run() {
   fi
 }
 
-for test in interval device highwater held alarm_tap restore inactive reset; do
+for test in interval device highwater held alarm_tap restore inactive reset forward; do
   for seed in 1 2; do
     run "$test.$seed" --test=$test --seed=$seed
   done

@@ -17,6 +17,7 @@ namespace {
 
 using ckpt::kArchWords;
 using ckpt::kGprs;
+using ckpt::kIdxMode;
 using ckpt::kIndexSpace;
 using ckpt::kTapWords;
 
@@ -195,6 +196,17 @@ class Bench {
     top_->rb_start = 0;
     top_->rb_restore_done = 0;
     top_->rst_index = 0;
+    top_->vfy_late = 0;
+    top_->fwd_tap = 0;
+    top_->fwd_validate = 0;
+    top_->fwd_drop = 0;
+    top_->donor_tap_valid = 0;
+    for (int k = 0; k < 2 * kTapWords; ++k) top_->donor_tap_data[k] = 0;
+    top_->donor_ret_valid = 0;
+    top_->donor_ret_rd = 0;
+    top_->donor_ret_rd_we = 0;
+    top_->donor_ret_rd_data = 0;
+    top_->fwd_undo = 0;
   }
 
   // architectural effect of one event
@@ -622,7 +634,195 @@ int report(const char *test, uint64_t seed, const Bench &bench, std::initializer
   return status;
 }
 
+
+// Forward recovery point from the donor. Verified writes, a rollback start, writes of the stream
+// kept after a third-core alarm, then the donor's tap and retirement three cycles after the start.
+// The restore read must give the donor's PC and CSR words and the shadow's current view with the
+// donor's write, and after the validation the same words as the newest checkpoint. A reused
+// checkpoint and a dropped point read as the checkpoint before the sequence.
+int test_forward(uint64_t seed) {
+  enum Variant { kCopy, kReuse, kDrop };
+  std::mt19937_64 rng(seed);
+  int errors = 0;
+  auto context = std::make_unique<VerilatedContext>();
+  auto top = std::make_unique<Vcw_ckpt>(context.get());
+  auto tick = [&]() {
+    top->eval();
+    context->timeInc(1);
+    top->clk = 1;
+    top->eval();
+    context->timeInc(1);
+    top->clk = 0;
+    top->eval();
+  };
+  auto fail = [&](const char *what, int variant, uint64_t got, uint64_t want) {
+    if (errors < 20) {
+      std::printf("ERROR variant %d: %s %llx expected %llx\n", variant, what, (unsigned long long)got,
+                  (unsigned long long)want);
+    }
+    errors++;
+  };
+  auto idle = [&]() {
+    top->cfg_active = 1;
+    top->cfg_interval = 4096;
+    top->cfg_boot_addr = 0x80000000u;
+    top->alarm = 0;
+    top->gate_ckpt_req = 0;
+    top->undo_high = 0;
+    top->replay_high = 0;
+    top->horizon_req = 0;
+    top->core_hold = 0;
+    top->core_tap_valid = 0;
+    for (int k = 0; k < 2 * kTapWords; ++k) top->core_tap_data[k] = 0;
+    top->gate_ckpt_wait = 0;
+    top->vfy_valid = 0;
+    top->vfy_trap = 0;
+    top->vfy_late = 0;
+    top->vfy_rd_we = 0;
+    top->undo_head = 0;
+    top->replay_vpos = 0;
+    top->rb_start = 0;
+    top->rb_restore_done = 0;
+    top->rst_index = 0;
+    top->fwd_tap = 0;
+    top->fwd_validate = 0;
+    top->fwd_drop = 0;
+    top->donor_tap_valid = 0;
+    top->donor_ret_valid = 0;
+    top->donor_ret_rd_we = 0;
+    top->fwd_undo = 0;
+  };
+  // restore read of every word, registered at the edge after its index
+  auto sweep = [&]() {
+    std::array<uint64_t, kArchWords> words{};
+    for (int i = 0; i < kArchWords; ++i) {
+      top->rst_index = i;
+      tick();
+      words[i] = uint64_t(top->rst_code[0]) | (uint64_t(top->rst_code[1]) << 32);
+    }
+    top->rst_index = 0;
+    return words;
+  };
+
+  for (int variant = kCopy; variant <= kDrop; ++variant) {
+    for (int round = 0; round < 20; ++round) {
+      top->rst_n = 0;
+      idle();
+      top->eval();
+      for (int i = 0; i < 3; ++i) tick();
+      top->rst_n = 1;
+      tick();
+      std::array<uint64_t, kArchWords> before = sweep();
+      uint32_t serial = top->target_serial;
+      uint64_t target_step = top->target_step;
+      uint32_t target_undo = top->target_undo;
+
+      // verified writes, then the start, then the writes kept after a third-core alarm
+      std::array<uint64_t, kGprs> gpr{};
+      for (int i = 0; i < 30; ++i) {
+        int rd = 1 + int(rng() % (kGprs - 1));
+        uint64_t value = rng();
+        bool late = i >= 27;
+        if (i == 27) {
+          top->rb_start = 1;
+          tick();
+          top->rb_start = 0;
+        }
+        top->vfy_valid = !late;
+        top->vfy_late = late;
+        top->vfy_rd = rd;
+        top->vfy_rd_we = 1;
+        top->vfy_rd_data = value;
+        gpr[rd] = value;
+        tick();
+      }
+      top->vfy_valid = 0;
+      top->vfy_late = 0;
+      top->vfy_rd_we = 0;
+      if (top->valid_pulse || top->target_step != target_step) fail("validated by the stream", variant, 1, 0);
+
+      // donor tap with its retirement, and a core tap in a later cycle
+      uint64_t step = variant == kReuse ? target_step : target_step + 1 + (rng() % 1000);
+      std::array<uint64_t, kTapWords> tap{};
+      for (int k = 0; k < kTapWords; ++k) tap[k] = rng();
+      tap[2] = step;
+      for (int k = 0; k < kTapWords; ++k) {
+        top->donor_tap_data[2 * k] = uint32_t(tap[k]);
+        top->donor_tap_data[2 * k + 1] = uint32_t(tap[k] >> 32);
+      }
+      int donor_rd = 1 + int(rng() % (kGprs - 1));
+      uint64_t donor_value = rng();
+      uint32_t undo = variant == kReuse ? target_undo : uint32_t(rng() & kUndoPosMask);
+      top->fwd_tap = 1;
+      top->donor_tap_valid = 1;
+      top->donor_ret_valid = variant != kReuse;
+      top->donor_ret_rd = donor_rd;
+      top->donor_ret_rd_we = 1;
+      top->donor_ret_rd_data = donor_value;
+      top->fwd_undo = undo;
+      tick();
+      top->fwd_tap = 0;
+      top->donor_tap_valid = 0;
+      top->donor_ret_valid = 0;
+      top->donor_ret_rd_we = 0;
+      if (variant != kReuse) gpr[donor_rd] = donor_value;
+      top->core_tap_valid = 1;
+      for (int k = 0; k < 2 * kTapWords; ++k) top->core_tap_data[k] = uint32_t(rng());
+      tick();
+      top->core_tap_valid = 0;
+
+      std::array<uint64_t, kArchWords> point{};
+      point[0] = tap[0];
+      for (int i = 1; i < kGprs; ++i) point[i] = gpr[i];
+      for (int k = 1; k < kTapWords; ++k) point[kIdxMode + k - 1] = tap[k];
+      const std::array<uint64_t, kArchWords> &want = variant == kCopy ? point : before;
+      std::array<uint64_t, kArchWords> read = sweep();
+      if (variant != kDrop) {
+        for (int i = 0; i < kArchWords; ++i) {
+          if (read[i] != want[i]) fail("word before the validation", variant, read[i], want[i]);
+        }
+      }
+
+      // validation, or a drop followed by the rollback's restore done
+      if (variant == kDrop) {
+        top->fwd_drop = 1;
+        tick();
+        top->fwd_drop = 0;
+      }
+      top->rb_restore_done = 1;
+      top->fwd_validate = variant != kDrop;
+      top->replay_vpos = 0x21;
+      top->clk = 0;
+      top->eval();
+      bool validated = variant == kCopy;
+      if (bool(top->valid_pulse) != validated) fail("valid_pulse", variant, top->valid_pulse, validated);
+      if (top->stat_ckpt_valid) fail("CKPT_COUNT pulse", variant, 1, 0);
+      if (validated && top->valid_undo != undo) fail("valid_undo", variant, top->valid_undo, undo);
+      if (validated && top->valid_step != step) fail("valid_step", variant, top->valid_step, step);
+      tick();
+      top->rb_restore_done = 0;
+      top->fwd_validate = 0;
+      uint32_t want_serial = validated ? ((serial + 1) & 0xFF) : serial;
+      if (top->target_serial != want_serial) fail("target_serial", variant, top->target_serial, want_serial);
+      if (top->target_step != (validated ? step : target_step)) {
+        fail("target_step", variant, top->target_step, validated ? step : target_step);
+      }
+      if (top->target_undo != (validated ? undo : target_undo)) {
+        fail("target_undo", variant, top->target_undo, validated ? undo : target_undo);
+      }
+      read = sweep();
+      for (int i = 0; i < kArchWords; ++i) {
+        if (read[i] != want[i]) fail("word after the validation", variant, read[i], want[i]);
+      }
+    }
+  }
+  top->final();
+  std::printf("forward: %d errors\n", errors);
+  return errors ? 1 : 0;
+}
+
 int run_test(const std::string &test, uint64_t seed) {
+  if (test == "forward") return test_forward(seed);
   Knobs knobs;
 
   if (test == "interval") {

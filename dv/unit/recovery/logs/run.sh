@@ -61,7 +61,7 @@ run() {
   fi
 }
 
-for test in fill unwind unwind_backpressure random ecc reset split stop uncorrectable; do
+for test in fill unwind unwind_backpressure random ecc reset split stop uncorrectable forward; do
   for seed in 1 2; do
     run "undo_${test}_$seed" undo "$out/undo/tb_undo" --test=$test --seed=$seed +verilator+seed+$seed
   done

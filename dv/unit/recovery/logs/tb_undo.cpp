@@ -95,6 +95,10 @@ class Bench {
     dut_->unwind_stop = 0;
     dut_->unwind_to = 0;
     dut_->tcm_ready = 0;
+    dut_->ret_valid = 0;
+    dut_->fwd_mark = 0;
+    dut_->fwd_third = 0;
+    dut_->fwd_donor_event = 0;
   }
 
   // one clock cycle with the stimulus chosen by the test
@@ -651,6 +655,136 @@ int test_split(Bench& bench) {
 
 }  // namespace
 
+
+// Position of a forward recovery point. Appends and retirements at random in the cycles before the
+// alarm, the mark in the alarm cycle T, appends from the draining core for up to 12 more cycles, then
+// the unwind to the position. The expected position follows the specification: the entries appended
+// before the recovery cycle C, plus the entry of C when the main core retired in C-1, plus the entry
+// of C+1 when the donor shows its event.
+int test_forward(uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->randReset(2);
+  auto dut = std::make_unique<Vcw_undo_log>(ctx.get());
+  int errors = 0;
+  uint64_t cycles = 0;
+  int largest = 0;
+  int suspects = 0;
+  auto tick = [&]() {
+    dut->clk = 0;
+    dut->eval();
+    ctx->timeInc(1);
+    dut->clk = 1;
+    dut->eval();
+    ctx->timeInc(1);
+    cycles++;
+  };
+  auto fail = [&](const char* what, int trial, long a, long b) {
+    if (errors < 20) std::printf("ERROR trial %d: %s %ld expected %ld\n", trial, what, a, b);
+    errors++;
+  };
+
+  for (int trial = 0; trial < 400; trial++) {
+    dut->rst_n = 0;
+    dut->cfg_active = 1;
+    dut->app_valid = 0;
+    dut->free_valid = 0;
+    dut->unwind_start = 0;
+    dut->unwind_stop = 0;
+    dut->tcm_ready = 1;
+    dut->ret_valid = 0;
+    dut->fwd_mark = 0;
+    dut->fwd_third = 0;
+    dut->fwd_donor_event = 0;
+    for (int i = 0; i < 3; i++) tick();
+    dut->rst_n = 1;
+    for (int i = 0; i < 3; i++) tick();
+
+    bool third = rng() & 1;
+    int before = 8 + int(rng() % 20);
+    int drain = int(rng() % 13);
+    double rate = 0.2 + 0.6 * double(rng() % 100) / 100.0;
+    std::vector<bool> app;
+    std::vector<bool> ret;
+    std::vector<std::pair<uint16_t, uint64_t>> entries;
+    auto append = [&](bool on) {
+      dut->app_valid = on;
+      if (on) {
+        uint16_t addr = uint16_t(rng() & ((1u << undo::kAddrBits) - 1));
+        uint64_t data = rng();
+        dut->app_addr = addr;
+        dut->app_data = data;
+        entries.push_back({addr, data});
+      }
+      app.push_back(on);
+    };
+
+    // history before the alarm, the alarm cycle T with the mark, and the drain after it
+    uint64_t t = uint64_t(before);
+    for (uint64_t c = 0; c <= t + uint64_t(drain); c++) {
+      append(double(rng() % 1000) / 1000.0 < rate);
+      bool r = (rng() & 1) != 0;
+      dut->ret_valid = r;
+      ret.push_back(r);
+      dut->fwd_mark = c == t;
+      dut->fwd_third = third;
+      tick();
+    }
+    dut->app_valid = 0;
+    dut->fwd_mark = 0;
+    dut->ret_valid = 0;
+
+    // the donor's event is held from T on, and the position is read three cycles after T
+    bool donor = (rng() & 1) != 0;
+    dut->fwd_donor_event = donor;
+    dut->clk = 0;
+    dut->eval();
+    uint64_t c_cycle = third ? t - 2 : t - 4;
+    uint32_t base = 0;
+    for (uint64_t c = 0; c < c_cycle; c++) base += app[c];
+    bool first = app[c_cycle] && ret[c_cycle - 1];
+    bool second = app[c_cycle + 1] && donor;
+    uint32_t want = base + first + second;
+    if (dut->fwd_pos != want) fail("position", trial, dut->fwd_pos, want);
+    if (bool(dut->fwd_suspect) != (first || second)) {
+      fail("suspect", trial, dut->fwd_suspect, first || second);
+    }
+    suspects += first || second;
+
+    // unwind to the position: the entries after it, newest first, and never more than the alarm
+    // and the drain can append
+    uint32_t head = uint32_t(entries.size());
+    int count = int(head - want);
+    largest = count > largest ? count : largest;
+    if (count > 17) fail("entries to unwind", trial, count, 17);
+    dut->unwind_start = 1;
+    dut->unwind_to = want;
+    tick();
+    dut->unwind_start = 0;
+    int next = int(head) - 1;
+    for (int i = 0; i < 60 && !dut->unwind_done; i++) {
+      dut->clk = 0;
+      dut->eval();
+      if (dut->tcm_valid) {
+        if (next < int(want)) {
+          fail("write below the position", trial, next, want);
+        } else if (dut->tcm_addr != entries[next].first || dut->tcm_data != entries[next].second) {
+          fail("written entry", trial, next, next);
+        }
+        next--;
+      }
+      tick();
+    }
+    if (next != int(want) - 1) fail("entries written back", trial, int(head) - 1 - next, count);
+    tick();
+    if (dut->head != want) fail("head after the unwind", trial, dut->head, want);
+  }
+  std::printf("forward: largest unwind %d entries, %d positions with a conditional entry\n", largest,
+              suspects);
+  dut->final();
+  return errors;
+}
+
 int main(int argc, char** argv) {
   std::string test = "random";
   uint64_t seed = 1;
@@ -679,6 +813,8 @@ int main(int argc, char** argv) {
     errors = test_uncorrectable(bench);
   } else if (test == "split") {
     errors = test_split(bench);
+  } else if (test == "forward") {
+    errors = test_forward(seed);
   } else {
     std::printf("ERROR unknown test %s\n", test.c_str());
     return 2;
