@@ -93,6 +93,22 @@ class Bench {
   bool safe = false;
   bool quiesce = false;
 
+  // triple-core mode: the vote two cycles after the alarm (1 agrees with the main core, 2 with the
+  // checker), the state after each cycle for the donor, the cycle each store retired, and the cycle
+  // in which each core took its last restore word
+  bool triple = false;
+  int vote = 0;
+  std::map<uint64_t, ArchState> arch_after;
+  std::map<uint64_t, RetireEvent> event_at;
+  std::vector<uint64_t> store_retired;
+  uint64_t last_word[3] = {0, 0, 0};
+  bool last_seen[3] = {false, false, false};
+  uint64_t mcycle_restored = 0;
+  int forwards = 0;
+  int minority = -1;
+  int fallbacks = 0;
+  std::vector<uint64_t> taps_at;
+
   // asynchronous events of the program by step, and the core's view of the replay log hold
   std::set<uint64_t> read_steps;
   std::set<uint64_t> irq_steps;
@@ -169,12 +185,55 @@ class Bench {
     words[2 * index + 1] = uint32_t(value >> 32);
   }
 
-  void fill_tap() {
-    arch.tap[0] = kBootAddr + 4 * arch.step;
-    for (int k = 1; k < kTapWords; k++) arch.tap[k] = mix(arch.step * 64 + k);
+  void fill_tap() { fill_tap(arch); }
+
+  static void fill_tap(ArchState& state) {
+    state.tap[0] = kBootAddr + 4 * state.step;
+    for (int k = 1; k < kTapWords; k++) state.tap[k] = mix(state.step * 64 + k);
     // mode word: machine mode, step count
-    arch.tap[1] = 3;
-    arch.tap[2] = arch.step;
+    state.tap[1] = 3;
+    state.tap[2] = state.step;
+  }
+
+  // a core's signature folds its state of the cycle before, and its mcycle counts from the second
+  // cycle after its last restore word
+  uint64_t core_sig(int k) {
+    if (!last_seen[k] || cycle < last_word[k] + 2) return mix(cycle * 3 + k);
+    uint64_t fold = 0;
+    for (size_t i = 0; i < restore_data.size() && i < size_t(rb::kArchWords); i++) {
+      uint64_t word = restore_data[restore_data.size() - rb::kArchWords + i];
+      if (i == 52) word += cycle - 2 - last_word[k];
+      fold ^= i == 0 ? word : (word << i) | (word >> (64 - i));
+    }
+    return fold;
+  }
+
+  // third core frozen holding its outputs of the main core's cycle T-4, tapped on request
+  void apply_triple() {
+    dut->cfg_triple = triple;
+    dut->cmp_third_alarm = 0;
+    bool vote_cycle = triple && cycle == alarm_cycle + 2;
+    dut->cmp_vote_main = vote_cycle && vote == 1;
+    dut->cmp_vote_check = vote_cycle && vote == 2;
+    dut->cmp_vote_split = 0;
+    RetireEvent donor;
+    ArchState point;
+    if (triple && alarm_cycle != 0 && cycle >= alarm_cycle && cycle <= alarm_cycle + 3) {
+      donor = event_at[alarm_cycle - 4];
+      point = arch_after[alarm_cycle - 4];
+      fill_tap(point);
+    }
+    dut->donor_ret_valid = donor.valid;
+    dut->donor_ret_step = donor.step;
+    dut->donor_ret_rd = donor.rd;
+    dut->donor_ret_rd_we = donor.valid && donor.trap_kind == 0;
+    dut->donor_ret_rd_data = donor.data;
+    dut->donor_tap_valid = dut->rb_tap_donor;
+    for (int k = 0; k < kTapWords; k++) put64(dut->donor_tap_data.data(), k, point.tap[k]);
+    dut->main_sig_value = core_sig(0);
+    dut->check_sig_value = core_sig(1);
+    dut->third_sig_value = core_sig(2);
+    dut->restore_uncorr_third = 0;
   }
 
   void apply() {
@@ -192,6 +251,7 @@ class Bench {
     dut->undo_data = append.valid ? append.data : 0;
     dut->clk = 0;
     dut->eval();
+    apply_triple();
 
     // retire port at the core and two cycles later at the comparator, a store only with a
     // free entry
@@ -307,6 +367,18 @@ class Bench {
       rec_valid = false;
     }
     if (dut->flt_recovered) recovered++;
+    if (dut->flt_forward) {
+      forwards++;
+      minority = dut->stat_forward_minority;
+    }
+    if (dut->stat_fallback_event) fallbacks++;
+    if (dut->rb_tap_donor) taps_at.push_back(cycle);
+    if (dut->rb_restore_valid && dut->rb_restore_index == rb::kArchWords - 1) {
+      for (int k = 0; k < 3; k++) {
+        last_word[k] = cycle + 2 * k;
+        last_seen[k] = true;
+      }
+    }
     if (dut->stat_recovery_valid) recovery_time = dut->stat_recovery_cycles;
     if (dut->flt_escalated) escalated++;
     if (dut->rb_replay_active) replay_cycles++;
@@ -322,6 +394,8 @@ class Bench {
     // core side effects of this cycle
     bool halt = dut->rb_halt;
     if (hold_now) hold_left--;
+    event_at[cycle] = pending_event;
+    if (pending_store) store_retired.push_back(cycle);
     if (pending_event.valid) {
       retired_at[pending_event.step] = cycle;
       if (pending_event.trap_kind == 0) arch.gpr[pending_event.rd] = pending_event.data;
@@ -371,6 +445,7 @@ class Bench {
     }
     appends.push_back(next);
     appends.pop_front();
+    arch_after[cycle] = arch;
   }
 
   void tick() {
@@ -896,6 +971,98 @@ void test_split(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+
+// Forward recovery through the whole subsystem in triple-core mode: a main/checker alarm with the
+// third core agreeing with one of the two, a store in most cycles whose old data lands one cycle
+// after its retirement, as the core's stores do. The restore gives the state after the third
+// core's retirement of cycle T-4, the unwind removes exactly the stores retired after that cycle,
+// and the recovery point becomes the newest checkpoint. With the main core in the minority, a store
+// that retired in cycle C sends the island to rollback instead.
+void test_forward(TestLog& log, uint32_t seed, int vote, int store_period, bool store_in_c) {
+  log.begin(std::string("recovery_forward_") + (vote == 1 ? "checker" : "main") + "_minority_" +
+            std::to_string(store_period) + (store_in_c ? "_store_in_c" : ""));
+  Bench b(&log, seed);
+  b.triple = true;
+  b.vote = vote;
+  b.appends = std::deque<UndoEntry>(1);
+  b.reset();
+  settle_on_checkpoint(b);
+  b.interval = 4096;
+  b.store_period = store_period;
+  b.run(40);
+  // the alarm cycle T is the next one, so the cycles C-1 and C are five and four cycles back
+  auto stored = [&](uint64_t when) {
+    for (uint64_t retired : b.store_retired) {
+      if (retired == when) return true;
+    }
+    return false;
+  };
+  for (int i = 0; i < 50; i++) {
+    bool in_c = stored(b.cycle - 4);
+    bool around = stored(b.cycle - 5) || in_c;
+    if (store_in_c ? in_c : !around) break;
+    b.tick();
+  }
+  int validations = b.validations;
+  clear_observations(b);
+  b.raise_alarm();
+  for (int i = 0; i < 600 && !b.recovered && !b.forwards && !b.escalated; i++) b.tick();
+  b.run(20);
+
+  uint64_t t = b.alarm_cycle;
+  uint64_t c = t - 4;
+  ArchState point = b.arch_after[c];
+  Bench::fill_tap(point);
+  if (vote == 2 && store_in_c) {
+    log.check(stored(c) && b.forwards == 0 && b.recovered == 1 && b.fallbacks == 1 &&
+                  b.taps_at.empty() && b.escalated == 0,
+              "store in C %d: forward %d recovered %d fallbacks %d", stored(c), b.forwards,
+              b.recovered, b.fallbacks);
+    log.end();
+    return;
+  }
+  log.check(b.forwards == 1 && b.recovered == 0 && b.escalated == 0 && b.fallbacks == 0,
+            "forward %d recovered %d escalated %d fallbacks %d", b.forwards, b.recovered,
+            b.escalated, b.fallbacks);
+  log.check(b.minority == (vote == 1 ? 1 : 0), "minority %d", b.minority);
+  log.check(b.taps_at.size() == 1 && b.taps_at[0] == t + 3, "donor taps %zu", b.taps_at.size());
+  log.check(b.restore_index.size() == size_t(rb::kArchWords) && b.restore_bad == 0,
+            "restored %zu words, %d flagged", b.restore_index.size(), b.restore_bad);
+  for (size_t i = 0; i < b.restore_index.size() && i < size_t(rb::kArchWords); i++) {
+    int index = b.restore_index[i];
+    uint64_t want = index == 0 ? point.tap[0]
+                    : index < kGprs ? point.gpr[index]
+                                    : point.tap[index - kGprs + 1];
+    log.check(index == int(i) && b.restore_data[i] == want,
+              "restore word %zu index %d data %016lx expected %016lx", i, index, b.restore_data[i],
+              want);
+  }
+
+  // stores retired after cycle C are unwound, newest first, and no other
+  size_t kept = 0;
+  for (uint64_t retired : b.store_retired) kept += retired <= c;
+  size_t expect = b.undo_at_flush - kept;
+  log.check(b.unwound.size() == expect && expect > 0, "unwound %zu entries expected %zu",
+            b.unwound.size(), expect);
+  for (size_t i = 0; i < b.unwound.size() && i < expect; i++) {
+    const UndoEntry& want = b.undo[b.undo_at_flush - 1 - i];
+    log.check(b.unwound[i].addr == want.addr && b.unwound[i].data == want.data,
+              "unwind write %zu addr %x expected %x", i, b.unwound[i].addr, want.addr);
+  }
+
+  // the point is the newest checkpoint, not counted in CKPT_COUNT, and nothing is replayed
+  uint64_t target = b.dut->rootp->cw_recovery__DOT__target_step;
+  log.check(target == point.step && b.validations == validations,
+            "target step %lu expected %lu, validations %d", target, point.step,
+            b.validations - validations);
+  log.check(b.replay_cycles == 0, "replay active %d cycles", b.replay_cycles);
+  log.check(b.first_retire > t && b.recovery_time == uint32_t(b.first_retire - t),
+            "recovery time %u, F - T is %lu", b.recovery_time, b.first_retire - t);
+  std::printf("  forward recovery with a store every %d steps: %u cycles, %zu entries unwound\n",
+              store_period, b.recovery_time, b.unwound.size());
+  log.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -916,5 +1083,9 @@ int main(int argc, char** argv) {
   test_limit_at_replay_start(log, seed);
   test_replay_full_hold(log, seed);
   test_split(log, seed);
+  test_forward(log, seed, 1, 1, false);
+  test_forward(log, seed, 1, 3, true);
+  test_forward(log, seed, 2, 4, false);
+  test_forward(log, seed, 2, 4, true);
   return log.finish("tb_recovery");
 }
