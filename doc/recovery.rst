@@ -728,8 +728,9 @@ cycle C-1, plus one for an entry appended in cycle C when the main core's
 retire port showed an event in C-1, plus one for an entry appended in cycle
 C+1 when the donor's retire port shows the donor event. The main core's
 output of cycle C-1 has passed comparison by the decision, and the donor event
-has agreed with a second core. The log keeps the append flags and positions
-of its last four cycles for this and reads no entry. The unwind then covers
+has agreed with a second core. The log keeps its positions and append flags
+of the last four cycles and the main core's retire flags of the last five
+for this, and reads no entry. The unwind then covers
 every entry appended from C (or C+1) until the flush has drained, at most
 about 17. An entry holds the word that was actually overwritten, so a
 write to a wrong address is unwound correctly. When P reuses the newest
