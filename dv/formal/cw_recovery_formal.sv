@@ -262,7 +262,8 @@ module cw_recovery_formal (
       .RB_LIMIT      (LIMIT),
       .RB_COUNT_W    (COUNT_W),
       .RESTORE_WORDS (RESTORE_WORDS),
-      .RESTORE_DATA_W(RESTORE_DATA_W)
+      .RESTORE_DATA_W(RESTORE_DATA_W),
+      .TRIPLE        (0)
   ) u_rec (
       .clk                  (clk),
       .rst_n                (rst_n),
