@@ -319,22 +319,6 @@ module cw_dcls_top (
   wire restore_uncorr_main;
   wire restore_uncorr_check;
 
-  // triple-core mode, not yet driven by the registers and the recovery
-  wire restore_uncorr_third;
-  wire cmp_third_alarm;
-  wire cmp_vote_main;
-  wire cmp_vote_check;
-  wire cmp_vote_split;
-  wire donor_tap_valid;
-  wire [CW_TAP_W-1:0] donor_tap_data;
-  wire donor_ret_valid;
-  wire [CW_STEP_W-1:0] donor_ret_step;
-  wire [CW_REG_IDX_W-1:0] donor_ret_rd;
-  wire donor_ret_rd_we;
-  wire [CW_XLEN-1:0] donor_ret_rd_data;
-  wire [CW_XLEN-1:0] main_sig_value;
-  wire [CW_XLEN-1:0] check_sig_value;
-  wire [CW_XLEN-1:0] third_sig_value;
   wire stat_rollback;
   wire stat_replay;
   wire stat_ckpt_valid;
@@ -349,13 +333,35 @@ module cw_dcls_top (
   wire flt_rb_limit;
   wire flt_rb_mismatch;
   wire flt_rb_interrupted;
+
+  // forward recovery in triple-core mode
+  wire cmp_third_alarm;
+  wire cmp_third_mask;
+  wire cmp_vote_main;
+  wire cmp_vote_check;
+  wire cmp_vote_split;
+  wire rb_freeze_third;
+  wire rb_freeze_check;
+  wire rb_tap_donor;
+  wire rb_donor_sel;
+  wire donor_tap_valid;
+  wire [CW_TAP_W-1:0] donor_tap_data;
+  wire donor_ret_valid;
+  wire [CW_STEP_W-1:0] donor_ret_step;
+  wire [CW_REG_IDX_W-1:0] donor_ret_rd;
+  wire donor_ret_rd_we;
+  wire [CW_XLEN-1:0] donor_ret_rd_data;
+  wire [CW_XLEN-1:0] main_sig_value;
+  wire [CW_XLEN-1:0] check_sig_value;
+  wire [CW_XLEN-1:0] third_sig_value;
+  wire restore_uncorr_third;
   wire stat_forward;
-  wire stat_forward_event;
   wire [CW_FORWARD_MINORITY_W-1:0] stat_forward_minority;
-  wire stat_fallback_event;
   wire [CW_FORWARD_FALLBACK_W-1:0] stat_forward_fallback;
-  wire flt_alarm_third;
+  wire stat_forward_event;
+  wire stat_fallback_event;
   wire flt_forward;
+  wire flt_alarm_third;
 
   // resets
   cw_rst_sync u_rst (
@@ -452,13 +458,13 @@ module cw_dcls_top (
       .cmp_selftest_fault   (cmp_selftest_fault),
       .cmp_selftest_busy    (cmp_selftest_busy),
       .cmp_selftest_status  (cmp_selftest_status),
-      .cfg_triple           (1'b0),
-      .rb_freeze_third      (1'b0),
-      .rb_freeze_check      (1'b0),
-      .rb_tap_donor         (1'b0),
-      .rb_donor_sel         (1'b0),
+      .cfg_triple           (cfg_triple),
+      .rb_freeze_third      (rb_freeze_third),
+      .rb_freeze_check      (rb_freeze_check),
+      .rb_tap_donor         (rb_tap_donor),
+      .rb_donor_sel         (rb_donor_sel),
       .restore_uncorr_third (restore_uncorr_third),
-      .cmp_third_mask       (1'b0),
+      .cmp_third_mask       (cmp_third_mask),
       .cmp_third_alarm      (cmp_third_alarm),
       .cmp_vote_main        (cmp_vote_main),
       .cmp_vote_check       (cmp_vote_check),
@@ -506,25 +512,6 @@ module cw_dcls_top (
       .core1_dev_rsp_rdata  (core1_dev_rsp_rdata),
       .core1_dev_rsp_err    (core1_dev_rsp_err)
   );
-
-  wire unused_triple = &{
-    1'b0,
-    restore_uncorr_third,
-    cmp_third_alarm,
-    cmp_vote_main,
-    cmp_vote_check,
-    cmp_vote_split,
-    donor_tap_valid,
-    donor_tap_data,
-    donor_ret_valid,
-    donor_ret_step,
-    donor_ret_rd,
-    donor_ret_rd_we,
-    donor_ret_rd_data,
-    main_sig_value,
-    check_sig_value,
-    third_sig_value
-  };
 
   // an alarm that persists over several cycles is one event
   always @(posedge clk or negedge func_rst_n) begin
@@ -614,7 +601,9 @@ module cw_dcls_top (
   // answered as the compare of its request passes
   generate
     if (CW_HAS_ROLLBACK != 0) begin : g_recovery
-      cw_recovery u_recovery (
+      cw_recovery #(
+          .TRIPLE(CW_HAS_TRIPLE)
+      ) u_recovery (
           .clk                  (clk),
           .rst_n                (func_rst_n),
           .por_rst_n            (por_rst_n),
@@ -697,7 +686,35 @@ module cw_dcls_top (
           .flt_rb_window        (flt_rb_window),
           .flt_rb_limit         (flt_rb_limit),
           .flt_rb_mismatch      (flt_rb_mismatch),
-          .flt_rb_interrupted   (flt_rb_interrupted)
+          .flt_rb_interrupted   (flt_rb_interrupted),
+          .cfg_triple           (cfg_triple),
+          .cmp_third_alarm      (cmp_third_alarm),
+          .cmp_third_mask       (cmp_third_mask),
+          .cmp_vote_main        (cmp_vote_main),
+          .cmp_vote_check       (cmp_vote_check),
+          .cmp_vote_split       (cmp_vote_split),
+          .rb_freeze_third      (rb_freeze_third),
+          .rb_freeze_check      (rb_freeze_check),
+          .rb_tap_donor         (rb_tap_donor),
+          .rb_donor_sel         (rb_donor_sel),
+          .donor_tap_valid      (donor_tap_valid),
+          .donor_tap_data       (donor_tap_data),
+          .donor_ret_valid      (donor_ret_valid),
+          .donor_ret_step       (donor_ret_step),
+          .donor_ret_rd         (donor_ret_rd),
+          .donor_ret_rd_we      (donor_ret_rd_we),
+          .donor_ret_rd_data    (donor_ret_rd_data),
+          .main_sig_value       (main_sig_value),
+          .check_sig_value      (check_sig_value),
+          .third_sig_value      (third_sig_value),
+          .restore_uncorr_third (restore_uncorr_third),
+          .stat_forward         (stat_forward),
+          .stat_forward_minority(stat_forward_minority),
+          .stat_forward_fallback(stat_forward_fallback),
+          .stat_forward_event   (stat_forward_event),
+          .stat_fallback_event  (stat_fallback_event),
+          .flt_forward          (flt_forward),
+          .flt_alarm_third      (flt_alarm_third)
       );
     end else begin : g_no_recovery
       cw_skew #(
@@ -748,17 +765,20 @@ module cw_dcls_top (
       assign flt_rb_limit = 1'b0;
       assign flt_rb_mismatch = 1'b0;
       assign flt_rb_interrupted = 1'b0;
+      assign cmp_third_mask = 1'b1;
+      assign rb_freeze_third = 1'b0;
+      assign rb_freeze_check = 1'b0;
+      assign rb_tap_donor = 1'b0;
+      assign rb_donor_sel = 1'b0;
+      assign stat_forward = 1'b0;
+      assign stat_forward_minority = CW_MINORITY_NONE;
+      assign stat_forward_fallback = CW_FALLBACK_NONE;
+      assign stat_forward_event = 1'b0;
+      assign stat_fallback_event = 1'b0;
+      assign flt_forward = 1'b0;
+      assign flt_alarm_third = 1'b0;
     end
   endgenerate
-
-  // forward recovery status
-  assign stat_forward = 1'b0;
-  assign stat_forward_event = 1'b0;
-  assign stat_forward_minority = CW_MINORITY_NONE;
-  assign stat_fallback_event = 1'b0;
-  assign stat_forward_fallback = CW_FALLBACK_NONE;
-  assign flt_alarm_third = 1'b0;
-  assign flt_forward = 1'b0;
 
   // commit gate, axi master, apb slave, registers, fault collection and watchdog
   cw_bus_regs u_bus (
@@ -943,7 +963,22 @@ module cw_dcls_top (
     dtcm_undo_valid,
     dtcm_undo_addr,
     dtcm_undo_data,
-    dtcm_unwind_ready
+    dtcm_unwind_ready,
+    cmp_third_alarm,
+    cmp_vote_main,
+    cmp_vote_check,
+    cmp_vote_split,
+    donor_tap_valid,
+    donor_tap_data,
+    donor_ret_valid,
+    donor_ret_step,
+    donor_ret_rd,
+    donor_ret_rd_we,
+    donor_ret_rd_data,
+    main_sig_value,
+    check_sig_value,
+    third_sig_value,
+    restore_uncorr_third
   };
 
 endmodule
