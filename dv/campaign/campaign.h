@@ -17,6 +17,9 @@ constexpr uint64_t kSafeDrain = 64;
 // a retirement this long after an alarm can only come from the resumed program
 constexpr uint64_t kResumeGap = 16;
 
+// cycles after the end store, or after a resume past it, by which the end loop of the program is reached
+constexpr uint64_t kSettle = 64;
+
 struct Flip {
   std::string id;
   int core = 0;
@@ -47,6 +50,7 @@ struct FinalState {
 struct GoldenRun {
   size_t main_words = 0;
   size_t checker_words = 0;
+  size_t third_words = 0;
   std::vector<uint32_t> outputs;
   std::vector<uint64_t> hashes;
   std::vector<uint64_t> taps;
@@ -57,7 +61,10 @@ struct GoldenRun {
   uint32_t ckpt_hold = 0;
   uint32_t run_cycles = 0;
   uint32_t ckpt_count = 0;
+  uint64_t device_accesses = 0;
+  uint64_t device_cycles = 0;
   FinalState final;
+  FinalState settled;
 };
 
 bool save_golden(const std::string &path, const GoldenRun &golden);

@@ -81,9 +81,10 @@ bool Windows::contains(uint64_t cycle) const {
 bool save_golden(const std::string &path, const GoldenRun &golden) {
   FILE *out = fopen(path.c_str(), "wb");
   if (!out) return false;
-  uint64_t scalars[10] = {golden.main_words,   golden.checker_words,  golden.end_cycle,  golden.retired,
-                          golden.fault_status, golden.ckpt_hold,      golden.run_cycles, golden.ckpt_count,
-                          golden.final.end_code, 0};
+  uint64_t scalars[12] = {golden.main_words,      golden.checker_words,   golden.end_cycle,  golden.retired,
+                          golden.fault_status,    golden.ckpt_hold,       golden.run_cycles, golden.ckpt_count,
+                          golden.final.end_code,  golden.third_words,     golden.device_accesses,
+                          golden.device_cycles};
   fwrite(scalars, sizeof scalars, 1, out);
   put(out, golden.outputs);
   put(out, golden.hashes);
@@ -93,6 +94,8 @@ bool save_golden(const std::string &path, const GoldenRun &golden) {
   put(out, golden.final.gprs);
   put(out, golden.final.axi);
   put(out, golden.final.trace);
+  put(out, golden.settled.dtcm);
+  put(out, golden.settled.gprs);
   bool ok = !ferror(out);
   return fclose(out) == 0 && ok;
 }
@@ -100,7 +103,7 @@ bool save_golden(const std::string &path, const GoldenRun &golden) {
 bool load_golden(const std::string &path, GoldenRun &golden) {
   FILE *in = fopen(path.c_str(), "rb");
   if (!in) return false;
-  uint64_t scalars[10];
+  uint64_t scalars[12];
   bool ok = fread(scalars, sizeof scalars, 1, in) == 1;
   golden.main_words = scalars[0];
   golden.checker_words = scalars[1];
@@ -111,9 +114,12 @@ bool load_golden(const std::string &path, GoldenRun &golden) {
   golden.run_cycles = uint32_t(scalars[6]);
   golden.ckpt_count = uint32_t(scalars[7]);
   golden.final.end_code = scalars[8];
+  golden.third_words = scalars[9];
+  golden.device_accesses = scalars[10];
+  golden.device_cycles = scalars[11];
   ok = ok && get(in, golden.outputs) && get(in, golden.hashes) && get(in, golden.taps) && get(in, golden.stores);
   ok = ok && get(in, golden.final.dtcm) && get(in, golden.final.gprs) && get(in, golden.final.axi) &&
-       get(in, golden.final.trace);
+       get(in, golden.final.trace) && get(in, golden.settled.dtcm) && get(in, golden.settled.gprs);
   fclose(in);
   return ok;
 }

@@ -67,6 +67,11 @@ struct Settings {
   uint32_t undo_fill = 250;
   uint64_t drain = kEndDrain;
   uint64_t flip_advance = 6;
+  bool triple = false;
+  bool boot_reset = false;
+  int flip_core = 0;
+  std::string flip_point = "tap";
+  std::string expect = "rollback";
 };
 
 // what one run saw, from the flip to its end
@@ -74,17 +79,26 @@ struct Observation {
   bool flipped = false;
   uint64_t flip_cycle = 0;
   uint64_t main_divergence = 0, checker_divergence = 0;
-  bool main_diverged = false, checker_diverged = false;
-  std::string main_signal, checker_signal;
+  uint64_t third_divergence = 0;
+  bool main_diverged = false, checker_diverged = false, third_diverged = false;
+  std::string main_signal, checker_signal, third_signal;
   bool alarm = false;
   uint64_t alarm_cycle = 0;
+  bool third_alarm = false;
+  uint64_t third_alarm_cycle = 0;
+  // the first alarm of either kind, which starts the recovery
+  bool started = false;
+  uint64_t start_cycle = 0;
   bool safe = false;
   uint64_t safe_cycle = 0;
   bool ended = false;
   uint64_t end_cycle = 0;
   bool converged = false;
   bool hang = false;
+  // a forward recovery from a point past the end store, whose state is taken again once it has settled
+  bool past_end = false;
   uint64_t first_retire_after_alarm = 0;
+  uint64_t resume_step = 0;
   bool retired_after_alarm = false;
 };
 
@@ -115,7 +129,9 @@ class Bench {
   uint64_t state_hash() const;
   void snapshot(FinalState &state) const;
   void monitor();
-  void verify_events(uint64_t now, bool alarm);
+  void verify_events(uint64_t now, bool alarm, bool third_alarm);
+  bool read_event(const Probe *const *port, RetireEvent &event) const;
+  bool functional_reset_with_mode();
   bool apply_flip(const Flip &flip);
   void follow(const Flip &flip, const GoldenRun &golden, uint64_t limit);
   std::string classify(const Flip &flip, const GoldenRun &golden);
@@ -135,7 +151,14 @@ class Bench {
   std::vector<vpiHandle> dtcm_words_;
   std::vector<const Probe *> gprs_;
   vpiHandle alarm_ = nullptr;
+  vpiHandle third_alarm_ = nullptr;
+  int cores_ = 2;
   const Probe *retire_[11] = {};
+  const Probe *third_retire_[11] = {};
+  const Probe *device_valid_ = nullptr;
+  bool device_last_ = false;
+  bool device_pending_ = false;
+  uint64_t device_start_ = 0;
   const Probe *tap_valid_ = nullptr;
   const Probe *store_valid_ = nullptr;
   const Probe *store_write_ = nullptr;
@@ -167,8 +190,9 @@ class Bench {
   std::deque<Unverified> unverified_;
   bool last_alarm_ = false;
   FinalState final_;
-  std::vector<uint32_t> main_words_, checker_words_;
-  std::vector<FastRead> fast_[2];
+  FinalState settled_;
+  std::vector<uint32_t> main_words_, checker_words_, third_words_;
+  std::vector<FastRead> fast_[3];
 };
 
 bool Bench::setup() {
@@ -197,6 +221,13 @@ bool Bench::setup() {
     fail("vpi: core outputs not found (%zu main, %zu checker)", probes_.outputs[0].size(), probes_.outputs[1].size());
     return false;
   }
+  if (settings_.triple) {
+    if (!probes_.has_third() || probes_.outputs[kCoreThird].size() != probes_.outputs[0].size()) {
+      fail("vpi: triple-core mode requested, but the model has no third core with the main core's outputs");
+      return false;
+    }
+    cores_ = 3;
+  }
 
   // flop population from the elaboration
   std::ifstream listing(settings_.flops);
@@ -212,7 +243,13 @@ bool Bench::setup() {
     std::getline(fields, signal, '\t');
     std::getline(fields, width, '\t');
     std::getline(fields, bits, '\t');
-    Flop flop{core == "checker" ? 1 : 0, signal, int(parse_number(width)), {}};
+    Flop flop{core_index(core), signal, int(parse_number(width)), {}};
+    if (flop.core < 0) {
+      fail("flop list: unknown core %s", core.c_str());
+      return false;
+    }
+    // the third core is held in reset outside triple-core mode
+    if (flop.core >= cores_) continue;
     std::stringstream ranges(bits);
     for (std::string range; std::getline(ranges, range, ',');) {
       size_t dash = range.find('-');
@@ -233,8 +270,8 @@ bool Bench::setup() {
     if (signal.find("regfile") != std::string::npos && flop.width == 64) gprs_.push_back(flop.probe);
     flops_.push_back(flop);
   }
-  if (gprs_.size() != 2 * 31) {
-    fail("vpi: found %zu register file words in the flop list, expected 62", gprs_.size());
+  if (gprs_.size() != size_t(31 * cores_)) {
+    fail("vpi: found %zu register file words in the flop list, expected %d", gprs_.size(), 31 * cores_);
     return false;
   }
 
@@ -251,6 +288,7 @@ bool Bench::setup() {
       return false;
     }
     if (kind == "alarm") alarm_ = handle;
+    if (kind == "third_alarm") third_alarm_ = handle;
     if (kind == "dtcm") {
       vpiHandle words = vpi_iterate(vpiReg, handle);
       if (!words) words = vpi_iterate(vpiMemoryWord, handle);
@@ -270,6 +308,10 @@ bool Bench::setup() {
     fail("the island list %s names no alarm or no DTCM array", settings_.island.c_str());
     return false;
   }
+  if (settings_.triple && !third_alarm_) {
+    fail("the island list %s names no third-core alarm", settings_.island.c_str());
+    return false;
+  }
 
   const char *names[11][3] = {{"ret_valid", "", ""},         {"ret_pc", "", ""},
                               {"ret_insn", "", ""},          {"ret_rd", "ret_rd_idx", "ret_rd_addr"},
@@ -278,10 +320,12 @@ bool Bench::setup() {
                               {"ret_cause", "ret_trap_cause", ""}, {"ret_tval", "ret_trap_tval", ""},
                               {"ret_input_read", "", ""}};
   for (int i = 0; i < 11; i++) {
-    for (const char *name : names[i])
-      if (*name && !retire_[i]) retire_[i] = probes_.find(0, name);
-    if (!retire_[i]) {
-      fail("vpi: retire port signal %s not found on the main core", names[i][0]);
+    for (const char *name : names[i]) {
+      if (*name && !retire_[i]) retire_[i] = probes_.find(kCoreMain, name);
+      if (*name && !third_retire_[i] && settings_.triple) third_retire_[i] = probes_.find(kCoreThird, name);
+    }
+    if (!retire_[i] || (settings_.triple && !third_retire_[i])) {
+      fail("vpi: retire port signal %s not found on the main or the third core", names[i][0]);
       return false;
     }
   }
@@ -293,18 +337,18 @@ bool Bench::setup() {
     if (leaf == "dmem_req_write") store_write_ = &probe;
     if (leaf == "dmem_req_amo") store_amo_ = &probe;
     if (leaf == "dmem_req_addr") store_addr_ = &probe;
+    if (leaf == "dev_req_valid") device_valid_ = &probe;
   }
   // direct reads of the outputs, checked once against the VPI values
-  for (int core = 0; core < 2; core++) {
+  for (int core = 0; core < cores_; core++) {
     const VerilatedScope *scope = Verilated::threadContextp()->scopeFind(("TOP." + probes_.scope[core]).c_str());
     for (const Probe &probe : probes_.outputs[core]) {
       std::string leaf = probe.name.substr(probes_.scope[core].size() + 1);
       VerilatedVar *var = scope ? scope->varFind(leaf.c_str()) : nullptr;
       if (!var) {
-        fast_[0].clear();
-        fast_[1].clear();
+        for (std::vector<FastRead> &reads : fast_) reads.clear();
         note("vpi: no direct access to %s, outputs are read through VPI", probe.name.c_str());
-        core = 2;
+        core = cores_;
         break;
       }
       fast_[core].push_back({static_cast<const uint8_t *>(var->datap()), probe.width, leaf == "ckpt_tap_data"});
@@ -312,7 +356,7 @@ bool Bench::setup() {
   }
   if (!fast_[0].empty()) {
     std::vector<uint32_t> direct, through_vpi;
-    for (int core = 0; core < 2; core++) {
+    for (int core = 0; core < cores_; core++) {
       read_outputs(core, direct);
       std::vector<FastRead> saved;
       saved.swap(fast_[core]);
@@ -325,8 +369,8 @@ bool Bench::setup() {
     }
   }
 
-  if (!tap_valid_ || !store_valid_ || !store_write_ || !store_amo_ || !store_addr_) {
-    fail("vpi: the main core's state tap or DTCM request outputs were not found");
+  if (!tap_valid_ || !store_valid_ || !store_write_ || !store_amo_ || !store_addr_ || !device_valid_) {
+    fail("vpi: the main core's state tap, DTCM or device request outputs were not found");
     return false;
   }
   return true;
@@ -400,6 +444,8 @@ bool Bench::boot() {
       return false;
     }
 
+  if ((settings_.triple || settings_.boot_reset) && !functional_reset_with_mode()) return false;
+
   // the programs never acknowledge a recovered fault, so the reaction timer is set to its longest time
   if (settings_.mode != "golden" && !apb_write(CW_APB_REGS_BASE + CW_REG_REACT_TIMEOUT, 0xFFFFFFFFu)) {
     fail("boot: REACT_TIMEOUT write answered PSLVERR");
@@ -460,6 +506,36 @@ bool Bench::boot() {
   }
   running_ = true;
   run_start_ = cycle_;
+  return true;
+}
+
+// MODE.TRIPLE takes effect at the release of the next functional reset, so one follows the write. A
+// lockstep run that is compared cycle for cycle with a triple-mode run boots the same way, so that the
+// AXI model's random draws and mtime meet the program at the same cycles.
+bool Bench::functional_reset_with_mode() {
+  bool built = apb_read(CW_APB_REGS_BASE + CW_REG_BUILD) & CW_BUILD_TRIPLE_MASK;
+  if (settings_.triple && !built) {
+    fail("boot: triple-core mode requested, but BUILD lacks TRIPLE");
+    return false;
+  }
+  if (!apb_write(CW_APB_REGS_BASE + CW_REG_MODE, settings_.triple ? CW_MODE_TRIPLE_MASK : 0)) {
+    fail("boot: MODE write answered PSLVERR");
+    return false;
+  }
+  top_->rst_n = 0;
+  in_reset_ = true;
+  for (int i = 0; i < 6; i++) tick();
+  top_->rst_n = 1;
+  for (int i = 0; i < 3; i++) tick();
+  in_reset_ = false;
+  uint64_t start = cycle_;
+  uint32_t status = 0;
+  while (!((status = apb_read(CW_APB_REGS_BASE + CW_REG_STATUS)) & CW_STATUS_INIT_DONE_MASK))
+    if (cycle_ - start > 20000) break;
+  if (bool(status & CW_STATUS_TRIPLE_MASK) != settings_.triple || !(status & CW_STATUS_INIT_DONE_MASK)) {
+    fail("boot: STATUS 0x%08x after the functional reset that follows the MODE write", status);
+    return false;
+  }
   return true;
 }
 
@@ -554,17 +630,21 @@ std::string Bench::first_difference(int core, const std::vector<uint32_t> &seen,
 void Bench::monitor() {
   uint64_t now = run_cycle();
 
-  // compared outputs of both cores, against the fault-free run once a flip is in
-  bool need_outputs = recording_ || (seen_.flipped && !seen_.alarm && !(seen_.main_diverged && seen_.checker_diverged));
+  // compared outputs of every core, against the fault-free run once a flip is in
+  bool all_diverged = seen_.main_diverged && seen_.checker_diverged && (cores_ < 3 || seen_.third_diverged);
+  bool need_outputs = recording_ || (seen_.flipped && !seen_.started && !all_diverged);
   if (need_outputs) {
-    read_outputs(0, main_words_);
-    read_outputs(1, checker_words_);
+    read_outputs(kCoreMain, main_words_);
+    read_outputs(kCoreChecker, checker_words_);
+    if (cores_ == 3) read_outputs(kCoreThird, third_words_);
   }
   if (recording_) {
     recording_->main_words = main_words_.size();
     recording_->checker_words = checker_words_.size();
+    recording_->third_words = cores_ == 3 ? third_words_.size() : 0;
     recording_->outputs.insert(recording_->outputs.end(), main_words_.begin(), main_words_.end());
     recording_->outputs.insert(recording_->outputs.end(), checker_words_.begin(), checker_words_.end());
+    if (cores_ == 3) recording_->outputs.insert(recording_->outputs.end(), third_words_.begin(), third_words_.end());
     if (tap_valid_ && probes_.read(*tap_valid_)) recording_->taps.push_back(now);
     // one entry per DTCM store or AMO, a request held over several cycles counted once
     bool store = probes_.read(*store_valid_) && (probes_.read(*store_write_) || probes_.read(*store_amo_));
@@ -573,8 +653,14 @@ void Bench::monitor() {
     last_store_ = store;
     last_store_address_ = address;
     if (now % kHashSpacing == 0) recording_->hashes.push_back(state_hash());
+
+    // device access from its presentation to the retirement that follows its end
+    bool device = probes_.read(*device_valid_);
+    if (device && !device_last_) device_start_ = now;
+    if (!device && device_last_) device_pending_ = true;
+    device_last_ = device;
   } else if (need_outputs && reference_) {
-    size_t stride = reference_->main_words + reference_->checker_words;
+    size_t stride = reference_->main_words + reference_->checker_words + reference_->third_words;
     bool past_end = (now + 1) * stride > reference_->outputs.size();
     const uint32_t *want = past_end ? nullptr : &reference_->outputs[now * stride];
     if (!seen_.main_diverged &&
@@ -591,63 +677,117 @@ void Bench::monitor() {
       seen_.checker_signal =
           past_end ? "(past the fault-free end)" : first_difference(1, checker_words_, want + reference_->main_words);
     }
+    const uint32_t *third = past_end ? nullptr : want + reference_->main_words + reference_->checker_words;
+    if (cores_ == 3 && !seen_.third_diverged &&
+        (past_end || memcmp(third_words_.data(), third, reference_->third_words * sizeof(uint32_t)) != 0)) {
+      seen_.third_diverged = true;
+      seen_.third_divergence = now;
+      seen_.third_signal = past_end ? "(past the fault-free end)" : first_difference(kCoreThird, third_words_, third);
+    }
   }
 
   // alarm and safe state
   s_vpi_value value;
   value.format = vpiIntVal;
   vpi_get_value(alarm_, &value);
-  if (value.value.integer && !seen_.alarm) {
+  bool alarm = value.value.integer != 0;
+  bool alarm_rise = alarm && !seen_.alarm;
+  if (alarm_rise) {
     seen_.alarm = true;
     seen_.alarm_cycle = now;
+  }
+  bool third_alarm = false;
+  if (cores_ == 3) {
+    vpi_get_value(third_alarm_, &value);
+    third_alarm = value.value.integer != 0;
+    if (third_alarm && !seen_.third_alarm) {
+      seen_.third_alarm = true;
+      seen_.third_alarm_cycle = now;
+    }
+  }
+  if ((alarm || third_alarm) && !seen_.started) {
+    seen_.started = true;
+    seen_.start_cycle = now;
   }
   if (top_->safe_state && !seen_.safe) {
     seen_.safe = true;
     seen_.safe_cycle = now;
   }
-  bool alarm = value.value.integer != 0;
 
   // retire stream of the main core, rolled-back stretches removed
-  if (probes_.read(*retire_[0])) {
-    RetireEvent event{};
-    event.pc = probes_.read(*retire_[1]);
-    event.insn = uint32_t(probes_.read(*retire_[2]));
-    bool write = probes_.read(*retire_[4]);
-    event.rd = write ? int(probes_.read(*retire_[3])) : 0;
-    event.value = event.rd ? probes_.read(*retire_[5]) : 0;
-    event.step = probes_.read(*retire_[6]);
-    event.trap_kind = int(probes_.read(*retire_[7]));
-    event.cause = int(probes_.read(*retire_[8]));
-    event.tval = probes_.read(*retire_[9]);
-    event.input_read = probes_.read(*retire_[10]);
+  RetireEvent event{};
+  if (read_event(retire_, event)) {
+    if (recording_ && device_pending_) {
+      device_pending_ = false;
+      recording_->device_accesses++;
+      recording_->device_cycles += now - device_start_;
+    }
 
-    // the first re-executed event repeats a step count already seen. Events that drain after the alarm
-    // continue the count, so a continuing count is taken as the resume only well after the alarm.
+    // The first re-executed event repeats a step count already seen, and after a forward recovery the
+    // count continues from the recovery point. Events that drain after the alarm continue the count, or
+    // carry a flipped one, and the island never verifies them, so they are dropped until the resume.
     bool repeats = trace_started_ && event.step <= max_step_;
-    bool continues = trace_started_ && event.step == max_step_ + 1 && now >= seen_.alarm_cycle + kResumeGap;
-    if (seen_.alarm && now > seen_.alarm_cycle && !seen_.retired_after_alarm && (repeats || continues)) {
+    bool continues = !trace_started_ || event.step == max_step_ + 1;
+    bool draining = seen_.started && !seen_.retired_after_alarm;
+    if (draining && now >= seen_.start_cycle + kResumeGap && (repeats || continues)) {
       seen_.retired_after_alarm = true;
       seen_.first_retire_after_alarm = now;
+      seen_.resume_step = event.step;
+      draining = false;
     }
-    max_step_ = trace_started_ ? std::max(max_step_, event.step) : event.step;
-    trace_started_ = true;
-    Unverified entry{now, event, false, {}};
-    if (event.pc == options_.end_pc && event.trap_kind == 0) {
-      entry.end = true;
-      snapshot(entry.state);
+    if (!draining) {
+      max_step_ = trace_started_ ? std::max(max_step_, event.step) : event.step;
+      trace_started_ = true;
+      Unverified entry{now, event, false, {}};
+      if (event.pc == options_.end_pc && event.trap_kind == 0) {
+        entry.end = true;
+        snapshot(entry.state);
+      }
+      unverified_.push_back(entry);
     }
-    unverified_.push_back(entry);
   }
-  verify_events(now, alarm);
+  verify_events(now, alarm, third_alarm);
+
+  // The third core frozen at a main/checker alarm shows the event of the divergent cycle, which the
+  // failed compare kept out of the stream. It is taken in, because a forward recovery from the third core
+  // does not repeat it, and a rollback repeats it and so removes it again.
+  RetireEvent donor{};
+  if (alarm_rise && !seen_.third_alarm && cores_ == 3 && read_event(third_retire_, donor)) {
+    if (!seen_.ended) {
+      while (!trace_.empty() && trace_.back().step >= donor.step) trace_.pop_back();
+      trace_.push_back(donor);
+    }
+    max_step_ = trace_started_ ? std::max(max_step_, donor.step) : donor.step;
+    trace_started_ = true;
+  }
+}
+
+bool Bench::read_event(const Probe *const *port, RetireEvent &event) const {
+  if (!probes_.read(*port[0])) return false;
+  event.pc = probes_.read(*port[1]);
+  event.insn = uint32_t(probes_.read(*port[2]));
+  bool write = probes_.read(*port[4]);
+  event.rd = write ? int(probes_.read(*port[3])) : 0;
+  event.value = event.rd ? probes_.read(*port[5]) : 0;
+  event.step = probes_.read(*port[6]);
+  event.trap_kind = int(probes_.read(*port[7]));
+  event.cause = int(probes_.read(*port[8]));
+  event.tval = probes_.read(*port[9]);
+  event.input_read = probes_.read(*port[10]);
+  return true;
 }
 
 // An event enters the trace four cycles after it retired, when its compare has passed. An alarm in
 // cycle a discards every event of cycle a-4 or later, as the design's verified stream does, so a
-// flipped retire port flop never sets the bounds of a rolled-back stretch.
-void Bench::verify_events(uint64_t now, bool alarm) {
-  if (alarm && now >= 4) {
+// flipped retire port flop never sets the bounds of a rolled-back stretch. After a third-core alarm the
+// compares made up to cycle a still count, so it discards the events of cycle a-1 or later.
+void Bench::verify_events(uint64_t now, bool alarm, bool third_alarm) {
+  uint64_t cut = ~0ull;
+  if (third_alarm && now >= 1) cut = now - 1;
+  if (alarm && now >= 4) cut = now - 4;
+  if (cut != ~0ull) {
     bool dropped = false;
-    while (!unverified_.empty() && unverified_.back().cycle >= now - 4) {
+    while (!unverified_.empty() && unverified_.back().cycle >= cut) {
       unverified_.pop_back();
       dropped = true;
     }
@@ -656,7 +796,7 @@ void Bench::verify_events(uint64_t now, bool alarm) {
       for (const Unverified &entry : unverified_) max_step_ = std::max(max_step_, entry.event.step);
     }
   }
-  last_alarm_ = alarm;
+  last_alarm_ = cut != ~0ull;
   while (!unverified_.empty() && unverified_.front().cycle + 4 <= now) {
     Unverified entry = std::move(unverified_.front());
     unverified_.pop_front();
@@ -695,7 +835,7 @@ bool Bench::run_golden(GoldenRun &golden) {
          run_cycle(), seen_.safe, apb_read(CW_APB_REGS_BASE + CW_REG_FAULT_STATUS));
     return false;
   }
-  if (seen_.alarm || seen_.safe) {
+  if (seen_.started || seen_.safe) {
     fail("golden: alarm or safe state in the fault-free run");
     return false;
   }
@@ -709,6 +849,8 @@ bool Bench::run_golden(GoldenRun &golden) {
   golden.run_cycles = apb_read(CW_APB_REGS_BASE + CW_REG_RUN_CYCLES);
   golden.ckpt_count = apb_read(CW_APB_REGS_BASE + CW_REG_CKPT_COUNT);
   golden.fault_status = apb_read(CW_APB_REGS_BASE + CW_REG_FAULT_STATUS);
+  while (run_cycle() < seen_.end_cycle + kSettle) tick();
+  snapshot(golden.settled);
   return failure_count() == 0;
 }
 
@@ -751,7 +893,16 @@ void Bench::follow(const Flip &flip, const GoldenRun &golden, uint64_t limit) {
     uint64_t now = run_cycle();
     // after an alarm only an end store retired after the resume ends the run
     bool resumed = seen_.retired_after_alarm && seen_.end_cycle >= seen_.first_retire_after_alarm;
-    if (seen_.ended && now >= seen_.end_cycle + settings_.drain && (!seen_.alarm || resumed)) break;
+    if (seen_.ended && now >= seen_.end_cycle + settings_.drain && (!seen_.started || resumed)) break;
+
+    // A forward recovery from a point past the end store does not repeat it. The run then ends once the
+    // resumed program has settled in its end loop, and that state is compared as well.
+    if (seen_.ended && seen_.retired_after_alarm && seen_.resume_step > end_step_ &&
+        now >= seen_.first_retire_after_alarm + kSettle) {
+      seen_.past_end = true;
+      snapshot(settled_);
+      break;
+    }
     if (seen_.safe && now >= seen_.safe_cycle + kSafeDrain) break;
     if (now > limit) {
       seen_.hang = true;
@@ -760,7 +911,7 @@ void Bench::follow(const Flip &flip, const GoldenRun &golden, uint64_t limit) {
 
     // identical core state and no divergent output so far means the rest of the run is the fault-free one,
     // which holds only for a flip inside the hashed core state
-    bool quiet_so_far = !seen_.main_diverged && !seen_.checker_diverged && !seen_.alarm;
+    bool quiet_so_far = !seen_.main_diverged && !seen_.checker_diverged && !seen_.third_diverged && !seen_.started;
     if (flip.core >= 0 && quiet_so_far && now > flip.cycle && now % kHashSpacing == 0 &&
         now / kHashSpacing < golden.hashes.size() && state_hash() == golden.hashes[now / kHashSpacing]) {
       seen_.converged = true;
@@ -770,18 +921,26 @@ void Bench::follow(const Flip &flip, const GoldenRun &golden, uint64_t limit) {
 }
 
 std::string Bench::classify(const Flip &flip, const GoldenRun &golden) {
-  // detection latency from the flipped core's first divergence
-  bool diverged = flip.core == 0 ? seen_.main_diverged : flip.core == 1 && seen_.checker_diverged;
+  // detection latency from the flipped core's first divergence, to the main/checker alarm for the main
+  // core and the checker, and to the third-core alarm for the third core
+  bool third = flip.core == kCoreThird;
+  bool diverged = flip.core == kCoreMain      ? seen_.main_diverged
+                  : flip.core == kCoreChecker ? seen_.checker_diverged
+                                              : third && seen_.third_diverged;
+  bool alarmed = third ? seen_.third_alarm : seen_.alarm;
+  uint64_t alarm_cycle = third ? seen_.third_alarm_cycle : seen_.alarm_cycle;
   int64_t divergence = 0;
   std::string signal = "-";
   if (diverged) {
-    divergence = flip.core == 0 ? int64_t(seen_.main_divergence) : int64_t(seen_.checker_divergence) - 2;
-    signal = flip.core == 0 ? seen_.main_signal : seen_.checker_signal;
+    divergence = flip.core == kCoreMain      ? int64_t(seen_.main_divergence)
+                 : flip.core == kCoreChecker ? int64_t(seen_.checker_divergence) - 2
+                                             : int64_t(seen_.third_divergence);
+    signal = flip.core == kCoreMain ? seen_.main_signal : third ? seen_.third_signal : seen_.checker_signal;
   }
   std::string latency = "-";
-  if (seen_.alarm && diverged)
-    latency = std::to_string(int64_t(seen_.alarm_cycle) - divergence);
-  else if (seen_.alarm)
+  if (alarmed && diverged)
+    latency = std::to_string(int64_t(alarm_cycle) - divergence);
+  else if (seen_.started && !diverged)
     latency = "no-divergence";
   else if (diverged && !seen_.converged)
     latency = "no-alarm";
@@ -808,14 +967,34 @@ std::string Bench::classify(const Flip &flip, const GoldenRun &golden) {
     if (!trace_equal) differences.push_back("retire stream");
     if (final_.end_code) differences.push_back("end code " + std::to_string(final_.end_code));
   }
-  bool alarm_status = status & (1u << CW_FAULT_ALARM_SHIFT);
-  if (alarm_status != seen_.alarm) differences.push_back("FAULT_STATUS.ALARM disagrees with the alarm flop");
+  if (seen_.past_end) {
+    if (settled_.dtcm != golden.settled.dtcm) differences.push_back("DTCM after the resume");
+    if (settled_.gprs != golden.settled.gprs) differences.push_back("registers after the resume");
+    if (settled_.axi.size() != want.axi.size()) differences.push_back("AXI trace after the resume");
+  }
 
+  // An alarm that starts a recovery is reported. A third-core alarm in the two cycles after a
+  // main/checker alarm carries that alarm's vote, and the other way round it sends the island to
+  // rollback, so neither is required in FAULT_STATUS.
+  bool alarm_status = status & CW_FAULT_ALARM_MASK;
+  bool third_status = status & CW_FAULT_ALARM_THIRD_MASK;
+  bool main_first = seen_.alarm && (!seen_.third_alarm || seen_.alarm_cycle <= seen_.third_alarm_cycle);
+  bool third_first = seen_.third_alarm && (!seen_.alarm || seen_.third_alarm_cycle <= seen_.alarm_cycle);
+  if (cores_ < 3 && alarm_status != seen_.alarm)
+    differences.push_back("FAULT_STATUS.ALARM disagrees with the alarm net");
+  if (cores_ == 3 && ((main_first && !alarm_status) || (!seen_.alarm && alarm_status)))
+    differences.push_back("FAULT_STATUS.ALARM disagrees with the alarm net");
+  if (cores_ == 3 && ((third_first && !third_status) || (!seen_.third_alarm && third_status)))
+    differences.push_back("FAULT_STATUS.ALARM_THIRD disagrees with the third-core alarm net");
+
+  uint32_t forward = cores_ == 3 ? apb_read(CW_APB_REGS_BASE + CW_REG_FORWARD_STATUS) : 0;
+  int minority = int((forward & CW_FORWARD_MINORITY_MASK) >> CW_FORWARD_MINORITY_SHIFT);
+  int fallback = int((forward & CW_FORWARD_FALLBACK_MASK) >> CW_FORWARD_FALLBACK_SHIFT);
   if (seen_.safe) {
     outcome = axi_prefix ? "safe" : "escape";
     char text[96];
     snprintf(text, sizeof text, "FAULT_STATUS 0x%08x, safe_state %ld cycles after the alarm", status,
-             seen_.alarm ? long(seen_.safe_cycle) - long(seen_.alarm_cycle) : -1l);
+             seen_.started ? long(seen_.safe_cycle) - long(seen_.start_cycle) : -1l);
     detail = text;
     if (!axi_prefix) detail += ", an AXI access before the safe state differs";
   } else if (seen_.hang) {
@@ -828,22 +1007,30 @@ std::string Bench::classify(const Flip &flip, const GoldenRun &golden) {
     outcome = "escape";
     detail = "differs from the fault-free run:";
     for (const std::string &item : differences) detail += " " + item + ";";
-  } else if (!seen_.alarm) {
+  } else if (!seen_.started) {
     outcome = "masked";
     detail = "final state equal";
-  } else if (status & (1u << CW_FAULT_RECOVERED_SHIFT)) {
+  } else if (status & CW_FAULT_RECOVERED_MASK) {
     outcome = "rolledback";
     detail = "ROLLBACK_COUNT " + std::to_string(apb_read(CW_APB_REGS_BASE + CW_REG_ROLLBACK_COUNT));
+    if (cores_ == 3) detail += ", FALLBACK " + std::to_string(fallback);
+  } else if (cores_ == 3 && (status & CW_FAULT_FORWARD_MASK) && minority == flip.core) {
+    outcome = "forward";
+    detail = std::string("minority ") + core_name(minority);
+  } else if (cores_ == 3 && (status & CW_FAULT_FORWARD_MASK)) {
+    outcome = "escape";
+    detail = std::string("forward recovery with the ") + core_name(minority) + " core as the minority";
   } else {
     outcome = "escape";
-    char text[64];
-    snprintf(text, sizeof text, "alarm without RECOVERED, FAULT_STATUS 0x%08x", status);
+    char text[80];
+    snprintf(text, sizeof text, "alarm without RECOVERED%s, FAULT_STATUS 0x%08x", cores_ == 3 ? " or FORWARD" : "",
+             status);
     detail = text;
   }
   if (outcome == "escape") {
     char text[128];
     snprintf(text, sizeof text, " (flip %lu, alarm %ld, resume %ld, end %ld)", flip.cycle,
-             seen_.alarm ? long(seen_.alarm_cycle) : -1l,
+             seen_.started ? long(seen_.start_cycle) : -1l,
              seen_.retired_after_alarm ? long(seen_.first_retire_after_alarm) : -1l,
              seen_.ended ? long(seen_.end_cycle) : -1l);
     detail += text;
@@ -938,7 +1125,10 @@ int Bench::run_campaign(const GoldenRun &golden, std::vector<Flip> &flips) {
   return failure_count() ? 1 : 0;
 }
 
-// directed recovery run: flip a register just before the tap of the undo high-water checkpoint
+// Directed recovery run: flip x31 of one core. At the tap point the main core's divergent cycle lies
+// five cycles before the tap of the undo high-water checkpoint, so a main/checker alarm comes one cycle
+// before it with every undo entry in use. At the quiet point the flip falls in the middle of the
+// longest stretch without a DTCM store, so no store of the main core is in flight at the alarm.
 int Bench::run_recovery(const GoldenRun &golden) {
   uint64_t tap = 0;
   size_t stores_before = 0;
@@ -954,23 +1144,41 @@ int Bench::run_recovery(const GoldenRun &golden) {
     previous = candidate;
   }
   printf("recovery: %zu state taps in the fault-free run\n", golden.taps.size());
-  if (!tap) {
-    fail("recovery: no checkpoint tap follows %u or more DTCM stores, so the undo log never fills",
-         settings_.undo_fill);
-    return 1;
-  }
-  printf("recovery: tap at cycle %lu after %zu DTCM stores since the previous tap at %lu\n", tap, stores_before,
-         previous);
 
   Flip target;
-  target.core = 0;
-  target.cycle = tap - settings_.flip_advance;
-  auto gpr = std::find_if(flops_.begin(), flops_.end(), [](const Flop &flop) {
-    return flop.core == 0 && flop.signal.find("regfile") != std::string::npos &&
+  target.core = settings_.flip_core;
+  bool at_tap = settings_.flip_point == "tap";
+  if (at_tap) {
+    if (!tap) {
+      fail("recovery: no checkpoint tap follows %u or more DTCM stores, so the undo log never fills",
+           settings_.undo_fill);
+      return 1;
+    }
+    printf("recovery: tap at cycle %lu after %zu DTCM stores since the previous tap at %lu\n", tap, stores_before,
+           previous);
+    // the checker runs the same program cycle two cycles after the main core, the third core four
+    target.cycle = tap - settings_.flip_advance + 2 * uint64_t(target.core);
+  } else {
+    uint64_t start = 0, length = 0, last = 0;
+    std::vector<uint64_t> bounds = golden.stores;
+    bounds.push_back(golden.end_cycle);
+    for (uint64_t cycle : bounds) {
+      if (cycle > last && cycle - last > length) {
+        start = last;
+        length = cycle - last;
+      }
+      last = cycle;
+    }
+    printf("recovery: longest stretch without a DTCM store from cycle %lu, %lu cycles\n", start, length);
+    target.cycle = start + length / 2;
+  }
+
+  auto gpr = std::find_if(flops_.begin(), flops_.end(), [&](const Flop &flop) {
+    return flop.core == target.core && flop.signal.find("regfile") != std::string::npos &&
            flop.signal.find("[31]") != std::string::npos;
   });
   if (gpr == flops_.end()) {
-    fail("recovery: no register file word of x31 in the flop list");
+    fail("recovery: no register file word of x31 of the %s core in the flop list", core_name(target.core));
     return 1;
   }
   target.flop = size_t(gpr - flops_.begin());
@@ -990,23 +1198,46 @@ int Bench::run_recovery(const GoldenRun &golden) {
   uint32_t recovery = apb_read(CW_APB_REGS_BASE + CW_REG_LAST_RECOVERY);
   uint32_t rollbacks = apb_read(CW_APB_REGS_BASE + CW_REG_ROLLBACK_COUNT);
   size_t entries = size_t(std::count_if(golden.stores.begin(), golden.stores.end(), [&](uint64_t cycle) {
-    return cycle > previous && cycle < seen_.alarm_cycle;
+    return cycle > previous && cycle < seen_.start_cycle;
   }));
-  printf("recovery: flip %s bit 0 at cycle %lu, alarm at %lu, first retirement after it at %lu\n",
-         target.signal.c_str(), target.cycle, seen_.alarm_cycle, seen_.first_retire_after_alarm);
+  uint64_t seen_time = seen_.retired_after_alarm ? seen_.first_retire_after_alarm - seen_.start_cycle : 0;
+  printf("recovery: flip %s core %s bit 0 at cycle %lu, %s alarm at %lu, first retirement after it at %lu\n",
+         core_name(target.core), target.signal.c_str(), target.cycle,
+         seen_.third_alarm && seen_.start_cycle == seen_.third_alarm_cycle ? "third-core" : "main/checker",
+         seen_.start_cycle, seen_.first_retire_after_alarm);
   printf("recovery: outcome %s\n", outcome.c_str());
   printf("recovery: DTCM stores since the target checkpoint at the alarm %zu, FAULT_STATUS 0x%08x, ROLLBACK_COUNT %u\n",
          entries, status, rollbacks);
-  printf("recovery: LAST_RECOVERY %u cycles, alarm to first retirement %lu cycles\n", recovery,
-         seen_.retired_after_alarm ? seen_.first_retire_after_alarm - seen_.alarm_cycle : 0);
-  if (!seen_.alarm) fail("recovery: the flip raised no alarm");
+  uint32_t forward = 0, counts[3] = {0, 0, 0};
+  if (cores_ == 3) {
+    forward = apb_read(CW_APB_REGS_BASE + CW_REG_FORWARD_STATUS);
+    for (int core = 0; core < 3; core++)
+      counts[core] = apb_read(CW_APB_REGS_BASE + CW_REG_FORWARD_COUNT_MAIN + 4 * uint32_t(core));
+    printf("recovery: FORWARD_STATUS 0x%08x, FORWARD_COUNT main %u checker %u third %u\n", forward, counts[0],
+           counts[1], counts[2]);
+  }
+  printf("recovery: LAST_RECOVERY %u cycles, alarm to first retirement %lu cycles\n", recovery, seen_time);
+
+  if (!seen_.started) fail("recovery: the flip raised no alarm");
   if (seen_.safe) fail("recovery: the island entered the safe state");
-  if (rollbacks != 1 || !(status & (1u << CW_FAULT_RECOVERED_SHIFT))) fail("recovery: no completed rollback");
-  if (outcome.compare(0, 10, "rolledback") != 0) fail("recovery: the run did not end rolled back");
+  if (settings_.expect == "forward") {
+    int minority = int((forward & CW_FORWARD_MINORITY_MASK) >> CW_FORWARD_MINORITY_SHIFT);
+    if (!(status & CW_FAULT_FORWARD_MASK) || rollbacks || (status & CW_FAULT_RECOVERED_MASK))
+      fail("recovery: no forward recovery, or a rollback");
+    if (minority != target.core || counts[target.core] != 1)
+      fail("recovery: FORWARD_STATUS.MINORITY %d and FORWARD_COUNT %u, expected the %s core once", minority,
+           counts[target.core], core_name(target.core));
+    if (outcome.compare(0, 7, "forward") != 0) fail("recovery: the run did not end recovered forward");
+  } else {
+    if (rollbacks != 1 || !(status & CW_FAULT_RECOVERED_MASK)) fail("recovery: no completed rollback");
+    if (outcome.compare(0, 10, "rolledback") != 0) fail("recovery: the run did not end rolled back");
+  }
   // LAST_RECOVERY leaves out a device wait of the first instruction, so it can only be lower
-  if (seen_.retired_after_alarm && (recovery == 0 || recovery > seen_.first_retire_after_alarm - seen_.alarm_cycle))
+  if (seen_.retired_after_alarm && (recovery == 0 || recovery > seen_time))
     fail("recovery: LAST_RECOVERY exceeds the alarm-to-retirement count seen at the retire port");
-  if (entries < settings_.undo_fill) fail("recovery: only %zu DTCM stores since the target at the alarm", entries);
+  if (!seen_.retired_after_alarm) fail("recovery: no retirement after the alarm");
+  if (at_tap && entries < settings_.undo_fill)
+    fail("recovery: only %zu DTCM stores since the target at the alarm", entries);
   return failure_count() ? 1 : 0;
 }
 
@@ -1049,6 +1280,11 @@ int main(int argc, char **argv) {
   if (plusarg(argc, argv, "undo_fill", value)) settings.undo_fill = uint32_t(parse_number(value));
   if (plusarg(argc, argv, "drain", value)) settings.drain = parse_number(value);
   if (plusarg(argc, argv, "flip_advance", value)) settings.flip_advance = parse_number(value);
+  if (plusarg(argc, argv, "triple", value)) settings.triple = true;
+  if (plusarg(argc, argv, "boot_reset", value)) settings.boot_reset = true;
+  if (plusarg(argc, argv, "flip_core", value)) settings.flip_core = core_index(value);
+  if (plusarg(argc, argv, "flip_point", value)) settings.flip_point = value;
+  if (plusarg(argc, argv, "expect", value)) settings.expect = value;
   if (options.elf.empty() || settings.flops.empty() || settings.island.empty() || settings.golden_file.empty()) {
     fprintf(stderr, "usage: Vcw_dcls_top +elf= +flops= +island= +golden= [+mode=campaign|golden|recovery] ...\n");
     return 2;
@@ -1079,6 +1315,8 @@ int main(int argc, char **argv) {
          golden.retired, golden.fault_status);
   printf("golden: CKPT_COUNT %u CKPT_HOLD %u RUN_CYCLES %u\n", golden.ckpt_count, golden.ckpt_hold,
          golden.run_cycles);
+  printf("golden: %lu device accesses, %lu cycles from presentation to retirement\n", golden.device_accesses,
+         golden.device_cycles);
   if (settings.mode == "golden") return 0;
 
   if (settings.mode == "recovery") {
@@ -1099,7 +1337,7 @@ int main(int argc, char **argv) {
     Flip flip;
     std::string core;
     fields >> flip.id >> core >> flip.signal >> flip.bit >> flip.position;
-    flip.core = core == "dtcm" ? -1 : core == "checker" ? 1 : 0;
+    flip.core = core == "dtcm" ? -1 : core_index(core);
     flips.push_back(flip);
   }
   return bench.run_campaign(golden, flips);

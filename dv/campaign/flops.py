@@ -8,7 +8,8 @@ from pathlib import Path
 
 FLOP_TYPES = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe", "$sdffce", "$dffsr",
               "$dffsre"}
-CORES = ("u_main", "u_check")
+CORES = ("u_main", "u_check", "u_third")
+CORE_NAMES = {"u_main": "main", "u_check": "checker", "u_third": "third"}
 
 
 def elaborate(filelist, top, json_path, log_path):
@@ -80,12 +81,16 @@ def collect(design, top):
     return flops
 
 
-def island_signals(design, top, alarm):
+def island_signals(design, top, alarm, third_alarm):
     module = design["modules"][top]
     net = module["netnames"].get(alarm)
     if not net or len(net["bits"]) != 1:
         sys.exit(f"flops: no one-bit net {alarm} at the top level")
     lines = [f"alarm {alarm}"]
+    # a build without triple-core mode may drop the tied-off net
+    net = module["netnames"].get(third_alarm)
+    if net and len(net["bits"]) == 1 and isinstance(net["bits"][0], int):
+        lines.append(f"third_alarm {third_alarm}")
     for cell in module["cells"].values():
         if cell["type"] == "$mem_v2":
             memid = cell["parameters"]["MEMID"].lstrip("\\")
@@ -101,6 +106,7 @@ def main():
     parser.add_argument("--filelist", default="rtl/cw_default.f")
     parser.add_argument("--top", default="cw_dcls_top")
     parser.add_argument("--alarm", default="cmp_alarm", help="top-level net of the combined dual-rail alarm")
+    parser.add_argument("--third-alarm", default="cmp_third_alarm", help="top-level net of the third-core alarm")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -110,7 +116,7 @@ def main():
     elaborate(args.filelist, args.top, json_path, out.with_suffix(".yosys.log"))
     design = json.loads(json_path.read_text())
     flops = collect(design, args.top)
-    island = island_signals(design, args.top, args.alarm)
+    island = island_signals(design, args.top, args.alarm, args.third_alarm)
     json_path.unlink()
     out.with_name("island.txt").write_text("\n".join(island) + "\n")
 
@@ -119,12 +125,14 @@ def main():
         listing.write("# core\tsignal\twidth\tflop bits\n")
         for (core, local), entry in sorted(flops.items()):
             totals[core] += len(entry["bits"])
-            listing.write(f"{'main' if core == 'u_main' else 'checker'}\t{local}\t{entry['width']}\t"
+            listing.write(f"{CORE_NAMES[core]}\t{local}\t{entry['width']}\t"
                           f"{bit_ranges(entry['bits'])}\n")
     signals = {core: sum(1 for key in flops if key[0] == core) for core in CORES}
-    if not all(totals.values()):
+    if not totals["u_main"] or not totals["u_check"]:
         sys.exit("flops: no flop found in a core instance")
     for core in CORES:
+        if core == "u_third" and not totals[core]:
+            continue
         print(f"flops: {core} {signals[core]} signals, {totals[core]} bits")
 
 
