@@ -7,7 +7,7 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit sim-models top top-builds safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead measure coverage coverage-report pnr pnr-core pnr-island \
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead device-time measure coverage coverage-report pnr pnr-core pnr-island \
   gate-xstart gate-top rtl-xstart
 
 all: ci
@@ -134,29 +134,36 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
-# fault campaign and the measured targets, each printing its figure against the target
+# Fault campaign and the measured targets, each printing its figure against the target. The campaign
+# and its latency run in lockstep mode, or in triple-core mode with CAMPAIGN_MODE=triple.
 CAMPAIGN_JOBS ?= $(NPROC)
+CAMPAIGN_MODE ?= lockstep
 
 campaign:
-	python3 dv/campaign/run_campaign.py campaign --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
+	python3 dv/campaign/run_campaign.py campaign --mode $(CAMPAIGN_MODE) --build-dir $(BUILD)/campaign \
+	  --jobs $(CAMPAIGN_JOBS)
 
 campaign-ci:
 	python3 dv/campaign/run_campaign.py ci --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
 
 campaign-latency:
-	python3 dv/campaign/run_campaign.py latency --build-dir $(BUILD)/campaign
+	python3 dv/campaign/run_campaign.py latency --mode $(CAMPAIGN_MODE) --build-dir $(BUILD)/campaign
 
 recovery-time:
-	python3 dv/campaign/run_campaign.py recovery --build-dir $(BUILD)/campaign
+	python3 dv/campaign/run_campaign.py recovery --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
 
 # the measured targets share one campaign build, so they run one after another
 measure:
 	python3 dv/campaign/run_campaign.py ci --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
-	python3 dv/campaign/run_campaign.py recovery --build-dir $(BUILD)/campaign
+	python3 dv/campaign/run_campaign.py recovery --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
 	python3 dv/campaign/run_campaign.py overhead --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
 
+# checkpoint overhead of both modes, with the device access times of the same runs
 ckpt-overhead:
 	python3 dv/campaign/run_campaign.py overhead --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
+
+device-time:
+	python3 dv/campaign/run_campaign.py device --build-dir $(BUILD)/campaign --jobs $(CAMPAIGN_JOBS)
 
 # One target per row of the table, so that make schedules the mutants with everything else. Each
 # leaves its verdict in a file, and the summary fails on a missing verdict or a mutant not killed.

@@ -23,29 +23,53 @@ PASSED_OPTIONS = {"seed", "lat", "ready", "slow", "irq_ext", "irq_soft", "debug_
                   "apb", "timeout"}
 
 # flips of an unused DTCM word outside the population, which must come out as escapes
-PLANTED = [("P0001", "isa_alu", "dtcm", "5000", 3, 0.5), ("P0002", "dev_traffic", "dtcm", "5001", 70, 0.25)]
+PLANTED = [("P0001", "isa_alu", "dtcm", "5000", 3, 0.5, "lockstep"),
+           ("P0002", "dev_traffic", "dtcm", "5001", 70, 0.25, "lockstep"),
+           ("P0003", "isa_alu", "dtcm", "5002", 9, 0.5, "triple")]
 
 # flips of the main core's retire port from the full draw, whose flipped event is on the port before the
 # alarm discards it; each must end masked or rolled back
-RETIRE_PORT = [("R02227", "random_2", "main", "u_wb.ret_valid", 0, 0.848941666837433),
-               ("R12243", "isa_alu", "main", "u_wb.ret_step", 12, 0.2712588655375139),
-               ("R16264", "isa_mem", "main", "u_wb.ret_step", 6, 0.805630399566481)]
+RETIRE_PORT = [("R02227", "random_2", "main", "u_wb.ret_valid", 0, 0.848941666837433, "lockstep"),
+               ("R12243", "isa_alu", "main", "u_wb.ret_step", 12, 0.2712588655375139, "lockstep"),
+               ("R16264", "isa_mem", "main", "u_wb.ret_step", 6, 0.805630399566481, "lockstep")]
 
+MODES = ("lockstep", "triple")
+MODE_NAMES = {"lockstep": "lockstep mode", "triple": "triple-core mode"}
+MODE_CORES = {"lockstep": ("main", "checker"), "triple": ("main", "checker", "third")}
 CAMPAIGN_SEED = 20260
 CAMPAIGN_FLIPS = 20000
 CI_SAMPLE = 200
+CI_TRIPLE_PER_CORE = 20
 OUTCOME_TARGET = 99.0
-LATENCY_TARGET = 4
+# the main/checker alarm after the main core's divergent cycle, the third-core alarm after the third core's own
+LATENCY_TARGETS = {"main": 4, "checker": 4, "third": 2}
 RECOVERY_TARGET = 400
 RECOVERY_FLIP_ADVANCE = 6
 RECOVERY_COPY_FLIP_ADVANCE = 2
 OVERHEAD_TARGET = 3.0
 OVERHEAD_INTERVAL = 1024
 
-# forward recoveries in triple-core mode, one top-level test for each donor and outvoted core
-TRIPLE_RECOVERY = (("donor third core, main core outvoted", "tri_main_gpr"),
-                   ("donor third core, checker outvoted", "tri_checker_gpr"),
-                   ("donor checker, third core outvoted", "tri_third_gpr"))
+# recovery runs of undo_fill: label, mode, flipped core, flip point, flip advance, expected end. The tap point
+# puts a main/checker alarm one cycle before the undo high-water tap, with every entry in use. The quiet point
+# lies in the longest stretch without a DTCM store, where the main core as the minority has no store in
+# flight and so no write of its own for an instruction at or before the recovery point.
+ROLLBACK_RUNS = (("full undo log", "lockstep", "main", "tap", RECOVERY_FLIP_ADVANCE, "rollback"),
+                 ("alarm during the checkpoint copy", "lockstep", "main", "tap", RECOVERY_COPY_FLIP_ADVANCE,
+                  "rollback"),
+                 ("triple-core mode, main core outvoted in the store burst, FALLBACK 5", "triple", "main", "tap",
+                  RECOVERY_FLIP_ADVANCE, "fallback 5"))
+FORWARD_RUNS = (("donor third core, checker outvoted, full undo log", "triple", "checker", "tap",
+                 RECOVERY_FLIP_ADVANCE, "forward"),
+                ("donor checker, third core outvoted, full undo log", "triple", "third", "tap",
+                 RECOVERY_FLIP_ADVANCE, "forward"),
+                ("donor third core, main core outvoted, no store in flight", "triple", "main", "quiet",
+                 RECOVERY_FLIP_ADVANCE, "forward"))
+
+# programs whose device accesses are compared between the modes, also in total cycles
+DEVICE_PROGRAMS = ("dev_traffic", "isa_mem")
+
+# tests of the measured list that do not run in triple-core mode
+TRIPLE_LEFT_OUT = {"regs_reset_values": "expects MODE and STATUS at their lockstep values"}
 
 
 def fail(message):
@@ -112,34 +136,43 @@ def campaign_tests():
     return load_tests([name for name in names if name])
 
 
-def driver_command(binary, flops, island, test, elf, golden, extra):
+def driver_command(binary, flops, island, test, elf, golden, extra, mode="lockstep"):
     options = test["options"]
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{options.get('seed', '1')}", f"+elf={elf}",
                f"+flops={flops}", f"+island={island}", f"+golden={golden}"]
     command += [f"+{key}={value}" for key, value in options.items() if key in PASSED_OPTIONS]
+    if mode == "triple":
+        command.append("+triple")
     return command + extra
 
 
-def population(flops):
+def population(flops, mode):
+    cores = MODE_CORES[mode]
     bits = []
     for line in flops.read_text().splitlines():
         if line.startswith("#") or not line.strip():
             continue
         core, signal, _, ranges = line.split("\t")
+        if core not in cores:
+            continue
         for item in ranges.split(","):
             first, _, last = item.partition("-")
             for bit in range(int(first), int(last or first) + 1):
                 bits.append((core, signal, bit))
+    missing = [core for core in cores if not any(entry[0] == core for entry in bits)]
+    if missing:
+        sys.exit(f"FAIL flop list: no flop of the {' and '.join(missing)} core")
     return bits
 
 
-def draw(tests, bits, count, seed):
+def draw(tests, bits, count, seed, mode="lockstep"):
     generator = random.Random(seed)
+    prefix = "T" if mode == "triple" else ""
     plan = []
     for number in range(count):
         test = generator.choice(tests)["name"]
         core, signal, bit = generator.choice(bits)
-        plan.append((f"{number:05d}", test, core, signal, bit, generator.random()))
+        plan.append((f"{prefix}{number:05d}", test, core, signal, bit, generator.random(), mode))
     return plan
 
 
@@ -151,19 +184,19 @@ def run_plan(args, prepared, plan, run_dir):
     for stale in run_dir.glob("chunk_*"):
         stale.unlink()
 
-    # one driver per chunk of one program, each replaying the program once up to its flips
-    by_test = collections.defaultdict(list)
+    # one driver per chunk of one program in one mode, each replaying the program once up to its flips
+    by_program = collections.defaultdict(list)
     for flip in plan:
-        by_test[flip[1]].append(flip)
+        by_program[(flip[6], flip[1])].append(flip)
     jobs = []
-    for name, flips in sorted(by_test.items()):
+    for (mode, name), flips in sorted(by_program.items()):
         chunks = max(1, math.ceil(len(flips) / args.chunk))
         for index in range(chunks):
             part = flips[index::chunks]
-            stem = run_dir / f"chunk_{name}_{index}"
+            stem = run_dir / f"chunk_{mode}_{name}_{index}"
             Path(f"{stem}.plan").write_text("".join(f"{f[0]} {f[2]} {f[3]} {f[4]} {f[5]!r}\n" for f in part))
             command = driver_command(binary, flops, island, tests[name], elves[tests[name]["program"]],
-                                     f"{stem}.golden", [f"+plan={stem}.plan", f"+results={stem}.results"])
+                                     f"{stem}.golden", [f"+plan={stem}.plan", f"+results={stem}.results"], mode)
             jobs.append((stem, command))
 
     def execute(job):
@@ -191,10 +224,10 @@ def run_plan(args, prepared, plan, run_dir):
     rows = []
     with open(run_dir / "results.tsv", "w") as table:
         table.write("# id\ttest\tcore\tflop\tbit\tcycle\toutcome\tlatency\tdivergent output\tdetail\n")
-        for number, test, core, signal, bit, _ in plan:
+        for number, test, core, signal, bit, _, mode in plan:
             cycle, outcome, latency, output, detail = outcomes.get(number, ["-", "error", "-", "-", "no result"])
             rows.append(dict(id=number, test=test, core=core, flop=signal, bit=bit, cycle=cycle, outcome=outcome,
-                             latency=latency, output=output, detail=detail))
+                             latency=latency, output=output, detail=detail, mode=mode))
             fields = [number, test, core, signal, bit, cycle, outcome, latency, output, detail]
             table.write("\t".join(str(field) for field in fields) + "\n")
     for stem in failed_drivers:
@@ -203,23 +236,43 @@ def run_plan(args, prepared, plan, run_dir):
     return rows, failed_drivers
 
 
-def summarize(rows, seed):
+def latency_groups(mode):
+    groups = [("main/checker alarm, cycles after the main core drove the divergent output", ("main", "checker"))]
+    if mode == "triple":
+        groups.append(("third-core alarm, cycles after the third core drove the divergent output", ("third",)))
+    return groups
+
+
+def off_target(row):
+    return row["latency"] not in ("-", str(LATENCY_TARGETS.get(row["core"], LATENCY_TARGETS["main"])))
+
+
+def summarize(rows, seed, mode="lockstep"):
     counts = collections.Counter(row["outcome"] for row in rows)
     total = len(rows)
-    print(f"outcomes of {total} flips:")
-    for outcome in ("masked", "rolledback", "safe", "escape", "error"):
+    print(f"outcomes of {total} flips in {MODE_NAMES[mode]}:")
+    kinds = ("masked", "forward", "rolledback", "safe", "escape", "error") if mode == "triple" else \
+        ("masked", "rolledback", "safe", "escape", "error")
+    for outcome in kinds:
         share = 100.0 * counts[outcome] / total if total else 0.0
         print(f"  {outcome:<11} {counts[outcome]:>6}  {share:6.2f}%")
 
     reasons = collections.Counter(re.sub(r",.*", "", row["detail"]) for row in rows if row["outcome"] == "safe")
     for reason, count in sorted(reasons.items()):
         print(f"  safe state with {reason}: {count}")
+    fallbacks = collections.Counter(row["detail"].rpartition(", ")[2] for row in rows
+                                    if row["outcome"] == "rolledback" and "FALLBACK" in row["detail"])
+    for reason, count in sorted(fallbacks.items()):
+        print(f"  rolled back with {reason}: {count}")
 
-    histogram = collections.Counter(row["latency"] for row in rows if row["latency"] not in ("-",))
-    print("detection latency of every alarm, cycles after the divergent main output:")
-    for latency, count in sorted(histogram.items(), key=lambda item: (not item[0].lstrip("-").isdigit(), item[0])):
-        print(f"  {latency:>14} {count:>6}")
-    wrong = [row for row in rows if row["latency"] not in ("-", str(LATENCY_TARGET))]
+    for label, cores in latency_groups(mode):
+        histogram = collections.Counter(row["latency"] for row in rows
+                                        if row["core"] in cores and row["latency"] != "-")
+        target = LATENCY_TARGETS[cores[0]]
+        print(f"detection latency of flips in the {' and '.join(cores)} core, {label} (target {target}):")
+        for latency, count in sorted(histogram.items(), key=lambda item: (not item[0].lstrip("-").isdigit(), item[0])):
+            print(f"  {latency:>14} {count:>6}")
+    wrong = [row for row in rows if off_target(row)]
 
     escapes = [row for row in rows if row["outcome"] == "escape"]
     print(f"escapes: {len(escapes)}")
@@ -227,72 +280,99 @@ def summarize(rows, seed):
         print(f"  seed {seed} flip {row['id']} {row['test']} {row['core']} {row['flop']} bit {row['bit']} "
               f"cycle {row['cycle']}: {row['detail']}")
     if wrong:
-        print(f"detection latency other than {LATENCY_TARGET}: {len(wrong)}")
+        print(f"detection latency off target: {len(wrong)}")
         for row in wrong:
             print(f"  seed {seed} flip {row['id']} {row['test']} {row['core']} {row['flop']} bit {row['bit']} "
-                  f"cycle {row['cycle']}: latency {row['latency']} on {row['output']}")
+                  f"cycle {row['cycle']}: latency {row['latency']} on {row['output']}, "
+                  f"target {LATENCY_TARGETS.get(row['core'], LATENCY_TARGETS['main'])}")
     errors = [row for row in rows if row["outcome"] == "error"]
     for row in errors:
         print(f"  not run: flip {row['id']} {row['test']} {row['core']} {row['flop']} bit {row['bit']}: "
               f"{row['detail']}")
-    good = counts["masked"] + counts["rolledback"]
+    good = counts["masked"] + counts["rolledback"] + counts["forward"]
     share = 100.0 * good / total if total else 0.0
     return share, escapes, wrong, errors
 
 
+def good_outcomes(mode):
+    return "masked, recovered forward or rolled back" if mode == "triple" else "masked or rolled back"
+
+
 def command_campaign(args):
     prepared = prepare(args)
-    plan = draw(campaign_tests(), population(prepared[1]), args.flips, args.seed)
-    rows, failed = run_plan(args, prepared, plan, args.build_dir / "full")
-    share, escapes, wrong, errors = summarize(rows, args.seed)
+    plan = draw(campaign_tests(), population(prepared[1], args.mode), args.flips, args.seed, args.mode)
+    rows, failed = run_plan(args, prepared, plan, args.build_dir / results_folder(args.mode))
+    share, escapes, wrong, errors = summarize(rows, args.seed, args.mode)
     verdict = "met" if share >= OUTCOME_TARGET else "MISSED"
-    print(f"fault outcome: {share:.2f}% masked or rolled back to the fault-free final state, "
-          f"target at least {OUTCOME_TARGET:.0f}%, {verdict}")
+    print(f"fault outcome in {MODE_NAMES[args.mode]}: {share:.2f}% {good_outcomes(args.mode)} to the fault-free "
+          f"final state, target at least {OUTCOME_TARGET:.0f}%, {verdict}")
     return 1 if failed or errors or wrong or share < OUTCOME_TARGET else 0
+
+
+def results_folder(mode):
+    return "full" if mode == "lockstep" else "full_triple"
 
 
 def command_ci(args):
     prepared = prepare(args)
-    plan = draw(campaign_tests(), population(prepared[1]), CAMPAIGN_FLIPS, args.seed)[:CI_SAMPLE]
-    rows, failed = run_plan(args, prepared, plan + PLANTED + RETIRE_PORT, args.build_dir / "ci")
+    tests = campaign_tests()
+    plan = draw(tests, population(prepared[1], "lockstep"), CAMPAIGN_FLIPS, args.seed)[:CI_SAMPLE]
+
+    # the first flips of each core in the draw of the triple-mode campaign
+    full = draw(tests, population(prepared[1], "triple"), CAMPAIGN_FLIPS, args.seed, "triple")
+    triple = []
+    for core in MODE_CORES["triple"]:
+        triple += [flip for flip in full if flip[2] == core][:CI_TRIPLE_PER_CORE]
+    rows, failed = run_plan(args, prepared, plan + PLANTED + RETIRE_PORT + triple, args.build_dir / "ci")
     planted = [row for row in rows if row["id"].startswith("P")]
     directed = [row for row in rows if row["id"].startswith("R")]
+    triple_rows = [row for row in rows if row["id"].startswith("T")]
     rows = [row for row in rows if row["id"][0].isdigit()]
     share, escapes, wrong, errors = summarize(rows, args.seed)
     caught = [row for row in planted if row["outcome"] == "escape" and "DTCM" in row["detail"]]
     print(f"classification check: {len(caught)} of {len(planted)} planted DTCM flips reported as escapes")
-    recovered = [row for row in directed if row["outcome"] in ("masked", "rolledback")
-                 and row["latency"] in ("-", str(LATENCY_TARGET))]
+    recovered = [row for row in directed if row["outcome"] in ("masked", "rolledback") and not off_target(row)]
     print(f"retire port flips: {len(recovered)} of {len(directed)} masked or rolled back")
     for row in directed:
         if row not in recovered:
-            print(f"  flip {row['id']} {row['test']} {row['core']} {row['flop']} bit {row['bit']} cycle {row['cycle']}: "
-                  f"{row['outcome']}, latency {row['latency']}, {row['detail']}")
+            print(f"  flip {row['id']} {row['test']} {row['core']} {row['flop']} bit {row['bit']} "
+                  f"cycle {row['cycle']}: {row['outcome']}, latency {row['latency']}, {row['detail']}")
     print(f"campaign sample: {share:.2f}% masked or rolled back, {len(escapes)} escapes, "
-          f"{len(wrong)} alarms off {LATENCY_TARGET} cycles, {len(errors)} not run")
-    return 1 if (failed or errors or wrong or escapes or len(caught) != len(planted)
-                 or len(recovered) != len(RETIRE_PORT)) else 0
+          f"{len(wrong)} alarms off {LATENCY_TARGETS['main']} cycles, {len(errors)} not run")
+    status = (failed or errors or wrong or escapes or len(caught) != len(planted)
+              or len(recovered) != len(RETIRE_PORT))
+
+    triple_share, triple_escapes, triple_wrong, triple_errors = summarize(triple_rows, args.seed, "triple")
+    print(f"campaign sample in triple-core mode: {triple_share:.2f}% {good_outcomes('triple')}, "
+          f"{len(triple_escapes)} escapes, {len(triple_wrong)} alarms off target, {len(triple_errors)} not run")
+    status = status or triple_escapes or triple_wrong or triple_errors or len(triple_rows) != 3 * CI_TRIPLE_PER_CORE
+    return 1 if status else 0
 
 
 def command_latency(args):
-    table = args.build_dir / "full" / "results.tsv"
+    table = args.build_dir / results_folder(args.mode) / "results.tsv"
     if not table.exists():
-        return fail(f"detection latency: no campaign results in {table}, run make campaign first")
+        return fail(f"detection latency: no {args.mode} campaign results in {table}, run make campaign first")
     rows = [line.split("\t") for line in table.read_text().splitlines() if not line.startswith("#")]
     if len(rows) != CAMPAIGN_FLIPS:
         return fail(f"detection latency: {len(rows)} results, the campaign has {CAMPAIGN_FLIPS}")
-    latencies = [row[7] for row in rows if row[7] != "-"]
     not_run = sum(1 for row in rows if row[6] == "error")
-    histogram = collections.Counter(latencies)
-    print(f"detection latency over {len(rows)} injected faults, {len(latencies)} alarms or divergences:")
-    for latency, count in sorted(histogram.items()):
-        print(f"  {latency:>14} {count:>6}")
-    off = len(latencies) - histogram[str(LATENCY_TARGET)]
-    print(f"detection latency: {histogram[str(LATENCY_TARGET)]} of {len(latencies)} exactly {LATENCY_TARGET} cycles, "
-          f"target exactly {LATENCY_TARGET} for every fault, {'met' if not off and latencies else 'MISSED'}")
+    status = 0
+    for label, cores in latency_groups(args.mode):
+        target = str(LATENCY_TARGETS[cores[0]])
+        latencies = [row[7] for row in rows if row[2] in cores and row[7] != "-"]
+        histogram = collections.Counter(latencies)
+        print(f"detection latency of flips in the {' and '.join(cores)} core, {label}:")
+        for latency, count in sorted(histogram.items()):
+            print(f"  {latency:>14} {count:>6}")
+        off = len(latencies) - histogram[target]
+        verdict = "met" if not off and latencies else "MISSED"
+        print(f"detection latency, {' and '.join(cores)} core: {histogram[target]} of {len(latencies)} exactly "
+              f"{target} cycles, target exactly {target} for every fault, {verdict}")
+        status |= bool(off or not latencies)
     if not_run:
         return fail(f"detection latency: {not_run} flips did not run")
-    return 1 if off or not latencies else 0
+    return 1 if status else 0
 
 
 def command_recovery(args):
@@ -301,134 +381,200 @@ def command_recovery(args):
     run_dir = args.build_dir / "recovery"
     run_dir.mkdir(parents=True, exist_ok=True)
     test = {"name": "undo_fill", "options": {"seed": "31"}}
+    runs = [("rollback",) + run for run in ROLLBACK_RUNS] if args.command == "recovery" else []
+    runs += [("forward",) + run for run in FORWARD_RUNS]
 
-    # the figure comes from an alarm one cycle before the high-water tap, with every entry in use; an
-    # alarm three cycles after the tap meets the checkpoint copy and must roll back to the older buffer
-    results = {}
-    for name, advance in (("full", RECOVERY_FLIP_ADVANCE), ("copy", RECOVERY_COPY_FLIP_ADVANCE)):
-        command = driver_command(binary, flops, island, test, elf, run_dir / "golden",
-                                 ["+mode=recovery", "+ckpt_interval=4096", f"+flip_advance={advance}"])
-        result = subprocess.run(command, capture_output=True, text=True)
-        (run_dir / f"{name}.log").write_text(result.stdout + result.stderr)
-        (run_dir / "golden").unlink(missing_ok=True)
-        print(result.stdout, end="")
-        match = re.search(r"recovery: LAST_RECOVERY \d+ cycles, alarm to first retirement (\d+) cycles", result.stdout)
-        results[name] = (result.returncode, int(match.group(1)) if match else None)
+    def execute(item):
+        index, (kind, label, mode, core, point, advance, expect) = item
+        golden = run_dir / f"golden_{index}"
+        extra = ["+mode=recovery", "+ckpt_interval=4096", f"+flip_advance={advance}", f"+flip_core={core}",
+                 f"+flip_point={point}", f"+expect={'forward' if expect == 'forward' else 'rollback'}"]
+        result = subprocess.run(driver_command(binary, flops, island, test, elf, golden, extra, mode),
+                                capture_output=True, text=True)
+        golden.unlink(missing_ok=True)
+        (run_dir / f"{index}.log").write_text(f"{kind}, {label}\n" + result.stdout + result.stderr)
+        return result
 
-    code, figure = results["full"]
-    if figure is None:
-        return fail(f"recovery time: not measured, target at most {RECOVERY_TARGET} cycles")
-    verdict = "met" if code == 0 and 0 < figure <= RECOVERY_TARGET else "MISSED"
-    print(f"recovery time: {figure} cycles from alarm to first re-executed instruction with a full undo log, "
-          f"target at most {RECOVERY_TARGET}, {verdict}")
-    copy_code, copy_figure = results["copy"]
-    print(f"recovery time: {copy_figure} cycles with the alarm during the checkpoint copy, "
-          f"{'rolled back' if copy_code == 0 else 'FAILED'}")
-    return 0 if verdict == "met" and copy_code == 0 else 1
-
-
-def command_recovery_triple(args):
-    """Recovery time of a forward recovery for each kind of donor, from the top-level tests that flip a GPR of
-    each core in triple-core mode."""
     slots = run_tests.Slots(args.jobs)
-    sim = args.build_dir / "sim"
-    filelist = Path(args.filelist)
-    binary = run_tests.build_harness(sim, filelist, True, False, slots)
-    if binary is None:
-        return fail("recovery time in triple-core mode: the testbench did not build")
-    spike = str(ROOT / "build" / "venv" / "bin" / "spike")
-    status = 0
-    for label, test in zip((label for label, _ in TRIPLE_RECOVERY),
-                           load_tests([name for _, name in TRIPLE_RECOVERY])):
-        test = dict(test, build="default", filelist=args.filelist)
-        elf, error = run_tests.build_program(sim, test["program"])
-        if error:
-            return fail(f"program {test['program']}: {error}")
-        name, ok, detail = run_tests.run_test(test, {args.filelist: binary}, sim, spike, {}, None)
-        log = sim / "tb" / "run" / name / "sim.log"
-        text = log.read_text(errors="replace") if log.exists() else ""
-        match = re.search(r"recovery: (\d+) cycles from alarm to first retirement, LAST_RECOVERY (\d+)", text)
-        if not ok or not match:
-            print(f"FAIL recovery time, {label}: {detail}")
-            status = 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda item: slots.run(execute, item), enumerate(runs)))
+
+    print(f"recovery time from the alarm to the first retirement after the resume, undo_fill at CKPT_INTERVAL 4096, "
+          f"target at most {RECOVERY_TARGET} cycles:")
+    missed = 0
+    for (kind, label, mode, core, point, advance, expect), result in zip(runs, results):
+        match = re.search(r"recovery: LAST_RECOVERY (\d+) cycles, alarm to first retirement (\d+) cycles",
+                          result.stdout)
+        ended = re.search(r"recovery: outcome (\w+)\t.*", result.stdout)
+        good = result.returncode == 0 and match and ended
+        if good and expect.startswith("fallback"):
+            good = f"FALLBACK {expect.split()[1]}" in ended.group(0)
+        if not good:
+            for line in result.stdout.splitlines():
+                if line.startswith(("recovery: flip", "recovery: outcome", "FAIL")):
+                    print(f"    {line}")
+        if not match or not int(match.group(2)):
+            print(f"  {kind}, {label}: not measured")
+            missed += 1
             continue
         figure = int(match.group(2))
-        verdict = "met" if 0 < figure <= RECOVERY_TARGET else "MISSED"
-        print(f"recovery time, {label}: {figure} cycles from the alarm to the first retirement "
-              f"({match.group(1)} at the retire port), target at most {RECOVERY_TARGET}, {verdict}")
-        status |= verdict != "met"
-    return status
+        verdict = "met" if good and figure <= RECOVERY_TARGET else "MISSED"
+        missed += verdict != "met"
+        print(f"  {kind}, {label}: {figure} cycles (LAST_RECOVERY {match.group(1)}), "
+              f"{'ended as expected' if good else 'did not end as expected'}, {verdict}")
+    verdict = "met" if not missed else "MISSED"
+    print(f"recovery time: {len(runs) - missed} of {len(runs)} figures measured and within {RECOVERY_TARGET} cycles, "
+          f"{verdict}")
+    return 0 if verdict == "met" else 1
+
+
+def measured_tests(device_only):
+    # faults, resets, other builds and event-relative pulses are not modelled by the driver, and a test written
+    # for triple-core mode repeats a program of the list
+    skip = {"inject", "reset_at", "expect_safe", "filelist", "pulse", "triple"}
+    tests = [test for test in run_tests.parse_tests(ROOT / "dv" / "tests" / "tests.txt")
+             if not skip & set(test["options"])
+             and {"default", "all"} & set(test["options"].get("builds", "default").split(","))]
+    return [test for test in tests if test["name"] in DEVICE_PROGRAMS] if device_only else tests
 
 
 def command_overhead(args):
     binary, flops, island = prepare(args)
-    # faults, resets, other builds and event-relative pulses are not modelled by the driver
-    skip = {"inject", "reset_at", "expect_safe", "filelist", "pulse"}
-    tests = [test for test in run_tests.parse_tests(ROOT / "dv" / "tests" / "tests.txt")
-             if not skip & set(test["options"])
-             and {"default", "all"} & set(test["options"].get("builds", "default").split(","))]
+    device_only = args.command == "device"
+    tests = measured_tests(device_only)
     elves = build_programs(args, [test["program"] for test in tests])
     run_dir = args.build_dir / "overhead"
     run_dir.mkdir(parents=True, exist_ok=True)
 
-    def execute(test):
-        golden = run_dir / f"{test['name']}.golden"
+    def execute(item):
+        test, mode = item
+        golden = run_dir / f"{test['name']}_{mode}.golden"
         command = driver_command(binary, flops, island, test, elves[test["program"]], golden,
-                                 ["+mode=golden", f"+ckpt_interval={OVERHEAD_INTERVAL}"])
+                                 ["+mode=golden", f"+ckpt_interval={OVERHEAD_INTERVAL}", "+boot_reset"], mode)
         result = subprocess.run(command, capture_output=True, text=True)
-        (run_dir / f"{test['name']}.log").write_text(result.stdout + result.stderr)
+        (run_dir / f"{test['name']}_{mode}.log").write_text(result.stdout + result.stderr)
         golden.unlink(missing_ok=True)
         counters = re.search(r"CKPT_COUNT (\d+) CKPT_HOLD (\d+) RUN_CYCLES (\d+)", result.stdout)
-        retired = re.search(r"golden: .* (\d+) instructions", result.stdout)
-        if result.returncode or not counters or not retired:
+        retired = re.search(r"golden: end store retired (\d+) cycles after RUN, (\d+) instructions", result.stdout)
+        device = re.search(r"golden: (\d+) device accesses, (\d+) cycles", result.stdout)
+        if result.returncode or not counters or not retired or not device:
             lines = [line for line in result.stdout.splitlines() if line.startswith("FAIL")]
-            return test["name"], None, (lines or ["no counters reported"])[0]
-        return test["name"], tuple(int(value) for value in counters.groups()) + (int(retired.group(1)),), None
+            return None, (lines or ["no counters reported"])[0]
+        values = {"count": int(counters.group(1)), "hold": int(counters.group(2)), "run": int(counters.group(3)),
+                  "end": int(retired.group(1)), "retired": int(retired.group(2)),
+                  "accesses": int(device.group(1)), "device": int(device.group(2))}
+        return values, None
 
+    items = [(test, mode) for test in tests for mode in MODES
+             if mode == "lockstep" or test["name"] not in TRIPLE_LEFT_OUT]
     slots = run_tests.Slots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda test: slots.run(execute, test), tests))
-    problems = 0
-    held = cycles = 0
-    shares = []
-    print(f"checkpoint overhead at CKPT_INTERVAL {OVERHEAD_INTERVAL}, CKPT_HOLD divided by RUN_CYCLES:")
-    print(f"  {'test':<26} {'CKPT_COUNT':>10} {'CKPT_HOLD':>10} {'RUN_CYCLES':>11} {'overhead':>9}")
-    for name, values, error in results:
-        if error:
-            print(f"  {name:<26} not measured: {error}")
-            problems += 1
+        results = dict(zip(((test["name"], mode) for test, mode in items),
+                           pool.map(lambda item: slots.run(execute, item), items)))
+    status = 0
+    if not device_only:
+        status |= report_overhead(tests, results)
+    status |= report_device(tests, results)
+    return status
+
+
+def report_overhead(tests, results):
+    print(f"checkpoint overhead at CKPT_INTERVAL {OVERHEAD_INTERVAL}, CKPT_HOLD divided by RUN_CYCLES, lockstep and "
+          f"triple-core mode:")
+    print(f"  {'test':<26} {'CKPT_COUNT':>10} {'CKPT_HOLD':>10} {'RUN_CYCLES':>11} {'overhead':>9}"
+          f" {'CKPT_COUNT':>10} {'CKPT_HOLD':>10} {'RUN_CYCLES':>11} {'overhead':>9}")
+    held = dict.fromkeys(MODES, 0)
+    cycles = dict.fromkeys(MODES, 0)
+    shares = {mode: [] for mode in MODES}
+    problems = dict.fromkeys(MODES, 0)
+    for test in tests:
+        cells = []
+        for mode in MODES:
+            if (test["name"], mode) not in results:
+                cells.append(f"left out in {MODE_NAMES[mode]}, {TRIPLE_LEFT_OUT[test['name']]}")
+                continue
+            values, error = results[(test["name"], mode)]
+            if error:
+                cells.append(f"not measured in {MODE_NAMES[mode]}: {error}")
+                problems[mode] += 1
+                continue
+            # every program ends with a device store, which forces a checkpoint of its own
+            if values["count"] < max(1, values["retired"] // OVERHEAD_INTERVAL):
+                cells.append(f"CKPT_COUNT {values['count']} for {values['retired']} instructions in "
+                             f"{MODE_NAMES[mode]}, checkpoints are missing")
+                problems[mode] += 1
+                continue
+            share = 100.0 * values["hold"] / values["run"]
+            held[mode] += values["hold"]
+            cycles[mode] += values["run"]
+            shares[mode].append(share)
+            mark = "*" if share > OVERHEAD_TARGET else " "
+            cells.append(f"{values['count']:>10} {values['hold']:>10} {values['run']:>11} {share:>8.2f}%{mark}")
+        print(f"  {test['name']:<26} " + " ".join(cells))
+    print(f"  * above {OVERHEAD_TARGET:.0f}%")
+    status = 0
+    for mode in MODES:
+        if not cycles[mode]:
+            print(f"FAIL checkpoint overhead in {MODE_NAMES[mode]}: not measured, "
+                  f"target at most {OVERHEAD_TARGET:.0f}%")
+            status = 1
             continue
-        count, hold, run, retired = values
-        # every program ends with a device store, which forces a checkpoint of its own
-        if count < max(1, retired // OVERHEAD_INTERVAL):
-            print(f"  {name:<26} CKPT_COUNT {count} for {retired} instructions, checkpoints are missing")
-            problems += 1
+        overall = 100.0 * held[mode] / cycles[mode]
+        above = sum(1 for share in shares[mode] if share > OVERHEAD_TARGET)
+        verdict = "met" if overall <= OVERHEAD_TARGET and not problems[mode] else "MISSED"
+        print(f"checkpoint overhead, {MODE_NAMES[mode]}: {overall:.2f}% over {len(shares[mode])} programs, "
+              f"{above} programs above {OVERHEAD_TARGET:.0f}%, mean of the per-program figures "
+              f"{sum(shares[mode]) / len(shares[mode]):.2f}%, target at most {OVERHEAD_TARGET:.0f}%, {verdict}")
+        status |= verdict != "met"
+    return status
+
+
+def report_device(tests, results):
+    print("device accesses, cycles from the main core's presentation to the retirement that follows, "
+          "and cycles from RUN to the end store, lockstep and triple-core mode:")
+    print(f"  {'test':<26} {'accesses':>8} {'lockstep':>9} {'triple':>9} {'RUN to end':>11} {'triple':>9}")
+    status = 0
+    totals = dict.fromkeys(MODES, 0)
+    measured = 0
+    for test in tests:
+        if test["name"] in TRIPLE_LEFT_OUT:
             continue
-        held += hold
-        cycles += run
-        shares.append(100.0 * hold / run)
-        mark = "" if 100.0 * hold / run <= OVERHEAD_TARGET else "  above target"
-        print(f"  {name:<26} {count:>10} {hold:>10} {run:>11} {100.0 * hold / run:>8.2f}%{mark}")
-    if not cycles:
-        return fail(f"checkpoint overhead: not measured, target at most {OVERHEAD_TARGET:.0f}%")
-    overall = 100.0 * held / cycles
-    above = sum(1 for share in shares if share > OVERHEAD_TARGET)
-    print(f"  {above} programs above {OVERHEAD_TARGET:.0f}%, mean of the per-program figures "
-          f"{sum(shares) / len(shares):.2f}%")
-    verdict = "met" if overall <= OVERHEAD_TARGET and not problems else "MISSED"
-    print(f"checkpoint overhead: {overall:.2f}% over {len(results) - problems} programs, "
-          f"target at most {OVERHEAD_TARGET:.0f}%, {verdict}")
-    return 0 if verdict == "met" else 1
+        lockstep, triple = (results[(test["name"], mode)][0] for mode in MODES)
+        if not lockstep or not triple:
+            print(f"  {test['name']:<26} not measured")
+            status = 1
+            continue
+        if not lockstep["accesses"]:
+            continue
+        measured += 1
+        for mode, values in zip(MODES, (lockstep, triple)):
+            totals[mode] += values["device"]
+        worse = triple["device"] > lockstep["device"] or triple["accesses"] != lockstep["accesses"]
+        worse |= test["name"] in DEVICE_PROGRAMS and triple["end"] > lockstep["end"]
+        status |= worse
+        print(f"  {test['name']:<26} {lockstep['accesses']:>8} {lockstep['device']:>9} {triple['device']:>9} "
+              f"{lockstep['end']:>11} {triple['end']:>9}{'  triple larger' if worse else ''}")
+    missing = [name for name in DEVICE_PROGRAMS if name not in {test["name"] for test in tests}]
+    if missing or not measured:
+        print(f"FAIL device access time: not measured for {' '.join(missing) or 'any program'}")
+        return 1
+    verdict = "met" if not status else "MISSED"
+    print(f"device access time: {totals['triple']} cycles in triple-core mode and {totals['lockstep']} in lockstep "
+          f"mode over {measured} programs, target no more in triple-core mode, with the total cycles of "
+          f"{' and '.join(DEVICE_PROGRAMS)} no more either, {verdict}")
+    return status
 
 
 def main():
     parser = argparse.ArgumentParser(description="Fault campaign and target measurements of the island.")
-    parser.add_argument("command", choices=["campaign", "ci", "latency", "recovery", "recovery-triple", "overhead"])
+    parser.add_argument("command", choices=["campaign", "ci", "latency", "recovery", "recovery-triple", "overhead",
+                                            "device"])
     parser.add_argument("--build-dir", default="build/campaign")
     parser.add_argument("--filelist", default="rtl/cw_default.f")
     parser.add_argument("--source", default=str(ROOT), help="tree that holds rtl/ and its file lists")
     parser.add_argument("--jobs", type=int, default=run_tests.processors(),
                         help="simulators side by side; under make -j the jobserver limits them further")
+    parser.add_argument("--mode", choices=MODES, default="lockstep", help="mode of the campaign and its latency")
     parser.add_argument("--flips", type=int, default=CAMPAIGN_FLIPS)
     parser.add_argument("--seed", type=int, default=CAMPAIGN_SEED)
     parser.add_argument("--chunk", type=int, default=150, help="flips per simulator process")
@@ -436,8 +582,8 @@ def main():
     args.build_dir = (ROOT / args.build_dir).resolve()
     args.source = Path(args.source)
     handlers = {"campaign": command_campaign, "ci": command_ci, "latency": command_latency,
-                "recovery": command_recovery, "recovery-triple": command_recovery_triple,
-                "overhead": command_overhead}
+                "recovery": command_recovery, "recovery-triple": command_recovery,
+                "overhead": command_overhead, "device": command_overhead}
     return handlers[args.command](args)
 
 
