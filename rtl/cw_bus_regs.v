@@ -252,8 +252,8 @@ module cw_bus_regs (
   output wire gate_replay_mismatch;
   output wire gate_rec_valid;
   output wire [CW_CKPT_TAG_W-1:0] gate_rec_tag;
-  output wire gate_rec_single;
-  output wire gate_rec_double;
+  output wire [CW_REC_WORDS-1:0] gate_rec_single;
+  output wire [CW_REC_WORDS-1:0] gate_rec_double;
 
   // tcm window
   output wire win_req_valid;
@@ -490,8 +490,8 @@ module cw_bus_regs (
       wire [CW_XLEN-1:0] gate1_rec_rdata;
       wire gate1_rec_err;
       wire [CW_CKPT_TAG_W-1:0] gate1_rec_tag;
-      wire gate1_rec_single;
-      wire gate1_rec_double;
+      wire [CW_REC_WORDS-1:0] gate1_rec_single;
+      wire [CW_REC_WORDS-1:0] gate1_rec_double;
       /* verilator lint_on UNUSEDSIGNAL */
 
       cw_gate #(

@@ -285,8 +285,8 @@ module cw_dcls_top (
   wire gate_replay_mismatch;
   wire gate_rec_valid;
   wire [CW_CKPT_TAG_W-1:0] gate_rec_tag;
-  wire gate_rec_single;
-  wire gate_rec_double;
+  wire [CW_REC_WORDS-1:0] gate_rec_single;
+  wire [CW_REC_WORDS-1:0] gate_rec_double;
 
   // registers
   wire cfg_run;

@@ -61,8 +61,8 @@ module tb_gate;
   wire [CW_XLEN-1:0] rec_rdata;
   wire rec_err;
   wire [TAG_W-1:0] rec_tag;
-  wire rec_single;
-  wire rec_double;
+  wire [CW_REC_WORDS-1:0] rec_single;
+  wire [CW_REC_WORDS-1:0] rec_double;
   wire reg_req_valid;
   wire [CW_REG_OFFSET_W-1:0] reg_req_addr;
   wire reg_req_write;
@@ -139,7 +139,7 @@ module tb_gate;
   );
 
   // control outputs
-  wire [15:0] control = {
+  wire [21:0] control = {
     dev_rsp_valid,
     dev_rsp_err,
     gate_ckpt_req,

@@ -44,8 +44,8 @@ module tb_rb_ctl;
   reg gate_replay_armed;
   reg gate_rsp_wait;
   reg gate_replay_mismatch;
-  reg gate_rec_single;
-  reg gate_rec_double;
+  reg [CW_REC_WORDS-1:0] gate_rec_single;
+  reg [CW_REC_WORDS-1:0] gate_rec_double;
   reg core_parked;
 
   // outputs
@@ -220,8 +220,8 @@ module tb_rb_ctl;
       gate_replay_armed = value;
       gate_rsp_wait = value;
       gate_replay_mismatch = value;
-      gate_rec_single = value;
-      gate_rec_double = value;
+      gate_rec_single = {CW_REC_WORDS{value}};
+      gate_rec_double = {CW_REC_WORDS{value}};
       core_parked = value;
     end
   endtask

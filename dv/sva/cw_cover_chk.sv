@@ -271,11 +271,10 @@ module cw_rb_cover (
     gate_replay_arm,
     gate_replay_armed,
     gate_replay_mismatch,
-    gate_rec_single,
-    gate_rec_double,
-    gate_rsp_wait,
+    gate_rec_uncorr,
+    rec_corr_new,
+    rec_armed_q,
     rec_answer_q,
-    rec_single_q,
     stat_rollback,
     flt_recovered,
     flt_rb_window,
@@ -291,11 +290,10 @@ module cw_rb_cover (
   input wire gate_replay_arm;
   input wire gate_replay_armed;
   input wire gate_replay_mismatch;
-  input wire gate_rec_single;
-  input wire gate_rec_double;
-  input wire gate_rsp_wait;
+  input wire gate_rec_uncorr;
+  input wire rec_corr_new;
+  input wire rec_armed_q;
   input wire rec_answer_q;
-  input wire rec_single_q;
   input wire stat_rollback;
   input wire flt_recovered;
   input wire flt_rb_window;
@@ -311,15 +309,15 @@ module cw_rb_cover (
   c_esc_window : cover property (@(posedge clk) disable iff (!rst_n) flt_rb_window);
   c_esc_limit : cover property (@(posedge clk) disable iff (!rst_n) flt_rb_limit);
   c_esc_record_uncorr : cover property (@(posedge clk) disable iff (!rst_n)
-      gate_rec_double && ($past(gate_replay_arm) || gate_replay_armed));
+      gate_rec_uncorr && (rec_armed_q || gate_replay_armed));
   c_esc_restore_uncorr : cover property (@(posedge clk) disable iff (!rst_n) restore_uncorr_main || restore_uncorr_check);
   c_esc_record_mismatch : cover property (@(posedge clk) disable iff (!rst_n) gate_replay_mismatch);
 
   // record errors after the commit
   c_record_uncorr_after_commit : cover property (@(posedge clk) disable iff (!rst_n)
-      gate_rec_double && rec_answer_q && gate_rsp_wait && !gate_replay_armed && stat_rollback);
+      gate_rec_uncorr && rec_answer_q && !rec_armed_q && !gate_replay_armed && stat_rollback);
   c_record_corr_after_commit : cover property (@(posedge clk) disable iff (!rst_n)
-      gate_rec_single && !rec_single_q && rec_answer_q && gate_rsp_wait && !gate_replay_armed);
+      rec_corr_new && rec_answer_q && !rec_armed_q && !gate_replay_armed);
   // verilog_format: on
 
 endmodule
@@ -538,11 +536,10 @@ bind cw_rb_ctl cw_rb_cover u_rb_cover (
     .gate_replay_arm(gate_replay_arm),
     .gate_replay_armed(gate_replay_armed),
     .gate_replay_mismatch(gate_replay_mismatch),
-    .gate_rec_single(gate_rec_single),
-    .gate_rec_double(gate_rec_double),
-    .gate_rsp_wait(gate_rsp_wait),
+    .gate_rec_uncorr(gate_rec_uncorr),
+    .rec_corr_new(|rec_corr_new),
+    .rec_armed_q(rec_armed_q),
     .rec_answer_q(rec_answer_q),
-    .rec_single_q(rec_single_q),
     .stat_rollback(stat_rollback),
     .flt_recovered(flt_recovered),
     .flt_rb_window(flt_rb_window),

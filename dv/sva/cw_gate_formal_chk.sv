@@ -34,7 +34,7 @@ module cw_gate_formal_chk (
     rec_rdata,
     rec_err,
     rec_tag,
-    rec_double,
+    rec_double_now,
     reg_req_valid,
     reg_req_ready,
     reg_req_addr,
@@ -110,7 +110,7 @@ module cw_gate_formal_chk (
   input wire [CW_XLEN-1:0] rec_rdata;
   input wire rec_err;
   input wire [TAG_W-1:0] rec_tag;
-  input wire rec_double;
+  input wire [CW_REC_WORDS-1:0] rec_double_now;
   input wire reg_req_valid;
   input wire reg_req_ready;
   input wire [CW_REG_OFFSET_W-1:0] reg_req_addr;
@@ -337,12 +337,6 @@ module cw_gate_formal_chk (
   reg expect_armed_q;
   reg from_record_q;
   reg mismatch_q;
-  reg view_present_q;
-  reg [PAYLOAD_W-1:0] view_req_q;
-  reg [TAG_W-1:0] view_tag_q;
-  reg view_done_q;
-  reg [CW_XLEN-1:0] view_rdata_q;
-  reg view_err_q;
 
   wire tag_ok = (present_q && tag_ok_q) || gate_ckpt_done;
   wire [TAG_W-1:0] tag = (present_q && tag_ok_q) ? tag_q : gate_ckpt_tag;
@@ -400,32 +394,17 @@ module cw_gate_formal_chk (
     end
   end
 
-  // the gate reads the record through a registered decode, one cycle behind the stored words
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      view_present_q <= 1'b0;
-      view_req_q <= {PAYLOAD_W{1'b0}};
-      view_tag_q <= {TAG_W{1'b0}};
-      view_done_q <= 1'b0;
-      view_rdata_q <= {CW_XLEN{1'b0}};
-      view_err_q <= 1'b0;
-    end else begin
-      view_present_q <= ref_present_q && (CW_HAS_ROLLBACK != 0);
-      view_req_q <= ref_req_q;
-      view_tag_q <= ref_tag_q;
-      view_done_q <= ref_done_q;
-      view_rdata_q <= ref_rdata_q;
-      view_err_q <= ref_err_q;
-    end
-  end
-
+  // the gate decodes the record in the cycle that uses it, so it sees the model's record at once
   wire [PAYLOAD_W-1:0] rec_req = {rec_addr, rec_size, rec_write, rec_wdata, rec_priv};
-  wire [PAYLOAD_W-1:0] view_req = view_req_q;
-  wire view_present = view_present_q;
-  wire [TAG_W-1:0] view_tag = view_tag_q;
-  wire view_done = view_done_q;
-  wire [CW_XLEN-1:0] view_rdata = view_rdata_q;
-  wire view_err = view_err_q;
+  wire rec_uncorr = |rec_double_now;
+  wire arm_hit = rec_valid && (rec_tag == gate_replay_tag);
+  wire arm_uncorr = rec_double_now[CW_REC_REQ] || (arm_hit && rec_uncorr);
+  wire [PAYLOAD_W-1:0] view_req = ref_req_q;
+  wire view_present = ref_present_q && (CW_HAS_ROLLBACK != 0);
+  wire [TAG_W-1:0] view_tag = ref_tag_q;
+  wire view_done = ref_done_q;
+  wire [CW_XLEN-1:0] view_rdata = ref_rdata_q;
+  wire view_err = ref_err_q;
   wire view_write = view_req[CW_XLEN+1];
   wire view_match = (view_req[PAYLOAD_W-1:CW_XLEN+1] == first[PAYLOAD_W-1:CW_XLEN+1]) &&
       (view_req[0] == first[0]) && (!view_write || (view_req[CW_XLEN:1] == first[CW_XLEN:1]));
@@ -434,9 +413,9 @@ module cw_gate_formal_chk (
   wire replay_commit = gate_commit && expect_armed_q;
   wire replay_live = present_q && from_record_q;
   wire mismatch_live = present_q && mismatch_q;
-  wire replay_mismatch = (gate_replay_arm && rec_double) ||
-      (replay_commit && (!view_match || !view_present || rec_double)) ||
-      (!gate_replay_arm && replay_live && dev_req_valid && !dev_rsp_valid && rec_double);
+  wire replay_mismatch = (gate_replay_arm && arm_uncorr) ||
+      (replay_commit && (!view_match || !view_present || rec_uncorr)) ||
+      (!gate_replay_arm && replay_live && dev_req_valid && !dev_rsp_valid && rec_uncorr);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,14 +424,14 @@ module cw_gate_formal_chk (
       mismatch_q <= 1'b0;
     end else begin
       if (gate_replay_arm) begin
-        expect_armed_q <= view_present && !rec_double && (view_tag == gate_replay_tag);
+        expect_armed_q <= arm_hit;
       end else if (replay_commit) begin
         expect_armed_q <= 1'b0;
       end
-      from_record_q <= (replay_live && !(dev_req_valid && rec_double)) ||
-          (replay_commit && view_match && view_present && !rec_double);
+      from_record_q <= (replay_live && !(dev_req_valid && rec_uncorr)) ||
+          (replay_commit && view_match && view_present && !rec_uncorr);
       mismatch_q <= mismatch_live ||
-          (replay_commit && (!view_match || !view_present || rec_double));
+          (replay_commit && (!view_match || !view_present || rec_uncorr));
     end
   end
 
@@ -557,7 +536,7 @@ module cw_gate_formal_chk (
   // some cycles before the flip that starts the rollback
   a_rec_view :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (view_present && (gate_replay_arm || replay_live)) |-> (rec_double || (rec_valid &&
+      (view_present && (gate_replay_arm || replay_live)) |-> (rec_uncorr || (rec_valid &&
       (rec_req == view_req) && (rec_tag == view_tag) && (rec_done == view_done) &&
       (!view_done || ((rec_rdata == view_rdata) && (rec_err == view_err))))));
 
@@ -580,12 +559,12 @@ module cw_gate_formal_chk (
   a_replay_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       (dev_rsp_valid && replay_live) |-> ($past(dev_req_valid && !dev_rsp_valid && view_done &&
-      !rec_double) &&
+      !rec_uncorr) &&
       (dev_rsp_rdata == $past(view_rdata)) && (dev_rsp_err == $past(view_err))));
 
   a_replay_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (replay_live && dev_req_valid && !dev_rsp_valid && view_done && !rec_double) |=>
+      (replay_live && dev_req_valid && !dev_rsp_valid && view_done && !rec_uncorr) |=>
       dev_rsp_valid);
 
   a_replay_silent :
@@ -665,7 +644,7 @@ bind cw_gate cw_gate_formal_chk #(
     .rec_rdata           (rec_rdata),
     .rec_err             (rec_err),
     .rec_tag             (rec_tag),
-    .rec_double          (rec_double),
+    .rec_double_now      (rec_double_now),
     .reg_req_valid       (reg_req_valid),
     .reg_req_ready       (reg_req_ready),
     .reg_req_addr        (reg_req_addr),

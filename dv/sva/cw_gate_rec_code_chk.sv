@@ -31,7 +31,7 @@ module cw_gate_rec_code_chk (
   input wire [CHECK_W-1:0] rec_req_check_q;
   input wire dec_req_double;
   input wire rec_valid;
-  input wire rec_double;
+  input wire [CW_REC_WORDS-1:0] rec_double;
 
   wire [CHECK_W-1:0] req_code;
   wire [CHECK_W-1:0] empty_code;
@@ -60,17 +60,15 @@ module cw_gate_rec_code_chk (
   reg touched_q;
   wire touched = !written_q && (touched_q || (stored != stored_q));
 
-  // presence as written, seen on rec_valid one cycle after the stored word
+  // presence as written, seen on rec_valid in the same cycle as the stored word
   reg present_q;
-  reg present_view_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stored_q <= {STORED_W{1'b0}};
+      stored_q  <= {STORED_W{1'b0}};
       written_q <= 1'b1;
       touched_q <= 1'b0;
       present_q <= 1'b0;
-      present_view_q <= 1'b0;
     end else begin
       stored_q  <= stored;
       written_q <= rec_commit || rec_retire;
@@ -80,7 +78,6 @@ module cw_gate_rec_code_chk (
       end else if (rec_retire) begin
         present_q <= 1'b0;
       end
-      present_view_q <= present_q;
     end
   end
 
@@ -103,11 +100,11 @@ module cw_gate_rec_code_chk (
   // a single flip anywhere in the request word neither loses nor revives the record
   a_rec_presence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rec_double |-> (rec_valid == present_view_q));
+      !rec_double[CW_REC_REQ] |-> (rec_valid == present_q));
 
   a_req_double_hides :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_req_double |=> (rec_double && !rec_valid));
+      dec_req_double |-> (rec_double[CW_REC_REQ] && !rec_valid));
   // verilog_format: on
 
 endmodule

@@ -80,6 +80,7 @@ module cw_recovery_formal_chk (
     rb_word,
     rb_setup_first,
     rb_rec_armed,
+    rb_rec_read,
     rb_horizon_live,
     ckpt_await,
     ckpt_await_age,
@@ -151,7 +152,7 @@ module cw_recovery_formal_chk (
   input wire gate_replay_arm;
   input wire gate_replay_armed;
   input wire gate_replay_mismatch;
-  input wire gate_rec_double;
+  input wire [CW_REC_WORDS-1:0] gate_rec_double;
   input wire gate_rsp_wait;
   input wire undo_valid;
   input wire [CW_TCM_WORD_ADDR_W-1:0] undo_addr;
@@ -209,6 +210,7 @@ module cw_recovery_formal_chk (
   input wire [CW_ARCH_IDX_W-1:0] rb_word;
   input wire rb_setup_first;
   input wire rb_rec_armed;
+  input wire rb_rec_read;
   input wire [CW_STEP_W-1:0] rb_horizon_live;
   input wire ckpt_await;
   input wire [1:0] ckpt_await_age;
@@ -241,6 +243,7 @@ module cw_recovery_formal_chk (
   reg chk_mask_q;
   reg chk_arm_q;
   reg chk_answer_q;
+  reg chk_read_q;
   reg [COUNT_W-1:0] chk_halt_count_q;
   reg [CW_STEP_W-1:0] chk_horizon_live_q;
   reg [CW_STEP_W-1:0] chk_horizon_q;
@@ -267,6 +270,7 @@ module cw_recovery_formal_chk (
       chk_mask_q <= 1'b0;
       chk_arm_q <= 1'b0;
       chk_answer_q <= 1'b0;
+      chk_read_q <= 1'b0;
       chk_at_horizon_q <= 1'b0;
       chk_flat_q <= 2'b00;
       chk_halt_count_q <= '0;
@@ -278,6 +282,7 @@ module cw_recovery_formal_chk (
       chk_mask_q <= cmp_mask;
       chk_arm_q <= gate_replay_arm;
       chk_answer_q <= !main_ret_valid && (chk_answer_q || gate_replay_armed);
+      chk_read_q <= gate_replay_arm || gate_replay_armed || (chk_answer_q && gate_rsp_wait);
       chk_at_horizon_q <= rb_replay_active && main_ret_valid && (main_ret_step + STEP_ONE == chk_horizon_q);
       chk_flat_q <= {chk_flat_q[0], replay_start && !rb_stop && (target_step >= chk_horizon_q)};
       if (rb_start) begin
@@ -489,8 +494,10 @@ module cw_recovery_formal_chk (
 
   // escalation causes, each in a cycle of a rollback that has not stopped
   wire chk_live = chk_busy && !chk_stopped_q && !chk_safe_stop_q && !flt_escalated;
-  wire chk_record_uncorr = gate_rec_double && (gate_replay_armed || chk_arm_q ||
-      (chk_answer_q && gate_rsp_wait));
+  // the gate flags a record word in the cycle after its read, and the arm of a record that it
+  // leaves unarmed reads the request word alone
+  wire chk_record_uncorr = chk_read_q && (gate_rec_double[CW_REC_REQ] ||
+      ((gate_replay_armed || !chk_arm_q) && (|gate_rec_double)));
   wire chk_cause_window = chk_live && cmp_alarm && !chk_mask_q;
   wire chk_cause_uncorr = chk_live && (undo_err_uncorr || replay_err_uncorr ||
       restore_uncorr_main || restore_uncorr_check || chk_record_uncorr);
@@ -751,6 +758,8 @@ module cw_recovery_formal_chk (
       rb_replay_active && chk_seq_q |-> chk_flushed_q);
   l_arm :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) chk_arm_q == rb_rec_armed);
+  l_record_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) chk_read_q == rb_rec_read);
   l_stop_restore :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
       rb_state == RB_STOP |-> !rb_restore_busy);
@@ -846,6 +855,7 @@ bind cw_recovery cw_recovery_formal_chk #(
     .rb_word             (u_rb_ctl.word_q),
     .rb_setup_first      (u_rb_ctl.setup_first_q),
     .rb_rec_armed        (u_rb_ctl.rec_armed_q),
+    .rb_rec_read         (u_rb_ctl.rec_read_q),
     .rb_horizon_live     (u_rb_ctl.horizon_live_q),
     .ckpt_await          (u_ckpt.await_q),
     .ckpt_await_age      (u_ckpt.await_age_q),

@@ -123,7 +123,7 @@ module cw_gate (
   output wire gate_dev_parked;
   input wire gate_rec_retire;
 
-  // record read port, decoded
+  // record read port, decoded in the same cycle, and each word's check flags one cycle later
   output wire rec_valid;
   output wire rec_done;
   output wire [CW_ADDR_W-1:0] rec_addr;
@@ -134,8 +134,8 @@ module cw_gate (
   output wire [CW_XLEN-1:0] rec_rdata;
   output wire rec_err;
   output wire [TAG_W-1:0] rec_tag;
-  output wire rec_single;
-  output wire rec_double;
+  output wire [CW_REC_WORDS-1:0] rec_single;
+  output wire [CW_REC_WORDS-1:0] rec_double;
 
   // register block
   output reg reg_req_valid;
@@ -189,6 +189,9 @@ module cw_gate (
   wire gate_wait_passed;
   wire gate_commit;
   wire gate_replay_match;
+  wire [CW_REC_WORDS-1:0] rec_double_now;
+  wire gate_rec_uncorr;
+  wire gate_rec_answer;
   wire gate_to_replay;
   wire gate_to_issue;
   wire gate_in_regs;
@@ -301,9 +304,9 @@ module cw_gate (
           end
         end
         ST_REPLAY: begin
-          if (!dev_req_valid || (rec_done && !rec_double)) begin
+          if (!dev_req_valid || (rec_done && !gate_rec_uncorr)) begin
             gate_state_q <= ST_IDLE;
-          end else if (rec_double) begin
+          end else if (gate_rec_uncorr) begin
             gate_state_q <= ST_DROP;
           end
         end
@@ -317,6 +320,8 @@ module cw_gate (
   end
 
   // response to the core
+  assign gate_rec_answer = (gate_state_q == ST_REPLAY) && dev_req_valid && rec_done &&
+      !gate_rec_uncorr;
   assign bus_reg_lanes = bus_addr_q[2] ? {reg_rsp_rdata, {CW_REG_DATA_W{1'b0}}} :
       {{CW_REG_DATA_W{1'b0}}, reg_rsp_rdata};
 
@@ -333,7 +338,7 @@ module cw_gate (
         dev_rsp_valid <= 1'b1;
         dev_rsp_rdata <= bus_rdata;
         dev_rsp_err   <= bus_err;
-      end else if ((gate_state_q == ST_REPLAY) && dev_req_valid && rec_done && !rec_double) begin
+      end else if (gate_rec_answer) begin
         dev_rsp_valid <= 1'b1;
         dev_rsp_rdata <= rec_rdata;
         dev_rsp_err   <= rec_err;
@@ -420,11 +425,18 @@ module cw_gate (
     end
   end
 
-  // gate record and replay
+  // gate record and replay, where the arm, the match and the answer read the words of their cycle
+  assign gate_rec_uncorr = |rec_double_now;
+
   generate
     if (CW_HAS_ROLLBACK != 0) begin : g_record
       reg replay_armed_q;
       reg replay_mismatch_q;
+      reg [CW_REC_WORDS-1:0] rec_single_q;
+      reg [CW_REC_WORDS-1:0] rec_double_q;
+
+      wire [CW_REC_WORDS-1:0] rec_single_now;
+      wire replay_hit;
 
       cw_gate_rec #(
           .TAG_W(TAG_W)
@@ -452,17 +464,20 @@ module cw_gate (
           .rec_rdata(rec_rdata),
           .rec_err(rec_err),
           .rec_tag(rec_tag),
-          .rec_single(rec_single),
-          .rec_double(rec_double)
+          .rec_single(rec_single_now),
+          .rec_double(rec_double_now)
       );
 
+      assign replay_hit = rec_valid && (rec_tag == gate_replay_tag);
+
       // write data is compared for stores only
-      assign gate_replay_match = rec_valid && !rec_double && (rec_addr == gate_addr_q) &&
+      assign gate_replay_match = rec_valid && !gate_rec_uncorr && (rec_addr == gate_addr_q) &&
           (rec_size == gate_size_q) && (rec_write == gate_write_q) &&
           (rec_priv == gate_priv_q) && (!gate_write_q || (rec_wdata == gate_wdata_q));
       assign gate_replay_armed = replay_armed_q;
 
-      // an uncorrectable word at the arm leaves presence or tag in doubt, so it escalates at once
+      // An uncorrectable request word at the arm leaves presence or tag in doubt, so it escalates
+      // at once. The other words count only for a record that is armed.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           replay_armed_q <= 1'b0;
@@ -470,18 +485,31 @@ module cw_gate (
         end else begin
           replay_mismatch_q <= 1'b0;
           if (gate_replay_arm) begin
-            replay_armed_q <= rec_valid && !rec_double && (rec_tag == gate_replay_tag);
-            replay_mismatch_q <= rec_double;
+            replay_armed_q <= replay_hit;
+            replay_mismatch_q <= rec_double_now[CW_REC_REQ] || (replay_hit && gate_rec_uncorr);
           end else if (gate_commit && replay_armed_q) begin
             replay_armed_q <= 1'b0;
             replay_mismatch_q <= !gate_replay_match;
-          end else if ((gate_state_q == ST_REPLAY) && dev_req_valid && rec_double) begin
+          end else if ((gate_state_q == ST_REPLAY) && dev_req_valid && gate_rec_uncorr) begin
             replay_mismatch_q <= 1'b1;
           end
         end
       end
 
+      // check flags for the rollback controller, which knows in which cycles the record was read
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rec_single_q <= {CW_REC_WORDS{1'b0}};
+          rec_double_q <= {CW_REC_WORDS{1'b0}};
+        end else begin
+          rec_single_q <= rec_single_now;
+          rec_double_q <= rec_double_now;
+        end
+      end
+
       assign gate_replay_mismatch = replay_mismatch_q;
+      assign rec_single = rec_single_q;
+      assign rec_double = rec_double_q;
     end else begin : g_no_record
       assign rec_valid = 1'b0;
       assign rec_done = 1'b0;
@@ -493,8 +521,9 @@ module cw_gate (
       assign rec_rdata = {CW_XLEN{1'b0}};
       assign rec_err = 1'b0;
       assign rec_tag = {TAG_W{1'b0}};
-      assign rec_single = 1'b0;
-      assign rec_double = 1'b0;
+      assign rec_single = {CW_REC_WORDS{1'b0}};
+      assign rec_double = {CW_REC_WORDS{1'b0}};
+      assign rec_double_now = {CW_REC_WORDS{1'b0}};
       assign gate_replay_match = 1'b0;
       assign gate_replay_armed = 1'b0;
       assign gate_replay_mismatch = 1'b0;

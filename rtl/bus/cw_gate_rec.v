@@ -34,11 +34,11 @@ module cw_gate_rec (
   // record words, each with its own check byte
   localparam WORD_W = CW_TCM_DATA_W;
   localparam CHECK_W = CW_TCM_CHECK_W;
-  localparam INDEX_W = 2;
-  localparam [INDEX_W-1:0] IDX_REQ = 2'd0;
-  localparam [INDEX_W-1:0] IDX_WDATA = 2'd1;
-  localparam [INDEX_W-1:0] IDX_RDATA = 2'd2;
-  localparam [INDEX_W-1:0] IDX_RSP = 2'd3;
+  localparam INDEX_W = CW_REC_IDX_W;
+  localparam [INDEX_W-1:0] IDX_REQ = CW_REC_REQ;
+  localparam [INDEX_W-1:0] IDX_WDATA = CW_REC_WDATA;
+  localparam [INDEX_W-1:0] IDX_RDATA = CW_REC_RDATA;
+  localparam [INDEX_W-1:0] IDX_RSP = CW_REC_RSP;
 
   // request word layout
   localparam REQ_ADDR_LSB = 0;
@@ -93,19 +93,19 @@ module cw_gate_rec (
   input wire [CW_XLEN-1:0] rec_resp_rdata;
   input wire rec_resp_err;
 
-  // decoded view, one cycle behind the stored words
-  output reg rec_valid;
-  output reg rec_done;
-  output reg [CW_ADDR_W-1:0] rec_addr;
-  output reg [CW_SIZE_W-1:0] rec_size;
-  output reg rec_write;
-  output reg [CW_XLEN-1:0] rec_wdata;
-  output reg rec_priv;
-  output reg [CW_XLEN-1:0] rec_rdata;
-  output reg rec_err;
-  output reg [TAG_W-1:0] rec_tag;
-  output reg rec_single;
-  output reg rec_double;
+  // decoded from the stored words in the same cycle, check flags one bit per word
+  output wire rec_valid;
+  output wire rec_done;
+  output wire [CW_ADDR_W-1:0] rec_addr;
+  output wire [CW_SIZE_W-1:0] rec_size;
+  output wire rec_write;
+  output wire [CW_XLEN-1:0] rec_wdata;
+  output wire rec_priv;
+  output wire [CW_XLEN-1:0] rec_rdata;
+  output wire rec_err;
+  output wire [TAG_W-1:0] rec_tag;
+  output wire [CW_REC_WORDS-1:0] rec_single;
+  output wire [CW_REC_WORDS-1:0] rec_double;
 
   reg [REQ_W-1:0] rec_req_q;
   reg [CHECK_W-1:0] rec_req_check_q;
@@ -207,7 +207,7 @@ module cw_gate_rec (
     end
   end
 
-  // decode, only the single and double flags are reported
+  // decode, the syndromes are not used
   /* verilator lint_off PINCONNECTEMPTY */
   cw_secded_dec #(
       .ADDR_W(INDEX_W)
@@ -260,37 +260,26 @@ module cw_gate_rec (
   // exists
   assign dec_present = dec_req_word[REQ_VALID_BIT] && !dec_req_double;
 
-  // registered view
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_valid <= 1'b0;
-      rec_done <= 1'b0;
-      rec_addr <= {CW_ADDR_W{1'b0}};
-      rec_size <= {CW_SIZE_W{1'b0}};
-      rec_write <= 1'b0;
-      rec_wdata <= {CW_XLEN{1'b0}};
-      rec_priv <= 1'b0;
-      rec_rdata <= {CW_XLEN{1'b0}};
-      rec_err <= 1'b0;
-      rec_tag <= {TAG_W{1'b0}};
-      rec_single <= 1'b0;
-      rec_double <= 1'b0;
-    end else begin
-      rec_valid <= dec_present;
-      rec_done <= dec_present && dec_rsp_word[RSP_DONE_BIT];
-      rec_addr <= dec_req_word[REQ_ADDR_LSB+:CW_ADDR_W];
-      rec_size <= dec_req_word[REQ_SIZE_LSB+:CW_SIZE_W];
-      rec_write <= dec_req_word[REQ_WRITE_BIT];
-      rec_wdata <= dec_wdata_word;
-      rec_priv <= dec_req_word[REQ_PRIV_BIT];
-      rec_rdata <= dec_rdata_word;
-      rec_err <= dec_rsp_word[RSP_ERR_BIT];
-      rec_tag <= dec_req_word[REQ_TAG_LSB+:TAG_W];
-      rec_single <= dec_req_single ||
-          (dec_present && (dec_wdata_single || dec_rdata_single || dec_rsp_single));
-      rec_double <= dec_req_double ||
-          (dec_present && (dec_wdata_double || dec_rdata_double || dec_rsp_double));
-    end
-  end
+  // decoded view
+  assign rec_valid = dec_present;
+  assign rec_done = dec_present && dec_rsp_word[RSP_DONE_BIT];
+  assign rec_addr = dec_req_word[REQ_ADDR_LSB+:CW_ADDR_W];
+  assign rec_size = dec_req_word[REQ_SIZE_LSB+:CW_SIZE_W];
+  assign rec_write = dec_req_word[REQ_WRITE_BIT];
+  assign rec_wdata = dec_wdata_word;
+  assign rec_priv = dec_req_word[REQ_PRIV_BIT];
+  assign rec_rdata = dec_rdata_word;
+  assign rec_err = dec_rsp_word[RSP_ERR_BIT];
+  assign rec_tag = dec_req_word[REQ_TAG_LSB+:TAG_W];
+
+  // check flags
+  assign rec_single[CW_REC_REQ] = dec_req_single;
+  assign rec_single[CW_REC_WDATA] = dec_present && dec_wdata_single;
+  assign rec_single[CW_REC_RDATA] = dec_present && dec_rdata_single;
+  assign rec_single[CW_REC_RSP] = dec_present && dec_rsp_single;
+  assign rec_double[CW_REC_REQ] = dec_req_double;
+  assign rec_double[CW_REC_WDATA] = dec_present && dec_wdata_double;
+  assign rec_double[CW_REC_RDATA] = dec_present && dec_rdata_double;
+  assign rec_double[CW_REC_RSP] = dec_present && dec_rsp_double;
 
 endmodule

@@ -66,6 +66,14 @@ localparam [CW_SIZE_W-1:0] CW_SIZE_H = 2'd1;
 localparam [CW_SIZE_W-1:0] CW_SIZE_W32 = 2'd2;
 localparam [CW_SIZE_W-1:0] CW_SIZE_D = 2'd3;
 
+// gate record words, each with its own check byte and check flags
+localparam CW_REC_WORDS = 4;
+localparam CW_REC_IDX_W = 2;
+localparam [CW_REC_IDX_W-1:0] CW_REC_REQ = 2'd0;
+localparam [CW_REC_IDX_W-1:0] CW_REC_WDATA = 2'd1;
+localparam [CW_REC_IDX_W-1:0] CW_REC_RDATA = 2'd2;
+localparam [CW_REC_IDX_W-1:0] CW_REC_RSP = 2'd3;
+
 // lockstep
 localparam CW_HARTS = 2;
 localparam CW_SKEW_CYCLES = 2;

@@ -112,6 +112,7 @@ module cw_rb_ctl (
   localparam [DRAIN_W-1:0] SETTLE_CYCLES = 3'd2;
 
   localparam [CW_ARCH_IDX_W-1:0] LAST_WORD = WORDS - 1;
+  localparam [CW_REC_WORDS-1:0] REC_REQ_WORD = {{(CW_REC_WORDS - 1) {1'b0}}, 1'b1} << CW_REC_REQ;
   localparam [CW_STEP_W-1:0] STEP_ONE = {{(CW_STEP_W - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -183,8 +184,8 @@ module cw_rb_ctl (
   output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   input wire gate_replay_armed;
   input wire gate_replay_mismatch;
-  input wire gate_rec_single;
-  input wire gate_rec_double;
+  input wire [CW_REC_WORDS-1:0] gate_rec_single;
+  input wire [CW_REC_WORDS-1:0] gate_rec_double;
   input wire gate_rsp_wait;
   input wire core_parked;
 
@@ -216,8 +217,8 @@ module cw_rb_ctl (
   reg setup_first_q;
   reg rec_armed_q;
   reg rec_answer_q;
-  reg rec_single_q;
-  reg rsp_wait_q;
+  reg rec_read_q;
+  reg [CW_REC_WORDS-1:0] rec_corr_seen_q;
   reg record_arm_q;
   reg open_q;
 
@@ -239,7 +240,9 @@ module cw_rb_ctl (
   wire escalate;
   wire complete;
   wire rec_read;
-  wire rec_corr_read;
+  wire rec_data_read;
+  wire [CW_REC_WORDS-1:0] rec_words_read;
+  wire [CW_REC_WORDS-1:0] rec_corr_new;
   wire gate_rec_uncorr;
 
   // start and status
@@ -294,16 +297,17 @@ module cw_rb_ctl (
   assign gate_replay_tag = target_serial;
   assign window_close = valid_pulse && (valid_step >= horizon_q);
 
-  // read from the arm until the answer, which can come after the commit, and not once stopped
-  assign rec_read = (rb_state_q != ST_STOP) &&
-      (rec_armed_q || gate_replay_armed || (rec_answer_q && gate_rsp_wait));
-
-  // the record view lags its words by one cycle, so a word corrected in the last wait cycle is
-  // flagged in the cycle after it
-  assign rec_corr_read = rec_read || ((rb_state_q != ST_STOP) && rec_answer_q && rsp_wait_q);
+  // The gate reads the record from the arm until the answer, which can come after the commit,
+  // and flags each word in the cycle after its read. A record that the arm leaves unarmed has
+  // only its request word read.
+  assign rec_read = rec_read_q && (rb_state_q != ST_STOP);
+  assign rec_data_read = rec_read && (gate_replay_armed || !rec_armed_q);
+  assign rec_words_read = ({CW_REC_WORDS{rec_read}} & REC_REQ_WORD) |
+      ({CW_REC_WORDS{rec_data_read}} & ~REC_REQ_WORD);
+  assign rec_corr_new = gate_rec_single & rec_words_read & ~rec_corr_seen_q;
 
   // escalation rules
-  assign gate_rec_uncorr = gate_rec_double && rec_read;
+  assign gate_rec_uncorr = |(gate_rec_double & rec_words_read);
   assign esc_window = second_alarm;
   assign esc_limit = over_limit;
   assign esc_uncorr = busy && (rb_state_q != ST_STOP) && (undo_err_uncorr || replay_err_uncorr ||
@@ -335,6 +339,7 @@ module cw_rb_ctl (
       setup_first_q <= 1'b0;
       rec_armed_q <= 1'b0;
       rec_answer_q <= 1'b0;
+      rec_read_q <= 1'b0;
       record_arm_q <= 1'b0;
       rb_flush <= 1'b0;
       unwind_start <= 1'b0;
@@ -377,6 +382,7 @@ module cw_rb_ctl (
       // the first event after the resume
       rec_armed_q  <= gate_replay_arm;
       rec_answer_q <= !main_ret_valid && (rec_answer_q || gate_replay_armed);
+      rec_read_q   <= gate_replay_arm || gate_replay_armed || (rec_answer_q && gate_rsp_wait);
 
       case (rb_state_q)
         ST_IDLE: begin
@@ -481,8 +487,7 @@ module cw_rb_ctl (
     if (!rst_n) begin
       stat_recovery_valid <= 1'b0;
       stat_recovery_cycles <= {REG_DATA_W{1'b0}};
-      rec_single_q <= 1'b0;
-      rsp_wait_q <= 1'b0;
+      rec_corr_seen_q <= {CW_REC_WORDS{1'b0}};
       flt_log_corr <= 1'b0;
       flt_log_uncorr <= 1'b0;
       flt_recovered <= 1'b0;
@@ -497,11 +502,10 @@ module cw_rb_ctl (
         stat_recovery_cycles <= {{(REG_DATA_W - COUNT_W) {1'b0}}, count_q + 1'b1};
       end
 
-      // the record's corrected flag stays up while it is read, so only its rise is reported
-      rec_single_q <= gate_rec_single;
-      rsp_wait_q <= gate_rsp_wait;
+      // a record word's corrected flag stays up while it is read, so each word is reported once
+      rec_corr_seen_q <= gate_rec_single & rec_words_read;
       flt_log_corr <= undo_err_corr || replay_err_corr || (restore_valid && restore_single) ||
-          (gate_rec_single && rec_corr_read && (rec_armed_q || !rec_single_q));
+          (|rec_corr_new);
       flt_escalated <= escalate;
       flt_rb_window <= esc_window;
       flt_rb_limit <= esc_limit;

@@ -178,8 +178,8 @@ module cw_recovery (
   input wire gate_rsp_wait;
   input wire gate_rec_valid;
   input wire [CW_CKPT_TAG_W-1:0] gate_rec_tag;
-  input wire gate_rec_single;
-  input wire gate_rec_double;
+  input wire [CW_REC_WORDS-1:0] gate_rec_single;
+  input wire [CW_REC_WORDS-1:0] gate_rec_double;
 
   // dtcm old-data tap and unwind writes
   input wire undo_valid;
