@@ -120,8 +120,8 @@ module cw_gate_formal (
   wire [CW_XLEN-1:0] rec_rdata;
   wire rec_err;
   wire [TAG_W-1:0] rec_tag;
-  wire rec_single;
-  wire rec_double;
+  wire [CW_REC_WORDS-1:0] rec_single;
+  wire [CW_REC_WORDS-1:0] rec_double;
 
   cw_gate #(
       .TAG_W(TAG_W)
@@ -475,32 +475,6 @@ module cw_gate_formal (
     end
   end
 
-  // the gate reads the record through a registered decode, one cycle behind the stored words
-  reg view_present_q;
-  reg [PAYLOAD_W-1:0] view_req_q;
-  reg [TAG_W-1:0] view_tag_q;
-  reg view_done_q;
-  reg [CW_XLEN-1:0] view_rdata_q;
-  reg view_err_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      view_present_q <= 1'b0;
-      view_req_q <= {PAYLOAD_W{1'b0}};
-      view_tag_q <= {TAG_W{1'b0}};
-      view_done_q <= 1'b0;
-      view_rdata_q <= {CW_XLEN{1'b0}};
-      view_err_q <= 1'b0;
-    end else begin
-      view_present_q <= ref_present_q;
-      view_req_q <= ref_req_q;
-      view_tag_q <= ref_tag_q;
-      view_done_q <= ref_done_q;
-      view_rdata_q <= ref_rdata_q;
-      view_err_q <= ref_err_q;
-    end
-  end
-
   // Lemmas on the stored record words. A check byte is the parity of its word, which the prover
   // cannot learn as clauses, so it is stated here for every word, and each word is stated equal
   // to the record of the model.
@@ -510,6 +484,7 @@ module cw_gate_formal (
 
   wire stored_present;
   wire stored_empty;
+  wire [CW_REC_WORDS-1:0] rec_single_now;
   wire stored_req_code_ok;
   wire stored_code_ok;
   wire stored_ok;
@@ -558,6 +533,8 @@ module cw_gate_formal (
           .enc_check(stored_rsp_check)
       );
 
+      assign rec_single_now = u_gate.g_record.rec_single_now;
+
       // presence is the valid bit of the request word, whose code holds with or without a record
       assign stored_present = stored_req[REC_REQ_W-1];
       assign stored_empty = (stored_req == {REC_REQ_W{1'b0}});
@@ -572,16 +549,22 @@ module cw_gate_formal (
     end else begin : g_no_stored
       assign stored_present = 1'b0;
       assign stored_empty = 1'b1;
+      assign rec_single_now = {CW_REC_WORDS{1'b0}};
       assign stored_req_code_ok = 1'b1;
       assign stored_code_ok = 1'b1;
       assign stored_ok = 1'b1;
     end
   endgenerate
 
+  // the gate decodes the record in the cycle that uses it, so it sees the model's record at once
   wire [PAYLOAD_W-1:0] rec_req = {rec_addr, rec_size, rec_write, rec_wdata, rec_priv};
-  wire view_write = view_req_q[CW_XLEN+1];
-  wire view_match = (view_req_q[PAYLOAD_W-1:CW_XLEN+1] == first[PAYLOAD_W-1:CW_XLEN+1]) &&
-      (view_req_q[0] == first[0]) && (!view_write || (view_req_q[CW_XLEN:1] == first[CW_XLEN:1]));
+  wire [CW_REC_WORDS-1:0] rec_double_now = u_gate.rec_double_now;
+  wire rec_uncorr = |rec_double_now;
+  wire arm_hit = rec_valid && (rec_tag == gate_replay_tag);
+  wire arm_uncorr = rec_double_now[CW_REC_REQ] || (arm_hit && rec_uncorr);
+  wire view_write = ref_req_q[CW_XLEN+1];
+  wire view_match = (ref_req_q[PAYLOAD_W-1:CW_XLEN+1] == first[PAYLOAD_W-1:CW_XLEN+1]) &&
+      (ref_req_q[0] == first[0]) && (!view_write || (ref_req_q[CW_XLEN:1] == first[CW_XLEN:1]));
 
   // replay from the record as the specification states it
 
@@ -603,20 +586,20 @@ module cw_gate_formal (
       expect_replay_err_q <= 1'b0;
     end else begin
       if (gate_replay_arm) begin
-        expect_armed_q <= view_present_q && !rec_double && (view_tag_q == gate_replay_tag);
+        expect_armed_q <= arm_hit;
       end else if (replay_commit) begin
         expect_armed_q <= 1'b0;
       end
       replay_commit_q <= replay_commit;
-      expect_mismatch_q <= (gate_replay_arm && rec_double) ||
-          (replay_commit && (!view_match || !view_present_q || rec_double)) ||
-          (!gate_replay_arm && replay && dev_req_valid && !dev_rsp_valid && rec_double);
-      replay_q <= (replay && !(dev_req_valid && rec_double)) ||
-          (replay_commit && view_match && view_present_q && !rec_double);
-      mismatch_q <= mismatch || (replay_commit && (!view_match || !view_present_q || rec_double));
-      expect_replay_q <= replay && dev_req_valid && !dev_rsp_valid && view_done_q && !rec_double;
-      expect_replay_rdata_q <= view_rdata_q;
-      expect_replay_err_q <= view_err_q;
+      expect_mismatch_q <= (gate_replay_arm && arm_uncorr) ||
+          (replay_commit && (!view_match || !ref_present_q || rec_uncorr)) ||
+          (!gate_replay_arm && replay && dev_req_valid && !dev_rsp_valid && rec_uncorr);
+      replay_q <= (replay && !(dev_req_valid && rec_uncorr)) ||
+          (replay_commit && view_match && ref_present_q && !rec_uncorr);
+      mismatch_q <= mismatch || (replay_commit && (!view_match || !ref_present_q || rec_uncorr));
+      expect_replay_q <= replay && dev_req_valid && !dev_rsp_valid && ref_done_q && !rec_uncorr;
+      expect_replay_rdata_q <= ref_rdata_q;
+      expect_replay_err_q <= ref_err_q;
     end
   end
 
@@ -663,16 +646,16 @@ module cw_gate_formal (
       u_rec_stored_empty : assume (ref_present_q || stored_empty);
       u_rec_stored_code : assume (stored_req_code_ok && (!stored_present || stored_code_ok));
     end
-    // The record bound cuts the record out at its output flops, and the record task's results
+    // The record bound cuts the record out at its stored words, and the record task's results
     // take its place.
     if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_ANSWER)) begin
       u_rec_view :
-      assume (!view_present_q || rec_double || (rec_valid && (rec_req == view_req_q) &&
-          (rec_tag == view_tag_q) && (rec_done == view_done_q) && (!view_done_q ||
-          ((rec_rdata == view_rdata_q) && (rec_err == view_err_q)))));
-      u_rec_absent : assume (view_present_q || !rec_valid);
+      assume (!ref_present_q || rec_uncorr || (rec_valid && (rec_req == ref_req_q) &&
+          (rec_tag == ref_tag_q) && (rec_done == ref_done_q) && (!ref_done_q ||
+          ((rec_rdata == ref_rdata_q) && (rec_err == ref_err_q)))));
+      u_rec_absent : assume (ref_present_q || !rec_valid);
       u_rec_done_valid : assume (!rec_done || rec_valid);
-      u_rec_double : assume (!rec_double);
+      u_rec_double : assume (!rec_uncorr);
       u_replay_armed : assume (gate_replay_armed == expect_armed_q);
     end
     if (rst_n && (PROOF == PROOF_PROGRESS)) begin
@@ -756,13 +739,13 @@ module cw_gate_formal (
     end
     if (rst_n && (PROOF == PROOF_RECORD) && (RECORD_PART == PART_REPLAY)) begin
       a_rec_view :
-      assert (!view_present_q || rec_double || (rec_valid && (rec_req == view_req_q) &&
-          (rec_tag == view_tag_q) && (rec_done == view_done_q) && (!view_done_q ||
-          ((rec_rdata == view_rdata_q) && (rec_err == view_err_q)))));
-      a_rec_absent : assert (view_present_q || !rec_valid);
+      assert (!ref_present_q || rec_uncorr || (rec_valid && (rec_req == ref_req_q) &&
+          (rec_tag == ref_tag_q) && (rec_done == ref_done_q) && (!ref_done_q ||
+          ((rec_rdata == ref_rdata_q) && (rec_err == ref_err_q)))));
+      a_rec_absent : assert (ref_present_q || !rec_valid);
       a_rec_done_valid : assert (!rec_done || rec_valid);
-      a_rec_double : assert (!rec_double);
-      a_rec_single : assert (!rec_single || fault_seen_q);
+      a_rec_double : assert (!rec_uncorr && !(|rec_double));
+      a_rec_single : assert (!(|rec_single) || fault_seen_q);
       a_replay_armed : assert (gate_replay_armed == expect_armed_q);
       a_replay_mismatch : assert (gate_replay_mismatch == expect_mismatch_q);
       a_replay_no_issue : assert (!(mst_issue || reg_issue) || !replay_commit_q);
@@ -849,14 +832,15 @@ module cw_gate_formal (
     if (rst_n && (PROOF == PROOF_RECORD)) begin
       c_replay_data : cover (dev_rsp_valid && replay && !dev_rsp_err);
       c_replay_error : cover (dev_rsp_valid && replay && dev_rsp_err);
-      c_replay_outstanding : cover (replay && dev_req_valid && !view_done_q && mst_open_q);
+      c_replay_outstanding : cover (replay && dev_req_valid && !ref_done_q && mst_open_q);
       c_replay_mismatch : cover (gate_replay_mismatch && present_q);
-      c_not_armed : cover (gate_replay_arm && view_present_q && (view_tag_q != gate_replay_tag));
-      c_fault_corrected : cover (dev_rsp_valid && replay && rec_single);
+      c_not_armed : cover (gate_replay_arm && ref_present_q && (ref_tag_q != gate_replay_tag));
+      c_fault_corrected : cover (dev_rsp_valid && replay && (|rec_single));
       c_presence_kept :
-      cover (dev_rsp_valid && replay && rec_single && (fault_bit_q == PRESENCE_FAULT));
+      cover (dev_rsp_valid && replay && rec_single[CW_REC_REQ] && (fault_bit_q == PRESENCE_FAULT));
       c_presence_not_revived :
-      cover (gate_replay_arm && !view_present_q && rec_single && (fault_bit_q == PRESENCE_FAULT));
+      cover (gate_replay_arm && !ref_present_q && rec_single_now[CW_REC_REQ] &&
+          (fault_bit_q == PRESENCE_FAULT));
     end
   end
 

@@ -137,8 +137,8 @@ module cw_recovery_formal (
   input wire gate_rsp_wait;
   input wire gate_rec_valid;
   input wire [CW_CKPT_TAG_W-1:0] gate_rec_tag;
-  input wire gate_rec_single;
-  input wire gate_rec_double;
+  input wire [CW_REC_WORDS-1:0] gate_rec_single;
+  input wire [CW_REC_WORDS-1:0] gate_rec_double;
   input wire store_accept;
   input wire [UNDO_ADDR_BITS-1:0] undo_addr_low;
   input wire [UNDO_DATA_BITS-1:0] undo_data_low;
@@ -643,7 +643,11 @@ module cw_recovery_formal (
   wire cause_limit = seq_q && live && (halt_count_q >= COUNT_LIMIT - 1);
   reg arm_q;
   reg answer_q;
-  wire record_uncorr = gate_rec_double && (gate_replay_armed || arm_q || (answer_q && gate_rsp_wait));
+  reg read_q;
+  // the gate flags a record word in the cycle after its read, and the arm of a record that it
+  // leaves unarmed reads the request word alone
+  wire record_uncorr = read_q && (gate_rec_double[CW_REC_REQ] ||
+      ((gate_replay_armed || !arm_q) && (|gate_rec_double)));
   wire cause_uncorr = live && (undo_err_uncorr || replay_err_uncorr || restore_uncorr_main ||
       restore_uncorr_check || record_uncorr);
   wire cause_mismatch = live && (replay_mismatch || (gate_replay_mismatch && !record_uncorr) ||
@@ -664,6 +668,7 @@ module cw_recovery_formal (
     if (!rst_n) begin
       arm_q <= 1'b0;
       answer_q <= 1'b0;
+      read_q <= 1'b0;
       cause_window_q <= 1'b0;
       cause_uncorr_q <= 1'b0;
       cause_mismatch_q <= 1'b0;
@@ -677,6 +682,7 @@ module cw_recovery_formal (
       commit_mismatch_q <= commit_mismatch;
       arm_q <= gate_replay_arm;
       answer_q <= !main_ret_valid && (answer_q || gate_replay_armed);
+      read_q <= gate_replay_arm || gate_replay_armed || (answer_q && gate_rsp_wait);
       cause_window_q <= cause_window;
       cause_uncorr_q <= cause_uncorr;
       cause_mismatch_q <= cause_mismatch;
@@ -1089,7 +1095,7 @@ module cw_recovery_formal (
     if (rst_n && (PROOF == PROOF_COVER_DEEP)) begin
       u_deep_quiet :
       assume (!store_accept && unwind_ready && main_stat_idle && !safe_state && !gate_replay_armed &&
-          !gate_rec_double && !restore_uncorr_main && !restore_uncorr_check && !gate_ckpt_req);
+          !(|gate_rec_double) && !restore_uncorr_main && !restore_uncorr_check && !gate_ckpt_req);
       u_deep_clean : assume (!undo_dec_error);
     end
     if (LOG_ERRORS == 0) begin
@@ -1334,6 +1340,7 @@ module cw_recovery_formal (
       // record arm and stop lemmas
       l_arm : assert (arm_q == u_rec.u_rb_ctl.rec_armed_q);
       l_answer : assert (answer_q == u_rec.u_rb_ctl.rec_answer_q);
+      l_record_read : assert (read_q == u_rec.u_rb_ctl.rec_read_q);
       l_stop_restore : assert ((rb_state != RB_STOP) || !u_rec.u_rb_ctl.restore_busy_q);
     end
     if (rst_n && (PROOF == PROOF_UNWIND)) begin
