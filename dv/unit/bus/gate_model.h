@@ -10,6 +10,13 @@ const uint32_t kRegsBase = 0x80020000u;
 const uint32_t kRegsMask = 0xFFFFF000u;
 const int kCompareLatency = 4;
 
+// record words, one check flag bit each
+const uint32_t kWordReq = 1u << 0;
+const uint32_t kWordWdata = 1u << 1;
+const uint32_t kWordRdata = 1u << 2;
+const uint32_t kWordRsp = 1u << 3;
+const uint32_t kWordsData = kWordWdata | kWordRdata | kWordRsp;
+
 struct Request {
   bool valid = false;
   uint32_t addr = 0;
@@ -74,6 +81,9 @@ struct Outputs {
   uint32_t timeout_addr = 0;
   bool mismatch = false;
   Record view;
+  // check flags of the words read in the cycle before
+  uint32_t single = 0;
+  uint32_t uncorrectable = 0;
 };
 
 enum class Phase { kIdle, kWaiting, kIssued, kFromRecord, kRefused };
@@ -94,6 +104,8 @@ class Model {
     stored_ = Record();
     held_ = Request();
     issues = 0;
+    corrected = 0;
+    uncorrect = 0;
   }
 
   // counts requests that left on the register or axi port
@@ -225,12 +237,12 @@ class Model {
       case Phase::kFromRecord:
         if (!in.req.valid) {
           phase_ = Phase::kIdle;
-        } else if (out.view.done && !view_double) {
+        } else if (out.view.done && !view_double()) {
           next.rsp_valid = true;
           next.rsp_rdata = out.view.rdata;
           next.rsp_err = out.view.err;
           phase_ = Phase::kIdle;
-        } else if (view_double) {
+        } else if (view_double()) {
           next.mismatch = true;
           phase_ = Phase::kRefused;
         }
@@ -241,9 +253,11 @@ class Model {
     }
 
     // replay arming
+    // only the request word decides the arm, and another word counts once the record is armed
     if (in.replay_arm) {
-      replay_armed_ = out.view.valid && !view_double && out.view.tag == in.replay_tag;
-      next.mismatch = view_double;
+      bool hit = out.view.valid && out.view.tag == in.replay_tag;
+      replay_armed_ = hit;
+      next.mismatch = view_req_double() || (hit && view_double());
     } else if (commit_armed) {
       replay_armed_ = false;
     }
@@ -279,12 +293,30 @@ class Model {
     // a validation retires the record unless a commit rewrites it in the same cycle
     if (in.rec_retire && !issue) stored_next.valid = false;
 
-    // the read port shows the record one cycle after it is stored, and hides it while the
+    // the flags of this cycle's words reach the port in the next one, and a write stores a fresh
+    // codeword
+    next.single = visible(corrected);
+    next.uncorrectable = visible(uncorrect);
+    if (issue) {
+      corrected = 0;
+      uncorrect = 0;
+    } else {
+      if (done) {
+        corrected &= ~(kWordRdata | kWordRsp);
+        uncorrect &= ~(kWordRdata | kWordRsp);
+      }
+      if (in.rec_retire) {
+        corrected &= ~kWordReq;
+        uncorrect &= ~kWordReq;
+      }
+    }
+
+    // the read port decodes the stored words in the same cycle, and hides the record while its
     // request word is uncorrectable
-    next.view = stored_;
-    next.view.valid = stored_.valid && !view_req_double;
-    next.view.done = next.view.valid && stored_.done;
     stored_ = stored_next;
+    next.view = stored_;
+    next.view.valid = stored_.valid && !view_req_double();
+    next.view.done = next.view.valid && stored_.done;
     draining_ = drain_next;
 
     prev_valid_ = in.req.valid;
@@ -292,14 +324,30 @@ class Model {
     out = next;
   }
 
-  // uncorrectable record and uncorrectable request word, set by the test that corrupts them
-  bool view_double = false;
-  bool view_req_double = false;
+  // stored words with one bit or two bits in error, set by the test that corrupts them
+  uint32_t corrected = 0;
+  uint32_t uncorrect = 0;
+
+  // the port shows the flags of the request word always and of the other words while the record
+  // is present
+  uint32_t visible(uint32_t words) const {
+    bool present = stored_.valid && !(uncorrect & kWordReq);
+    return words & (present ? ~0u : kWordReq);
+  }
+  bool view_double() const { return visible(uncorrect) != 0; }
+  bool view_req_double() const { return (uncorrect & kWordReq) != 0; }
+
+  // the view after a test changed the flags between two cycles
+  void refresh_view() {
+    out.view = stored_;
+    out.view.valid = stored_.valid && !view_req_double();
+    out.view.done = out.view.valid && stored_.done;
+  }
 
  private:
   bool matches(const Request& req) const {
     const Record& r = out.view;
-    return r.valid && !view_double && r.req.addr == req.addr && r.req.size == req.size &&
+    return r.valid && !view_double() && r.req.addr == req.addr && r.req.size == req.size &&
            r.req.write == req.write && r.req.priv == req.priv &&
            (!req.write || r.req.wdata == req.wdata);
   }

@@ -141,11 +141,14 @@ class Bench {
                      dut->rec_priv == e.view.req.priv && dut->rec_tag == e.view.tag,
                  "cycle %lu record request fields", cycle);
     }
-    if (e.view.done && !model.view_double) {
+    if (e.view.done && !model.view_double()) {
       log->check(dut->rec_rdata == e.view.rdata && dut->rec_err == e.view.err,
                  "cycle %lu record response %016lx/%d expected %016lx/%d", cycle, dut->rec_rdata,
                  dut->rec_err, e.view.rdata, e.view.err);
     }
+    log->check(dut->rec_single == e.single && dut->rec_double == e.uncorrectable,
+               "cycle %lu record check flags %x/%x expected %x/%x", cycle, dut->rec_single,
+               dut->rec_double, e.single, e.uncorrectable);
   }
 
   // one clock: drive, compare, advance the model, then the edge
@@ -502,6 +505,8 @@ void test_checkpoint_hook(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+// A corrected word raises its own flag one cycle after the read, and an uncorrectable data word
+// counts at an arm only when the arm finds the record's tag.
 void test_record_secded(TestLog& log, uint32_t seed) {
   log.begin("record_secded");
   Bench b(&log, seed);
@@ -510,20 +515,36 @@ void test_record_secded(TestLog& log, uint32_t seed) {
   b.run(3);
   auto* root = b.dut->rootp;
   root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_wdata_q ^= (1ull << 17);
-  b.run(3);
-  log.check(b.dut->rec_single && !b.dut->rec_double, "single flip flags %d%d", b.dut->rec_single,
-            b.dut->rec_double);
+  b.model.corrected |= gate::kWordWdata;
+  b.tick();
   log.check(b.dut->rec_wdata == 0x0123456789ABCDEFull, "corrected wdata %016lx", b.dut->rec_wdata);
+  log.check(b.dut->rec_single == gate::kWordWdata && !b.dut->rec_double,
+            "single flip flags %x/%x", b.dut->rec_single, b.dut->rec_double);
   root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_rdata_q ^= (1ull << 3);
   root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_rdata_q ^= (1ull << 40);
-  b.model.view_double = true;
+  b.model.uncorrect |= gate::kWordRdata;
+  b.model.refresh_view();
   b.run(3);
-  log.check(b.dut->rec_double, "double flip not flagged");
-  // a double error at replay arm escalates at once
+  log.check(b.dut->rec_double == gate::kWordRdata, "double flip flags %x", b.dut->rec_double);
+
+  // another tag: the record stays unarmed and its data words are not its arm's concern
+  b.in.replay_arm = true;
+  b.in.replay_tag = 0x5;
+  b.tick();
+  b.in.replay_arm = false;
+  log.check(!b.dut->gate_replay_armed && !b.dut->gate_replay_mismatch,
+            "unarmed record: armed %d mismatch %d", b.dut->gate_replay_armed,
+            b.dut->gate_replay_mismatch);
+  b.run(2);
+
+  // its own tag: the record is armed and the uncorrectable word is reported at once
   b.in.replay_arm = true;
   b.in.replay_tag = 0;
   b.tick();
   b.in.replay_arm = false;
+  log.check(b.dut->gate_replay_armed && b.dut->gate_replay_mismatch,
+            "armed record: armed %d mismatch %d", b.dut->gate_replay_armed,
+            b.dut->gate_replay_mismatch);
   b.run(2);
   log.end();
 }
@@ -792,8 +813,10 @@ void test_replay_corrected(TestLog& log, uint32_t seed) {
   uint64_t recorded = b.model.out.view.rdata;
   // one flipped bit in the stored response is corrected on the way to the core
   b.dut->rootp->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_rdata_q ^= (1ull << 9);
+  b.model.corrected |= gate::kWordRdata;
   b.run(2);
-  log.check(b.dut->rec_single && b.dut->rec_rdata == recorded, "record not corrected");
+  log.check(b.dut->rec_single == gate::kWordRdata && b.dut->rec_rdata == recorded,
+            "record not corrected");
   b.in.replay_arm = true;
   b.in.replay_tag = 0x33;
   b.tick();
@@ -811,6 +834,9 @@ void test_replay_corrected(TestLog& log, uint32_t seed) {
   log.check(b.axi_issued == 1, "replayed load issued again");
   log.end();
 }
+
+// gate state of an access answered from the record
+const int kGateReplay = 3;
 
 // stored request word of the record, 45 bits at the default tag width, and its check byte
 const int kReqBits = 45;
@@ -878,11 +904,12 @@ void test_request_word_single(TestLog& log, uint32_t seed) {
         b.run(2);
       }
       flip_request_bit(b, bit);
+      b.model.corrected |= gate::kWordReq;
       b.run(2);
       bool valid = b.dut->rec_valid;
       lost += !retired && !valid;
       revived += retired && valid;
-      unflagged += !b.dut->rec_single || b.dut->rec_double;
+      unflagged += b.dut->rec_single != gate::kWordReq || b.dut->rec_double;
       arm(b, 0x33);
       log.check(b.dut->gate_replay_armed == !retired, "bit %d %s: armed %d", bit,
                 retired ? "retired" : "present", b.dut->gate_replay_armed);
@@ -918,21 +945,99 @@ void test_request_word_double(TestLog& log, uint32_t seed) {
       }
       flip_request_bit(b, pair[0]);
       flip_request_bit(b, pair[1]);
-      b.model.view_double = true;
-      b.model.view_req_double = true;
+      b.model.uncorrect |= gate::kWordReq;
+      b.model.refresh_view();
       b.run(3);
-      log.check(b.dut->rec_double && !b.dut->rec_valid, "bits %d,%d %s: double %d valid %d",
+      log.check(b.dut->rec_double == gate::kWordReq && !b.dut->rec_valid,
+                "bits %d,%d %s: double %x valid %d",
                 pair[0], pair[1], retired ? "retired" : "present", b.dut->rec_double,
                 b.dut->rec_valid);
       arm(b, 0x33);
       log.check(!b.dut->gate_replay_armed && b.dut->gate_replay_mismatch && b.dut->rec_double,
-                "bits %d,%d %s: armed %d, uncorrectable %d%d after the arm", pair[0], pair[1],
+                "bits %d,%d %s: armed %d, uncorrectable %d%x after the arm", pair[0], pair[1],
                 retired ? "retired" : "present", b.dut->gate_replay_armed,
                 b.dut->gate_replay_mismatch, b.dut->rec_double);
       b.run(3);
       log.check(b.axi_issued == 1 && b.responses == 0, "bits %d,%d: issued %d answered %d",
                 pair[0], pair[1], b.axi_issued, b.responses);
     }
+  }
+  log.end();
+}
+
+// The re-executed load waits in the record state for its outstanding response. A request word bit
+// and then a write data word bit go into error, and each raises its own corrected flag. Bits of the
+// response data word are then flipped in the cycle in which the record first shows the response,
+// which is the cycle whose words the gate answers from: one bit is corrected in the answer, two
+// bits withhold it and refuse the access.
+void test_answer_cycle_check(TestLog& log, uint32_t seed) {
+  log.begin("answer_cycle_check");
+  for (int bits = 1; bits <= 2; bits++) {
+    Bench b(&log, seed);
+    b.reset();
+    b.axi_latency = 40;
+    b.in.ckpt_tag = 0x61;
+    Request load = axi_read(0x90000500);
+    b.in.req = load;
+    b.run(8);
+    b.in.cmp_alarm = true;
+    b.in.drop = true;
+    b.tick();
+    b.in.cmp_alarm = false;
+    b.in.drop = false;
+    b.run(3);
+    b.in.req.valid = false;
+    b.run(2);
+    arm(b, 0x61);
+    b.in.req = load;
+    b.run(8);
+    auto* root = b.dut->rootp;
+    log.check(root->cw_gate__DOT__gate_state_q == kGateReplay && !b.dut->rec_done,
+              "%d bits: state %d done %d before the response", bits,
+              root->cw_gate__DOT__gate_state_q, b.dut->rec_done);
+
+    root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_req_q ^= 1ull << 5;
+    b.model.corrected |= gate::kWordReq;
+    b.run(3);
+    log.check(b.dut->rec_single == gate::kWordReq, "%d bits: flags %x after the request word",
+              bits, b.dut->rec_single);
+    root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_wdata_q ^= 1ull << 9;
+    b.model.corrected |= gate::kWordWdata;
+    b.run(2);
+    log.check(b.dut->rec_single == (gate::kWordReq | gate::kWordWdata),
+              "%d bits: flags %x after the write data word", bits, b.dut->rec_single);
+
+    for (int i = 0; i < 80 && !b.dut->rec_done; i++) b.tick();
+    log.check(b.dut->rec_done && root->cw_gate__DOT__gate_state_q == kGateReplay &&
+                  b.responses == 0,
+              "%d bits: done %d state %d responses %d at the answer cycle", bits, b.dut->rec_done,
+              root->cw_gate__DOT__gate_state_q, b.responses);
+    uint64_t recorded = b.model.out.view.rdata;
+    root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_rdata_q ^= 1ull << 12;
+    if (bits == 2) {
+      root->cw_gate__DOT__g_record__DOT__u_rec__DOT__rec_rdata_q ^= 1ull << 50;
+      b.model.uncorrect |= gate::kWordRdata;
+    } else {
+      b.model.corrected |= gate::kWordRdata;
+    }
+    b.model.refresh_view();
+    b.tick();
+    if (bits == 1) {
+      log.check(b.dut->dev_rsp_valid && b.dut->dev_rsp_rdata == recorded && !b.dut->dev_rsp_err &&
+                    (b.dut->rec_single & gate::kWordRdata),
+                "one bit: answer %d data %016lx expected %016lx flags %x", b.dut->dev_rsp_valid,
+                b.dut->dev_rsp_rdata, recorded, b.dut->rec_single);
+    } else {
+      log.check(!b.dut->dev_rsp_valid && b.dut->gate_replay_mismatch &&
+                    b.dut->rec_double == gate::kWordRdata,
+                "two bits: answer %d mismatch %d flags %x", b.dut->dev_rsp_valid,
+                b.dut->gate_replay_mismatch, b.dut->rec_double);
+    }
+    b.run(3);
+    b.in.req.valid = false;
+    b.run(2);
+    log.check(b.responses == (bits == 1 ? 1 : 0) && b.axi_issued == 1,
+              "%d bits: responses %d issues %d", bits, b.responses, b.axi_issued);
   }
   log.end();
 }
@@ -1102,6 +1207,7 @@ int main(int argc, char** argv) {
   test_replay_corrected(log, seed);
   test_request_word_single(log, seed);
   test_request_word_double(log, seed);
+  test_answer_cycle_check(log, seed);
   test_record_retire_and_wait(log, seed);
   test_rsp_wait(log, seed);
   test_split_mode(log, seed);

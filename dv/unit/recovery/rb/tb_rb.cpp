@@ -90,6 +90,12 @@ struct Trace {
 
 tcm::Secded secded;
 
+// record words of the gate's check flags
+const uint8_t kRecReq = 1u << 0;
+const uint8_t kRecWdata = 1u << 1;
+const uint8_t kRecRdata = 1u << 2;
+const uint8_t kRecRsp = 1u << 3;
+
 uint64_t word_data(int index) { return 0x0101010101010101ull * uint64_t(index + 1) ^ 0x5A00ull; }
 
 class Bench {
@@ -119,8 +125,8 @@ class Bench {
   bool inject_replay_uncorr = false;
   bool inject_replay_mismatch = false;
   bool inject_gate_mismatch = false;
-  bool inject_rec_single = false;
-  bool inject_rec_double = false;
+  uint8_t inject_rec_single = 0;
+  uint8_t inject_rec_double = 0;
   bool inject_restore_uncorr_main = false;
   bool inject_restore_uncorr_check = false;
   bool extra_retire = false;
@@ -335,7 +341,7 @@ class Bench {
     // armed device access for its response, and the first retirement. The gate drops the armed
     // flag when it matches the access, and flags a mismatch for an uncorrectable record a cycle
     // after it finds one while it answers.
-    answer_double = answering && inject_rec_double;
+    answer_double = answering && inject_rec_double != 0;
     halted_for = halt ? halted_for + 1 : 0;
     if (halt) refill_count = 0;
     core_idle = halt && halted_for > setup.idle_delay;
@@ -680,29 +686,34 @@ void test_restore_words(TestLog& log, uint32_t seed) {
 enum class Fault {
   kUndoUncorr, kReplayUncorr, kRecordUncorr, kRestoreMain, kRestoreCheck,
   kReplayMismatch, kGateMismatch, kRetireArmed, kUndoCorr, kReplayCorr, kRecordCorr,
-  kRequestCorr, kRequestUncorr, kCommittedCorr, kCommittedUncorr
+  kRequestCorr, kRequestUncorr, kCommittedCorr, kCommittedUncorr, kArmedDataUncorr,
+  kUnarmedDataUncorr, kUnarmedDataCorr, kTwoCorrected, kAnswerCorr, kAnswerUncorr
 };
 
 void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name) {
   log.begin(std::string("escalation_") + name);
   Bench b(&log, seed);
   b.setup.undo_entries = 20;
-  bool committed = fault == Fault::kCommittedCorr || fault == Fault::kCommittedUncorr;
+  bool committed = fault == Fault::kCommittedCorr || fault == Fault::kCommittedUncorr ||
+                   fault == Fault::kTwoCorrected || fault == Fault::kAnswerCorr ||
+                   fault == Fault::kAnswerUncorr;
   b.setup.record_ours = fault == Fault::kRecordUncorr || fault == Fault::kRetireArmed ||
-                        fault == Fault::kRecordCorr || fault == Fault::kGateMismatch || committed;
+                        fault == Fault::kRecordCorr || fault == Fault::kGateMismatch ||
+                        fault == Fault::kArmedDataUncorr || committed;
   b.setup.replay_wait = 30;
   if (committed) b.setup.commit_after = 5;
   b.reset();
   b.verify_until(120);
   b.alarm();
   bool injected = false;
+  uint64_t first_corr = 0;
   for (int i = 0; i < 1000 && !b.trace.escalated; i++) {
     b.inject_undo_uncorr = b.inject_undo_corr = false;
     b.inject_replay_uncorr = b.inject_replay_corr = b.inject_replay_mismatch = false;
     b.inject_restore_uncorr_main = b.inject_restore_uncorr_check = false;
     b.inject_gate_mismatch = b.extra_retire = false;
-    b.inject_rec_single = b.inject_rec_double = false;
-    if (!injected) {
+    b.inject_rec_single = b.inject_rec_double = 0;
+    if (!injected || fault == Fault::kTwoCorrected) {
       bool unwinding = b.trace.unwind_starts == 1 && b.trace.unwind_done_cycle == 0;
       bool restoring = !b.trace.restore_order.empty() && b.trace.restore_dones == 0;
       bool resumed = b.trace.resumed && !b.dut->rb_halt;
@@ -717,47 +728,90 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
         case Fault::kGateMismatch: injected = b.inject_gate_mismatch = resumed; break;
         case Fault::kRetireArmed: injected = b.extra_retire = resumed && b.armed; break;
         case Fault::kRecordUncorr:
-          injected = b.inject_rec_double = resumed && b.armed;
+          injected = resumed && b.armed;
+          b.inject_rec_double = injected ? kRecRdata : 0;
           break;
         case Fault::kRecordCorr:
-          b.inject_rec_single = b.armed;
+          b.inject_rec_single = b.armed ? kRecWdata : 0;
           injected = b.trace.corr > 0;
           break;
-        // the gate reads the request word of a record it does not arm in the cycle after the arm
+        // the gate flags the words read in the arm cycle in the cycle after it, the request word
+        // of a record it does not arm included
         case Fault::kRequestCorr:
-          injected = b.inject_rec_single = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          b.inject_rec_single = injected ? kRecReq : 0;
           break;
         case Fault::kRequestUncorr:
           injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
-          b.inject_rec_double = b.inject_gate_mismatch = injected;
+          b.inject_rec_double = injected ? kRecReq : 0;
+          b.inject_gate_mismatch = injected;
+          break;
+        // a data word counts at the arm only for a record that the gate arms
+        case Fault::kArmedDataUncorr:
+        case Fault::kUnarmedDataUncorr:
+          injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          b.inject_rec_double = injected ? kRecWdata : 0;
+          b.inject_gate_mismatch = injected && fault == Fault::kArmedDataUncorr;
+          break;
+        case Fault::kUnarmedDataCorr:
+          injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          b.inject_rec_single = injected ? kRecRdata : 0;
           break;
         // the matched access still waits at the gate for the response of its first issue
         case Fault::kCommittedCorr:
-          b.inject_rec_single = b.answering;
+          b.inject_rec_single = b.answering ? kRecRsp : 0;
           injected = b.trace.corr > 0;
           break;
         case Fault::kCommittedUncorr:
-          injected = b.inject_rec_double = resumed && b.answering;
+          injected = resumed && b.answering;
+          b.inject_rec_double = injected ? kRecRdata : 0;
+          break;
+        // the request word goes into error during the wait and the write data word five cycles
+        // after its report, while the request word is still in error
+        case Fault::kTwoCorrected:
+          if (b.answering) b.inject_rec_single = kRecReq;
+          if (b.trace.corr > 0 && first_corr == 0) first_corr = b.cycle;
+          if (first_corr != 0 && b.cycle >= first_corr + 5) b.inject_rec_single |= kRecWdata;
+          injected = b.trace.corr > 1;
+          if (!b.answering) b.inject_rec_single = 0;
+          break;
+        // the flags of the answer cycle arrive in the cycle after it, when the gate no longer
+        // shows the wait, and an uncorrectable word there also refuses the access
+        case Fault::kAnswerCorr:
+        case Fault::kAnswerUncorr:
+          injected = resumed && b.answering && b.wait_left == 0;
+          if (fault == Fault::kAnswerCorr) {
+            b.inject_rec_single = injected ? kRecRdata : 0;
+          } else {
+            b.inject_rec_double = injected ? kRecRdata : 0;
+            b.inject_gate_mismatch = injected;
+          }
           break;
       }
     }
     b.tick();
   }
-  b.inject_rec_single = false;
+  b.inject_rec_single = 0;
+  b.inject_rec_double = 0;
   b.run(5);
   bool corrected = fault == Fault::kUndoCorr || fault == Fault::kReplayCorr ||
                    fault == Fault::kRecordCorr || fault == Fault::kRequestCorr ||
-                   fault == Fault::kCommittedCorr;
-  if (corrected) {
+                   fault == Fault::kCommittedCorr || fault == Fault::kTwoCorrected ||
+                   fault == Fault::kAnswerCorr;
+  bool ignored = fault == Fault::kUnarmedDataUncorr || fault == Fault::kUnarmedDataCorr;
+  if (corrected || ignored) {
+    int reports = ignored ? 0 : (fault == Fault::kTwoCorrected ? 2 : 1);
     b.run_rollback();
-    log.check(b.trace.corr == 1 && b.trace.escalated == 0 && b.trace.recovered == 1,
-              "correction reports %d escalations %d recovered %d", b.trace.corr, b.trace.escalated,
-              b.trace.recovered);
+    log.check(injected, "fault never injected");
+    log.check(b.trace.corr == reports && b.trace.escalated == 0 && b.trace.recovered == 1,
+              "correction reports %d (expected %d) escalations %d recovered %d", b.trace.corr,
+              reports, b.trace.escalated, b.trace.recovered);
   } else {
     bool uncorr = fault == Fault::kUndoUncorr || fault == Fault::kReplayUncorr ||
                   fault == Fault::kRecordUncorr || fault == Fault::kRestoreMain ||
                   fault == Fault::kRestoreCheck || fault == Fault::kRequestUncorr ||
-                  fault == Fault::kCommittedUncorr;
+                  fault == Fault::kCommittedUncorr || fault == Fault::kArmedDataUncorr ||
+                  fault == Fault::kAnswerUncorr;
     log.check(injected, "fault never injected");
     log.check(b.trace.escalated == 1, "escalation reports %d", b.trace.escalated);
     log.check(b.trace.uncorr == (uncorr ? 1 : 0) && b.trace.mismatch == (uncorr ? 0 : 1),
@@ -1019,6 +1073,12 @@ int main(int argc, char** argv) {
   test_escalation(log, seed, Fault::kRequestUncorr, "request_word_uncorrectable");
   test_escalation(log, seed, Fault::kCommittedCorr, "record_corrected_after_commit");
   test_escalation(log, seed, Fault::kCommittedUncorr, "record_uncorrectable_after_commit");
+  test_escalation(log, seed, Fault::kArmedDataUncorr, "record_data_uncorrectable_at_arm");
+  test_escalation(log, seed, Fault::kUnarmedDataUncorr, "unarmed_data_uncorrectable");
+  test_escalation(log, seed, Fault::kUnarmedDataCorr, "unarmed_data_corrected");
+  test_escalation(log, seed, Fault::kTwoCorrected, "record_two_corrected");
+  test_escalation(log, seed, Fault::kAnswerCorr, "record_corrected_at_answer");
+  test_escalation(log, seed, Fault::kAnswerUncorr, "record_uncorrectable_at_answer");
   test_second_alarm(log, seed, true);
   test_second_alarm(log, seed, false);
   test_limit(log, seed, false);
