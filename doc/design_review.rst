@@ -474,16 +474,20 @@ Review of the RTL
        is still in error is not counted, because the controller sees one
        corrected flag for the whole record.
      - minor
-     - A corrected word is now also reported when it shows in the view in
-       the cycle after the last wait cycle of the answer. The uncorrectable
-       case is open, because withholding the answer needs the decoders'
-       flag of the current cycle in the gate and a matching change of the
-       gate's answer property. The second corrected word is open, because
-       it needs one corrected flag per record word from the gate to the
-       controller. The answered data is the data read before the error.
-     - Safety test ``rb_record_corr_at_answer``. Safety tests
-       ``rb_record_uncorr_at_answer`` and ``rb_record_two_corrected`` fail
-       and are listed in ``dv/tests/safety_known_issues.txt``.
+     - The gate decodes the record words in the cycle that uses them, so it
+       arms, matches and answers from the words of that cycle, and an
+       uncorrectable word in the answer cycle withholds the answer and
+       escalates by rule 5. The gate passes one corrected and one
+       uncorrectable flag per record word to the controller in the cycle
+       after the read, and the controller reports each word when it is
+       first read in error.
+     - Safety tests ``rb_record_uncorr_at_answer``,
+       ``rb_record_corr_at_answer`` and ``rb_record_two_corrected``, the
+       ``answer_cycle_check`` test of ``tb_gate``, the
+       ``escalation_record_uncorrectable_at_answer``,
+       ``escalation_record_corrected_at_answer`` and
+       ``escalation_record_two_corrected`` cases of ``tb_rb``, and the
+       gate record proof (``cw_gate_record``).
    * - DR-43
      - An alarm in the quiesce cycle of a functional reset (the cycle
        before the reset is asserted) starts a rollback, which the reset
@@ -511,8 +515,13 @@ Review of the RTL
        access again. Reaching it needs a tag change that the record's code
        does not see.
      - minor
-     - None yet. The fix is to count only the request word in the cycle
-       after the arm unless the gate shows the record armed.
-     - Safety test ``rb_record_unarmed_data_double``, which fails and is
-       listed in ``dv/tests/safety_known_issues.txt``, and
-       ``rb_record_armed_data_double`` for the armed record.
+     - The controller counts only the request word in the cycle after the
+       arm unless the gate shows the record armed, and the gate raises no
+       mismatch at an arm that leaves the record unarmed.
+     - Safety test ``rb_record_unarmed_data_double``, and
+       ``rb_record_armed_data_double`` for the armed record, the
+       ``escalation_unarmed_data_uncorrectable``,
+       ``escalation_unarmed_data_corrected`` and
+       ``escalation_record_data_uncorrectable_at_arm`` cases of ``tb_rb``,
+       the ``record_secded`` test of ``tb_gate``, and the ``escalate`` task
+       of the rollback sequencing proof (``cw_recovery``).

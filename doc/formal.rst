@@ -220,15 +220,17 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
        cycle t+5 until it is answered.
    * - ``a_rec_view``, ``a_rec_absent``, ``a_rec_done_valid``
      - The gate's decoded record (``rec_*``) shows exactly the record of
-       the model, one cycle behind it: the request as first presented, the
+       the model in the same cycle, because the gate decodes the stored
+       words in the cycle that uses them: the request as first presented, the
        tag of the checkpoint validated for that access, and the response of
        its own transaction once it has completed (data, or an error with
        zero data for a timeout, a size error or an AXI access refused while
        a timed-out transaction drains). A retired record is not valid, and
        the record shows a response only while it is valid.
    * - ``a_rec_double``, ``a_rec_single``
-     - Without a flip the record is never reported uncorrectable or
-       corrected.
+     - Without a flip no record word is flagged uncorrectable or corrected,
+       neither by the decode that the gate uses nor on the flags that it
+       passes to the rollback controller.
    * - ``a_rec_stored``, ``a_rec_stored_present``, ``a_rec_stored_empty``
      - Lemma on the stored words: while the model holds a record, the four
        stored words equal its request word (valid bit, tag, privilege,
@@ -251,22 +253,26 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
        record, this includes a flip of its valid bit in both directions, so
        the record neither disappears nor comes back.
    * - ``a_replay_armed``
-     - After an arm pulse the gate is armed exactly when the record is
-       valid, correctable and tagged with the arm tag, and it stays armed
-       until the next commit.
+     - After an arm pulse the gate is armed exactly when the record decoded
+       in the arm cycle is valid and carries the arm tag, whatever its other
+       words hold, and it stays armed until the next commit. ``a_rec_view``
+       and ``a_rec_absent`` tie the decoded record to the model's.
    * - ``a_replay_mismatch``
      - ``gate_replay_mismatch`` is raised, for one cycle, exactly in the
        cycle after an armed commit whose request differs from the record
        (address, size, direction and privilege, and the write data of a
-       store), and after an uncorrectable record at the arm or while the
-       access waits.
+       store), after an arm that finds the request word uncorrectable, or
+       arms the record and finds any of its words uncorrectable, and after
+       an uncorrectable word while the access waits, the cycle in which the
+       answer would be taken included.
    * - ``a_replay_no_issue``
      - An access committed while the record is armed is never issued.
    * - ``a_replay_answer``, ``a_replay_kept``
      - An access committed against an equal record gets the recorded
-       response and nothing else, in the cycle after the record shows it
-       complete, including when its original transaction was still
-       outstanding at the commit.
+       response and nothing else, in the cycle after the cycle in which the
+       stored record first holds it, including when its original transaction
+       was still outstanding at the commit. The answer is taken from the
+       words of that cycle, and only when none of them is uncorrectable.
    * - ``a_replay_silent``
      - An access refused by a record mismatch is never answered.
 
@@ -338,9 +344,9 @@ Tasks
      - Unbounded.
    * - ``record_progress``
      - ``a_record_bound`` and its four helpers with the responsive
-       environment and the arm free. The record is cut out at its output
-       flops, and ``a_rec_view``, ``a_rec_absent``, ``a_rec_done_valid``,
-       ``a_rec_double`` and ``a_replay_armed`` are assumed in its place.
+       environment and the arm free. The record's stored words are cut out,
+       and ``a_rec_view``, ``a_rec_absent``, ``a_rec_done_valid``,
+       ``a_rec_double`` and ``a_replay_armed`` are assumed in their place.
      - ``abc pdr``
      - Unbounded.
    * - ``secded``
@@ -371,8 +377,9 @@ end by ``cover_record``. There a flip is placed by
 ``fault_sel`` on the input of every stored record bit (201 bits, the four
 words and their check bytes). With the record and the lemmas in place,
 ``abc pdr`` had not decided ``a_record_bound`` after nine minutes, so
-``record_progress`` replaces the record's output flops with free values
-(``cutpoint``) and constrains them by the record task's results. This is
+``record_progress`` replaces the record's stored words with free values
+(``cutpoint``) and constrains their decoded view by the record task's
+results. This is
 sound because those results were proved for a freer environment than the
 responsive one of the bound.
 
@@ -469,7 +476,11 @@ it, and no ``a_code_corrected``, which is combinational. Instead its
 ``a_rec_view`` accepts a record that differs from the model only when the
 gate flags it uncorrectable, and it is checked only in the arm cycle and
 while an armed access waits, because a test rewrites the record storage as
-an injected fault some cycles before the flip that starts its rollback.
+an injected fault some cycles before the flip that starts its rollback. For
+the same reason the arm decision of ``a_replay_armed`` and
+``a_replay_mismatch`` is stated on the decoded request word, which
+``a_rec_view`` ties to the model in the arm cycle: a test rewrites the tag
+with valid check bits to reach a record that exists and is not armed.
 
 The stored request word has a checker of its own,
 ``dv/sva/cw_gate_rec_code_chk.sv``, bound to every ``cw_gate_rec``. It checks
@@ -498,11 +509,21 @@ Measured with ``make -j2 formal``, which runs two tasks at a time through
 the make jobserver, on a loaded eight-core machine, where wall times vary by
 about a factor of two between runs. The whole run took 258 s. The rows of
 ``cw_gate_record.sby`` come from a later run of that job alone through
-``dv/formal/run.sh`` under ``make -j2``, which took 188 s, and the rows of
+``dv/formal/run.sh`` under ``make -j2``, after the gate began to decode the
+record in the cycle that uses it, which took 82 s, and the rows of
 ``cw_gate.sby`` from a run of that kind after ``progress`` left the anytime
-schedule, which took 49 s. There the tasks of one job start together, so a
-wall time includes the time a task waits for a processor. The proofs are unbounded,
-and a cover step is a cycle count from the start of the functional reset.
+schedule and before that change, which took 49 s. There the tasks of one job
+start together, so a wall time includes the time a task waits for a
+processor. The proofs are unbounded, and a cover step is a cycle count from
+the start of the functional reset.
+
+After the change, ``prove`` of ``cw_gate.sby`` no longer finished under the
+anytime schedule. On a machine with a load average of about 17 on eight
+processors it stalled on ``a_rsp_kept`` at frame 7 and was stopped by the
+900 s limit, while its other 17 properties and the other five tasks of the
+job passed. The same model proved in 9 s without the schedule
+(``pdr -l -l``, as the engine ``abc pdr -l`` runs it), and the whole job
+passed in 24 s with ``abc pdr -l`` on every ``abc pdr`` task of the file.
 
 .. list-table::
    :header-rows: 1
@@ -539,27 +560,27 @@ and a cover step is a cycle count from the start of the functional reset.
    * - ``record_stored``
      - 4
      - All proved.
-     - 56 s
+     - 32 s
    * - ``record_code``
      - 2
      - Both proved.
-     - 23 s
+     - 16 s
    * - ``record``
      - 12
      - All proved.
-     - 186 s
+     - 58 s
    * - ``record_progress``
      - 6
      - All proved.
-     - 150 s
+     - 82 s
    * - ``secded``
      - 2
      - Both proved.
-     - 155 s
+     - 35 s
    * - ``cover_record``
      - 26
-     - All reached, at steps 3 to 19.
-     - 178 s
+     - All reached, at steps 2 to 19.
+     - 69 s
 
 Every proof task also proves ``a_reset_quiet``, which the counts include.
 
@@ -829,7 +850,12 @@ Environment
 hold off the unwind for any number of cycles. The record mismatch is not tied
 to the armed flag, because the gate raises it in the cycle after the armed
 commit, when ``gate_replay_armed`` has already dropped, and in the cycle after
-an arm or a wait that finds an uncorrectable record.
+an arm or a wait that finds an uncorrectable record. The gate's flags
+(``gate_rec_double``, one bit per record word) report the words read in the
+cycle before, so the bench counts an uncorrectable word after the arm, in
+the armed cycles and in the wait of the matched access up to the answer
+cycle, each one cycle later, and a word other than the request word in the
+cycle after the arm only when ``gate_replay_armed`` shows the record armed.
 
 Properties
 ~~~~~~~~~~
@@ -916,9 +942,10 @@ with ``rb_halt`` low again.
        full log ends and the hold rises again.
    * - ``a_window_bit``, ``a_uncorr_bit``, ``a_mismatch_bit``
      - An alarm in the recovery window, an uncorrectable undo entry, replay
-       entry, restore word or armed record word, and a replay or record
-       mismatch each set ``ESCALATED`` and their own fault bit in the next
-       cycle.
+       entry, restore word or record word read by the gate (the request word
+       at every arm, the other words of an armed record), and a replay or
+       record mismatch each set ``ESCALATED`` and their own fault bit in the
+       next cycle.
    * - ``a_escalation_cause``, ``a_limit_cause``
      - No escalation and no limit fault without a cause in the cycle
        before.
@@ -962,10 +989,11 @@ bench model:
   when the hold was already raised in the cycle before, while replay is
   active, while the log is halted, or in the cycle of a replay mismatch.
 
-The bench asserts 81 lemmas. 32 of them, on the controller phases, the
+The bench asserts 83 lemmas. 33 of them, on the controller phases, the
 drain after the flush, the restore count, the pending and target checkpoint,
 the undo tail and count, the replay log's tail and stored count, the replay
-start and the record arm, are also asserted in the bound checker, so
+start, the record arm and the cycles in which the record is read, are also
+asserted in the bound checker, so
 simulation checks them on every cycle at the full sizes. The others are
 asserted in the bench only. Those on the retire pipeline, the stores in
 flight and the replay reservations rest on the bench's assumptions about the
@@ -981,6 +1009,9 @@ loaded it. The time is wall-clock, with the processor time (user and
 system) in parentheses. All recovery tasks together took 352 s, or
 265 s of processor time. The ``replay_kept`` row comes from a later run,
 after that task was changed from bounded model checking to k-induction.
+After the record flags became one per word, all fourteen tasks were run
+again together through ``dv/formal/run.sh`` under ``make -j2`` (149 s) with
+the same results.
 
 .. list-table::
    :header-rows: 1

@@ -2034,7 +2034,8 @@ Fault sources
      - ``LOG_CORR``
      - corrected
      - A single-bit error in the undo log, replay log, gate record or a
-       checkpoint buffer.
+       checkpoint buffer. Each word of the gate record is reported on its
+       own (see `Gate record`_).
    * - 2
      - ``ALARM``
      - none

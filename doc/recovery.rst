@@ -182,7 +182,11 @@ the serial number of the rollback target, whether or not replay is active.
 An uncorrectable request word at that point escalates by rule 5 in cycle A+2,
 where A is the arm cycle (see `Rollback`_), because neither the presence nor
 the tag can be trusted and an access answered wrongly, or issued a second
-time, cannot be undone.
+time, cannot be undone. The other words are read at the arm only when the
+record is armed. A record that exists but is not armed has its request word
+checked and nothing else, so an error in one of its other words is neither
+reported nor escalated, and the first device access goes through the gate as
+a new one.
 The target then lies immediately before the recorded access, so that access is
 the first instruction after the resume.
 
@@ -208,16 +212,20 @@ the first instruction after the resume.
 An armed record is read in every cycle from the arm until the re-executed
 access is answered. This includes the cycles after the access has been
 matched against the record, while it waits at the gate for a response that is
-still outstanding. An error found in a record word in that time is treated
-like one found at the arm. The check result of a read in cycle c is reported
-in cycle c+2, so an error present at the arm in cycle A is reported in cycle
-A+2, and a word that goes bad in a later cycle c, while the record is read,
-is reported in cycle c+2. An uncorrectable word escalates by rule 5 in that
-cycle and the access is not answered. A corrected word is reported as
-``LOG_CORR`` in that cycle, and not again while it stays in error, and the
-access is answered with the corrected data. The reading ends early when the
-rollback controller stops after an escalation, so no record error is reported
-after the escalation cycle.
+still outstanding, and the cycle in which the gate takes its answer, whose
+words are the ones it answers from. An error found in a record word in that
+time is treated like one found at the arm. The check result of a read in
+cycle c is reported in cycle c+2, so an error present at the arm in cycle A
+is reported in cycle A+2, and a word that goes bad in a later cycle c, while
+the record is read, is reported in cycle c+2. An uncorrectable word escalates
+by rule 5 in that cycle and the access is not answered, also when the word
+goes bad in the answer cycle. A corrected word is reported as ``LOG_CORR`` in
+that cycle, and not again while it stays in error, and the access is answered
+with the corrected data. Each of the four words (request, write data,
+response data and response flags) is checked and reported on its own, so a
+word that is corrected while another one is already in error is reported too.
+The reading ends early when the rollback controller stops after an
+escalation, so no record error is reported after the escalation cycle.
 
 While the record is armed, the core takes no live interrupt and no debug
 entry. The hold-off ends when the re-executed access is matched against the
@@ -534,11 +542,14 @@ cycle decides the rule.
      - An uncorrectable replay entry read by the replayer.
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 5
-     - An uncorrectable word of the gate record read to answer an access,
-       including the wait of the matched access for an outstanding
-       response, or an uncorrectable request word when a rollback arms the
-       record (see `Gate record`_). Tests ``rb_record_uncorrectable`` and
-       ``rb_record_uncorr_after_commit``.
+     - An uncorrectable request word when a rollback arms the record, or an
+       uncorrectable word of an armed record read to answer an access, from
+       the arm through the wait of the matched access for an outstanding
+       response to the cycle in which the answer is taken (see
+       `Gate record`_). Tests ``rb_record_uncorrectable``,
+       ``rb_record_uncorr_after_commit`` and ``rb_record_uncorr_at_answer``.
+       A record that is not armed does not escalate on its other words (test
+       ``rb_record_unarmed_data_double``).
      - ``LOG_UNCORR``, ``ESCALATED``
    * - 6
      - An uncorrectable word of the target CSR buffer or of the shadow's

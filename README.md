@@ -212,10 +212,7 @@ are timed only after placement, which `make pnr` does for the units it lays out.
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
-| uncorrectable record word in the answer cycle | the commit gate takes its answer for a re-executed access from a registered view of the gate record, so a record word that becomes uncorrectable in the cycle in which the answer is taken is seen only after the answer and does not escalate; the access gets the data read before the error (safety test `rb_record_uncorr_at_answer` fails, `dv/tests/safety_known_issues.txt`). A word corrected in that cycle is reported as `LOG_CORR` one cycle later |
-| second corrected record word | the rollback controller sees one corrected flag for the whole record, so a second word corrected while the first is still in error is not counted in `CORR_COUNT` (safety test `rb_record_two_corrected` fails) |
 | escalation cycle of rule 5 | the specification gives the exact cycle of an escalation by a gate record word and the reference model places it there. `rb_record_armed_data_double` compares it for a word already in error at the arm; for a word that goes bad after the arm the record's safety tests accept `safe_state` from the cycle after the arm up to their bound |
-| uncorrectable data word of a record that is not armed | a record that exists at a rollback but is not armed escalates by rule 5 when one of its data words is uncorrectable, although the specification checks only its request word and the access goes out as a new one; reaching it needs a tag change with valid check bits together with a double error, more than a single fault (safety test `rb_record_unarmed_data_double` fails) |
 | formal run time under load | `abc pdr`, as SymbiYosys starts it, gives each property slices of wall-clock time and restarts its search when they run out, so the search and its length change with the load. The commit gate's `progress` task took 6 s to 11 s alone and up to 85 s beside two busy loops on its processor, and once ran past the 900 s limit in a loaded `.ci/run`. It now runs without that schedule (`abc pdr -l`), which makes the same search in every run at 24 s to 34 s of processor time. The other `abc pdr` tasks keep the schedule and can still slow down under load. The limit stands, so such a run fails instead of passing silently |
 | replay proof assumptions checked in simulation only | the six rules that the replay log proof assumes of the core (input read spacing, input hold, trap entry outside the hold and the freeze, refill after a trap, no retirement in the tap cycle, freeze limit) are bound assertions on both cores, checked in every simulation with assertions on, but not proved of the core RTL (`doc/formal.rst`). The closest case that the trap rule allows, an interrupt entry in the release cycle right after a tap, is reached by the top-level test `ckpt_release_irq` and counted by the cover point `c_trap_after_tap` |
 | assertions after random flips | the top-level testbench switches the bound checkers off after a random flip of the campaign (`make campaign`, `make measure`), because the flip may break any invariant of the flipped core, and judges the run by the alarm, the final state and the AXI trace. The safety testbench excuses only the assertions that each test names after its own flip (table in `dv/tests/README.rst`) |
