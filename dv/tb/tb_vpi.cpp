@@ -107,17 +107,22 @@ bool CoreProbes::discover(const std::string &alarm_name) {
   if (!pending.empty() && !pending.back()) pending.pop_back();
   std::vector<vpiHandle> tops = pending;
 
+  // the third core sits in a generate scope, which vpi lists as an internal scope rather than a module
+  std::set<std::string> visited;
   while (!pending.empty()) {
     vpiHandle module = pending.back();
     pending.pop_back();
+    if (!visited.insert(text(module, vpiFullName)).second) continue;
     std::string def = text(module, vpiDefName);
     if (def == "cw_core") {
       cores.push_back(module);
       continue;
     }
-    vpiHandle children = vpi_iterate(vpiModule, module);
-    if (!children) continue;
-    while (vpiHandle child = vpi_scan(children)) pending.push_back(child);
+    for (int kind : {vpiModule, vpiInternalScope}) {
+      vpiHandle children = vpi_iterate(kind, module);
+      if (!children) continue;
+      while (vpiHandle child = vpi_scan(children)) pending.push_back(child);
+    }
   }
   if (cores.size() != 2 && cores.size() != 3) {
     fail("vpi: found %zu instances of cw_core, expected 2, or 3 with triple-core mode", cores.size());
