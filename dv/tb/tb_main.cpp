@@ -286,6 +286,8 @@ void Testbench::reset_pulse(bool power_on, uint64_t length) {
   for (std::deque<RetireEvent> &events : recent_) events.clear();
   third_stopped_ = false;
   main_compare_stop_ = 0;
+  // a power-on reset returns the island to lockstep mode until the boot enters triple-core mode again
+  if (power_on) triple_ = false;
   last_err_pin_ = -1;
   err_toggles_ = 0;
   if (!power_on) {
@@ -318,8 +320,9 @@ bool Testbench::boot() {
   // MODE.TRIPLE takes effect at the release of the next functional reset, so it is written first and
   // followed by one, unless an earlier reset has already put the mode in effect. A test can then lock
   // the registers and try MODE itself.
-  triple_ = options_.triple;
-  if (triple_) {
+  // the third core is compared only once the mode is in effect, because it is held in reset until then
+  triple_ = false;
+  if (options_.triple) {
     if (!((build >> kBuildTriple) & 1)) fail("boot: triple-core mode requested, but BUILD 0x%x lacks TRIPLE", build);
     if (!probes_.has_third()) fail("boot: triple-core mode requested, but the design has no third core");
     if (!((apb_read(kApbRegs + kRegStatus) >> kStatusTriple) & 1)) {
@@ -333,10 +336,16 @@ bool Testbench::boot() {
       top_->rst_n = 1;
       for (int i = 0; i < 3; i++) tick();
       in_reset_ = false;
+
+      // outputs from before the reset are no reference for the cores that leave it
+      main_history_.clear();
+      checker_history_.clear();
+      third_stopped_ = false;
       uint32_t status = apb_read(kApbRegs + kRegStatus);
       if (!((status >> kStatusTriple) & 1))
         fail("boot: STATUS 0x%08x lacks TRIPLE after the functional reset that follows MODE.TRIPLE", status);
     }
+    triple_ = true;
   }
 
   // register writes of the test, offset:value pairs, ahead of the load so that ECC_INJECT
@@ -575,7 +584,11 @@ void Testbench::check_gate(bool write, uint32_t addr, int size, uint64_t prot, u
     if (other.first_cycle == main.first_cycle + 2 && other.addr == main.addr && other.write == main.write)
       checker = true;
   if (!checker) fail("gate: AXI request to 0x%08x was never presented by the checker core", addr);
-  if (diverged_ && cycle >= divergence_cycle_ && main.first_cycle >= divergence_cycle_)
+  // a request of the resumed cores is compared again, although the stream is taken up only at their
+  // first retirement, which after a forward recovery can be this device access
+  bool resumed = !rollbacks_.empty() && rollbacks_.back().resume && main.first_cycle >= rollbacks_.back().resume &&
+                 divergence_cycle_ < rollbacks_.back().resume;
+  if (diverged_ && !resumed && cycle >= divergence_cycle_ && main.first_cycle >= divergence_cycle_)
     fail("gate: AXI request to 0x%08x presented after the cores diverged", addr);
   if (safe_state_seen_) fail("gate: AXI request to 0x%08x after safe_state", addr);
   if (write) {
