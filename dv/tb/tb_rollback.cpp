@@ -133,8 +133,13 @@ void Testbench::track_checkpoints() {
 
     if (!rollbacks_.empty() && rollbacks_.back().done && !replay_expect_.empty()) taps_in_replay_++;
 
-    // a boundary at the step of the newest checkpoint reuses it, so its tap is never validated
-    if (tap_word(tap.words, kArchStep) == tap_word(newest_.words, kArchStep))
+    // A boundary at the step of the newest checkpoint reuses it, so its tap is never validated. The
+    // recovery point of a forward recovery is validated before the resume, and the past-horizon
+    // request at the resume reuses it before its first retirement.
+    uint64_t tap_step = tap_word(tap.words, kArchStep);
+    bool at_point = triple_ && !rollbacks_.empty() && !rollbacks_.back().done && rollbacks_.back().decided &&
+                    rollbacks_.back().minority >= 0 && tap_step == rollbacks_.back().donor_step;
+    if (tap_step == tap_word(newest_.words, kArchStep) || at_point)
       reused_taps_++;
     else
       pending_taps_.push_back(tap);
@@ -462,15 +467,18 @@ void Testbench::finish_forward(Rollback &recovery, const RetireEvent &first) {
   checker_check_at_ = cycle_ + 2;
   third_check_at_ = cycle_ + 4;
 
-  // the recovery point becomes the newest checkpoint, and nothing before it is unwound again
-  Checkpoint point{cycle_, std::vector<uint64_t>(kTapWords, 0), false};
-  point.words[0] = snapshot_[kCoreMain].words.empty() ? first.pc : snapshot_[kCoreMain].words[0];
-  for (int i = 32; i < kArchWords && !snapshot_[kCoreMain].words.empty(); i++)
-    point.words[i - 31] = snapshot_[kCoreMain].words[i];
-  point.words[kArchStep - 31] = first.step;
-  point.counted = false;
-  newest_ = point;
-  validated_.push_back(point);
+  // The recovery point becomes the newest checkpoint, and nothing before it is unwound again. A point at
+  // the step of the newest checkpoint reuses it and is not validated again.
+  if (first.step != tap_word(newest_.words, kArchStep)) {
+    Checkpoint point{cycle_, std::vector<uint64_t>(kTapWords, 0), false};
+    point.words[0] = snapshot_[kCoreMain].words.empty() ? first.pc : snapshot_[kCoreMain].words[0];
+    for (int i = 32; i < kArchWords && !snapshot_[kCoreMain].words.empty(); i++)
+      point.words[i - 31] = snapshot_[kCoreMain].words[i];
+    point.words[kArchStep - 31] = first.step;
+    point.counted = false;
+    newest_ = point;
+    validated_.push_back(point);
+  }
   pending_taps_.clear();
   retired_since_validation_ = 0;
   size_t freed = 0;
