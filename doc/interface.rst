@@ -2699,8 +2699,9 @@ there is none.
 The donor is frozen at the alarm, and its retired architectural state is the
 recovery point. The three cores are restored to it and resume from it, so
 verified work is not re-executed and nothing is replayed. A forward recovery
-still falls back to a rollback when a restored core's signature differs from
-the fold of the restored words (``FALLBACK`` 4) or when the main core is the
+still falls back to a rollback when a restored core's signature, or the
+signature of the core that agreed with the donor, differs from the fold of
+the restored words (``FALLBACK`` 4) or when the main core is the
 minority and wrote the DTCM for an instruction at or before the recovery point
 (``FALLBACK`` 5). The sequence, its cycles and its fallbacks are given in the
 recovery specification, Forward recovery.

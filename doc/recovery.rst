@@ -765,6 +765,19 @@ for the restore in the same way. The check passes when the main core's
 signature in cycle S+60, the checker's in S+62 and the third core's in S+64
 all equal that fold. A difference falls back in cycle S+64 (fallback 4).
 
+The fold is also compared with a signature that does not pass through the
+copy from the donor. The core that agreed with the donor holds P in the
+recovery cycle C, ``mcycle`` included, so its signature one program cycle
+later folds P. The controller takes it in cycle T+1 from the compare copies
+of the lockstep pair: the checker's signature delayed two cycles when the main
+core is the minority, the main core's delayed four cycles when the checker is
+the minority, and the main core's delayed two cycles after a third-core alarm.
+When the fold differs from it, the island also falls back in cycle S+64
+(fallback 4). This catches a fault in the frozen donor, in its tap or in the
+copy into the CSR buffer and the shadow, which the three restored cores would
+otherwise share. When P reuses the newest checkpoint nothing is copied and the
+restored ``mcycle`` is the checkpoint's, so this comparison is left out.
+
 The donor's own signature in the freeze cycle folds its state before the
 donor event, so it equals the fold of P only when no donor event is shown.
 It is therefore not used by the check.
@@ -904,6 +917,10 @@ Interface to the lockstep pair
    * - ``main_sig_value``, ``check_sig_value``, ``third_sig_value``
      - in
      - Each core's signature as it drives it, not delayed.
+   * - ``main_sig_d2``, ``main_sig_d4``, ``check_sig_d2``
+     - in
+     - The main core's signature delayed two and four cycles and the
+       checker's delayed two cycles, as the compares see them.
    * - ``restore_uncorr_third``
      - in
      - High in the cycle in which the third core takes an uncorrectable

@@ -354,6 +354,9 @@ module cw_dcls_top (
   wire [CW_XLEN-1:0] main_sig_value;
   wire [CW_XLEN-1:0] check_sig_value;
   wire [CW_XLEN-1:0] third_sig_value;
+  wire [CW_XLEN-1:0] main_sig_d2;
+  wire [CW_XLEN-1:0] main_sig_d4;
+  wire [CW_XLEN-1:0] check_sig_d2;
   wire restore_uncorr_third;
   wire stat_forward;
   wire [CW_FORWARD_MINORITY_W-1:0] stat_forward_minority;
@@ -479,6 +482,9 @@ module cw_dcls_top (
       .main_sig_value       (main_sig_value),
       .check_sig_value      (check_sig_value),
       .third_sig_value      (third_sig_value),
+      .main_sig_d2          (main_sig_d2),
+      .main_sig_d4          (main_sig_d4),
+      .check_sig_d2         (check_sig_d2),
       .cfg_split            (cfg_split),
       .cfg_boot_addr1       (cfg_boot_addr1),
       .core1_ctl_halt       (core1_ctl_halt),
@@ -707,6 +713,9 @@ module cw_dcls_top (
           .main_sig_value       (main_sig_value),
           .check_sig_value      (check_sig_value),
           .third_sig_value      (third_sig_value),
+          .main_sig_d2          (main_sig_d2),
+          .main_sig_d4          (main_sig_d4),
+          .check_sig_d2         (check_sig_d2),
           .restore_uncorr_third (restore_uncorr_third),
           .stat_forward         (stat_forward),
           .stat_forward_minority(stat_forward_minority),
@@ -978,6 +987,9 @@ module cw_dcls_top (
     main_sig_value,
     check_sig_value,
     third_sig_value,
+    main_sig_d2,
+    main_sig_d4,
+    check_sig_d2,
     restore_uncorr_third
   };
 

@@ -99,6 +99,9 @@ module cw_lockstep_pair (
     main_sig_value,
     check_sig_value,
     third_sig_value,
+    main_sig_d2,
+    main_sig_d4,
+    check_sig_d2,
     cfg_split,
     cfg_boot_addr1,
     core1_ctl_halt,
@@ -265,6 +268,11 @@ module cw_lockstep_pair (
   output wire [CW_XLEN-1:0] check_sig_value;
   output wire [CW_XLEN-1:0] third_sig_value;
 
+  // signatures as the compares see them, the reference of the recovery point
+  output wire [CW_XLEN-1:0] main_sig_d2;
+  output wire [CW_XLEN-1:0] main_sig_d4;
+  output wire [CW_XLEN-1:0] check_sig_d2;
+
   // split mode, the checker core runs as core 1 on its own inputs
   input wire cfg_split;
   input wire [CW_ADDR_W-1:0] cfg_boot_addr1;
@@ -311,6 +319,7 @@ module cw_lockstep_pair (
   localparam CKPT_W = 2 + CW_XLEN;
   localparam STATUS_W = 2 + 3;
   localparam MAIN_OUT_W = FETCH_W + DATA_W + DEV_W + RETIRE_W + SIG_W + CKPT_W + STATUS_W;
+  localparam SIG_LSB = CKPT_W + STATUS_W;
 
   // every input of the core, in the order of the checker copy
   localparam CORE_IN_W = 2 * CW_ADDR_W + CW_XLEN + 4 + (3 + CW_XLEN) + (3 + CW_XLEN) +
@@ -1490,6 +1499,9 @@ module cw_lockstep_pair (
       assign main_sig_value = main_sig;
       assign check_sig_value = check_sig;
       assign third_sig_value = third_sig;
+      assign main_sig_d2 = cmp_main_sig;
+      assign main_sig_d4 = main_out_d4[SIG_LSB+:SIG_W];
+      assign check_sig_d2 = check_out_d2[SIG_LSB+:SIG_W];
 
       wire unused_third = &{1'b0, third_restore_single, third_restore_syndrome};
     end else begin : g_no_third
@@ -1519,6 +1531,9 @@ module cw_lockstep_pair (
       assign main_sig_value = {CW_XLEN{1'b0}};
       assign check_sig_value = {CW_XLEN{1'b0}};
       assign third_sig_value = {CW_XLEN{1'b0}};
+      assign main_sig_d2 = {CW_XLEN{1'b0}};
+      assign main_sig_d4 = {CW_XLEN{1'b0}};
+      assign check_sig_d2 = {CW_XLEN{1'b0}};
     end
   endgenerate
 

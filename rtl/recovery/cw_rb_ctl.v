@@ -86,6 +86,9 @@ module cw_rb_ctl (
     main_sig_value,
     check_sig_value,
     third_sig_value,
+    main_sig_d2,
+    main_sig_d4,
+    check_sig_d2,
     restore_uncorr_third,
     stat_forward,
     stat_forward_minority,
@@ -281,6 +284,9 @@ module cw_rb_ctl (
   input wire [CW_XLEN-1:0] main_sig_value;
   input wire [CW_XLEN-1:0] check_sig_value;
   input wire [CW_XLEN-1:0] third_sig_value;
+  input wire [CW_XLEN-1:0] main_sig_d2;
+  input wire [CW_XLEN-1:0] main_sig_d4;
+  input wire [CW_XLEN-1:0] check_sig_d2;
   input wire restore_uncorr_third;
   output wire stat_forward;
   output reg [MINORITY_W-1:0] stat_forward_minority;
@@ -321,6 +327,9 @@ module cw_rb_ctl (
   reg sig_main_ok_q;
   reg sig_check_ok_q;
   reg sig_third_ok_q;
+  reg sig_point_ok_q;
+  reg [CW_XLEN-1:0] sig_point_q;
+  reg [CW_XLEN-1:0] sig_point_check_q;
   reg sig_word_valid_q;
   reg [CW_ARCH_IDX_W-1:0] sig_index_q;
   reg [CW_XLEN-1:0] sig_word_q;
@@ -347,6 +356,7 @@ module cw_rb_ctl (
   wire esc_third;
   wire sig_third_match;
   wire sig_pass;
+  wire point_reused;
   wire [CW_XLEN-1:0] restore_data;
   wire [CW_XLEN-1:0] sig_rotate;
   wire second_alarm;
@@ -701,8 +711,11 @@ module cw_rb_ctl (
   assign sig_rotate = (sig_word_q << sig_index_q) |
       (sig_word_q >> (ROTATE_SPAN - {1'b0, sig_index_q}));
   assign sig_third_match = (third_sig_value == sig_fold_q);
-  assign sig_pass = sig_main_ok_q && sig_check_ok_q &&
+  assign sig_pass = sig_main_ok_q && sig_check_ok_q && sig_point_ok_q &&
       (sig_pending_q ? sig_third_match : sig_third_ok_q);
+
+  // a reused checkpoint is restored with its own mcycle, and nothing was copied
+  assign point_reused = (fwd_step == target_step);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -717,6 +730,9 @@ module cw_rb_ctl (
       sig_main_ok_q <= 1'b0;
       sig_check_ok_q <= 1'b0;
       sig_third_ok_q <= 1'b0;
+      sig_point_ok_q <= 1'b0;
+      sig_point_q <= {CW_XLEN{1'b0}};
+      sig_point_check_q <= {CW_XLEN{1'b0}};
       sig_word_valid_q <= 1'b0;
       sig_index_q <= CW_ARCH_PC;
       sig_word_q <= {CW_XLEN{1'b0}};
@@ -759,6 +775,16 @@ module cw_rb_ctl (
         fwd_q <= 1'b0;
       end
 
+      // The signature of the agreeing core one program cycle after the recovery cycle folds the
+      // state that the donor holds, so a fault in the copy from the donor shows against it. After
+      // a main/checker alarm the vote decides which of the two copies is the partner.
+      if (start_q) begin
+        sig_point_q <= kind_third_q ? main_sig_d2 : main_sig_d4;
+        sig_point_check_q <= check_sig_d2;
+      end else if (decide && vote_check_only) begin
+        sig_point_q <= sig_point_check_q;
+      end
+
       // restored words folded as the cores fold their state
       sig_word_valid_q <= restore_valid;
       sig_index_q <= restore_index;
@@ -774,7 +800,8 @@ module cw_rb_ctl (
         sig_pending_q <= fwd_q;
       end else if (sig_pending_q && !restore_busy_q && (rb_state_q == ST_RESTORE)) begin
         if (delay_q == SIG_MAIN_DELAY) begin
-          sig_main_ok_q <= (main_sig_value == sig_fold_q);
+          sig_main_ok_q  <= (main_sig_value == sig_fold_q);
+          sig_point_ok_q <= point_reused || (sig_point_q == sig_fold_q);
         end
         if (delay_q == SIG_CHECK_DELAY) begin
           sig_check_ok_q <= (check_sig_value == sig_fold_q);

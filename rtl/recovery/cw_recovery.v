@@ -102,6 +102,9 @@ module cw_recovery (
     main_sig_value,
     check_sig_value,
     third_sig_value,
+    main_sig_d2,
+    main_sig_d4,
+    check_sig_d2,
     restore_uncorr_third,
     stat_forward,
     stat_forward_minority,
@@ -259,6 +262,9 @@ module cw_recovery (
   input wire [CW_XLEN-1:0] main_sig_value;
   input wire [CW_XLEN-1:0] check_sig_value;
   input wire [CW_XLEN-1:0] third_sig_value;
+  input wire [CW_XLEN-1:0] main_sig_d2;
+  input wire [CW_XLEN-1:0] main_sig_d4;
+  input wire [CW_XLEN-1:0] check_sig_d2;
   input wire restore_uncorr_third;
 
   // forward recovery status and fault sources
@@ -637,6 +643,9 @@ module cw_recovery (
       .main_sig_value       (main_sig_value),
       .check_sig_value      (check_sig_value),
       .third_sig_value      (third_sig_value),
+      .main_sig_d2          (main_sig_d2),
+      .main_sig_d4          (main_sig_d4),
+      .check_sig_d2         (check_sig_d2),
       .restore_uncorr_third (restore_uncorr_third),
       .stat_forward         (stat_forward),
       .stat_forward_minority(stat_forward_minority),

@@ -257,6 +257,27 @@ void check_donor(Bench &bench) {
     fail("signature outputs do not follow the cores", bench.cycle());
 }
 
+// the compare copies of the signatures, two and four cycles behind the cores
+struct SigHistory {
+  std::deque<uint64_t> main;
+  std::deque<uint64_t> check;
+};
+
+void check_sig_copies(Bench &bench, SigHistory &history) {
+  auto *root = bench.root();
+  auto &t = *bench.top();
+  history.main.push_front(root->cw_lockstep_pair__DOT__main_sig);
+  history.check.push_front(root->cw_lockstep_pair__DOT__check_sig);
+  if (history.main.size() > 5) history.main.pop_back();
+  if (history.check.size() > 3) history.check.pop_back();
+  if (history.main.size() > 2 && t.main_sig_d2 != history.main[2])
+    fail("main signature copy not two cycles behind the main core", bench.cycle());
+  if (history.main.size() > 4 && t.main_sig_d4 != history.main[4])
+    fail("main signature copy not four cycles behind the main core", bench.cycle());
+  if (history.check.size() > 2 && t.check_sig_d2 != history.check[2])
+    fail("checker signature copy not two cycles behind the checker", bench.cycle());
+}
+
 // every input reaches the third core exactly four cycles late, reset release included, and the
 // three cores, fed the same inputs, agree in every vote
 void test_delay(uint64_t seed) {
@@ -266,9 +287,11 @@ void test_delay(uint64_t seed) {
   uint64_t release = bench.cycle();
   auto *root = bench.root();
   int votes = 0;
+  SigHistory history;
   for (int i = 0; i < 3000; i++) {
     bench.drive();
     check_cycle(bench, model, release);
+    check_sig_copies(bench, history);
     uint64_t since = bench.since_release();
     bool check_rst = root->cw_lockstep_pair__DOT__check_rst_n;
     bool third_rst = root->cw_lockstep_pair__DOT__g_third__DOT__third_rst_n;

@@ -53,6 +53,7 @@ struct Setup {
   bool point_reused = false;
   std::vector<int> unwind_lengths;
   uint64_t sig_fault[3] = {0, 0, 0};
+  uint64_t point_fault = 0;
   bool third_uncorr = false;
 };
 
@@ -153,6 +154,7 @@ class Bench {
   uint64_t cycle = 0;
   std::mt19937 rng;
   std::mt19937 sig_rng;
+  std::mt19937 ref_rng;
   bool raw_third = false;
   uint64_t third_uncorr_cycle = 0;
 
@@ -210,7 +212,7 @@ class Bench {
   bool retire_now = false;
   int replay_end_left = -1;
 
-  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed), sig_rng(seed + 7) {
+  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed), sig_rng(seed + 7), ref_rng(seed + 11) {
     context.reset(new VerilatedContext);
     context->randReset(2);
     context->fatalOnError(false);
@@ -259,6 +261,19 @@ class Bench {
     return fold ^ setup.sig_fault[k];
   }
 
+  // the partner's signature one program cycle after the recovery cycle folds the recovery point as
+  // the donor holds it, mcycle included; a copy fault makes the restored words differ from it
+  uint64_t point_sig() {
+    uint64_t fold = 0;
+    for (int i = 0; i < rb::kArchWords; i++) {
+      uint64_t word = word_data(i);
+      fold ^= i == 0 ? word : (word << i) | (word >> (64 - i));
+    }
+    return fold ^ setup.point_fault;
+  }
+
+  uint64_t ref_noise() { return ref_rng() ^ (uint64_t(ref_rng()) << 32); }
+
   // the vote of the alarm's divergent cycle is presented only two cycles after the alarm
   void apply_triple() {
     bool vote_cycle = seq_on && !seq_third && cycle == seq_start + 2;
@@ -273,6 +288,13 @@ class Bench {
     dut->main_sig_value = core_sig(0, cycle);
     dut->check_sig_value = core_sig(1, cycle);
     dut->third_sig_value = core_sig(2, cycle);
+
+    // compare copies of the signatures, which hold the partner's in T+1 only
+    bool ref_cycle = seq_on && cycle == seq_start + 1;
+    bool partner_check = !seq_third && setup.vote_check && !setup.vote_main;
+    dut->main_sig_d2 = ref_cycle && seq_third ? point_sig() : ref_noise();
+    dut->main_sig_d4 = ref_cycle && !seq_third && !partner_check ? point_sig() : ref_noise();
+    dut->check_sig_d2 = ref_cycle && partner_check ? point_sig() : ref_noise();
     dut->restore_uncorr_third = setup.third_uncorr && cycle == third_uncorr_cycle;
   }
 
@@ -1236,6 +1258,7 @@ struct ForwardCase {
   int sig_fault_core;
   int fallback;
   int minority;
+  bool reused = false;
 };
 
 bool contiguous(const std::vector<uint64_t>& cycles, uint64_t first, uint64_t last) {
@@ -1258,7 +1281,9 @@ void test_forward(TestLog& log, uint32_t seed, const ForwardCase& c) {
   s.vote_check = c.vote_check;
   s.vote_split = c.vote_split;
   s.suspect = c.suspect;
-  if (c.sig_fault_core >= 0) s.sig_fault[c.sig_fault_core] = 1ull << 21;
+  if (c.sig_fault_core == 3) s.point_fault = 1ull << 21;
+  if (c.sig_fault_core >= 0 && c.sig_fault_core < 3) s.sig_fault[c.sig_fault_core] = 1ull << 21;
+  s.point_reused = c.reused;
   bool forward = c.fallback == 0;
   bool reached_restore = forward || c.fallback == 4;
   if (reached_restore) s.unwind_lengths = {4};
@@ -1279,7 +1304,7 @@ void test_forward(TestLog& log, uint32_t seed, const ForwardCase& c) {
     b.run(c.pair_alarm_after - 1);
     b.alarm();
   }
-  if (forward) b.model.horizon = s.fwd_step;
+  if (forward) b.model.horizon = c.reused ? s.target_step : s.fwd_step;
   b.run_rollback();
   const Trace& tr = b.trace;
 
@@ -1365,16 +1390,19 @@ void test_forward(TestLog& log, uint32_t seed, const ForwardCase& c) {
   }
   if (forward) {
     uint64_t a = start + 66;
+    uint64_t point_step = c.reused ? s.target_step : s.fwd_step;
+    uint32_t point_tag = c.reused ? serial : serial + 1;
     log.check(tr.validates.size() == 1 && tr.validates[0] == start + 65 && tr.drops.empty(),
               "validation %zu at %lu", tr.validates.size(),
               tr.validates.empty() ? 0 : tr.validates[0]);
     log.check(tr.restore_dones == 1 && tr.restore_done_cycle == start + 65, "restore done at %lu",
               tr.restore_done_cycle);
-    log.check(tr.replay_starts == 1 && tr.replay_start_cycle == a && tr.replay_step == s.fwd_step &&
-                  tr.replay_horizon == s.fwd_step && tr.replay_from == s.fwd_replay,
+    log.check(tr.replay_starts == 1 && tr.replay_start_cycle == a && tr.replay_step == point_step &&
+                  tr.replay_horizon == point_step &&
+                  tr.replay_from == (c.reused ? s.target_replay : s.fwd_replay),
               "replay start at %lu step %lu horizon %lu from %x", tr.replay_start_cycle,
               tr.replay_step, tr.replay_horizon, tr.replay_from);
-    log.check(tr.arms == 1 && tr.arm_cycle == a && tr.arm_tag == ((serial + 1) & 0xFF),
+    log.check(tr.arms == 1 && tr.arm_cycle == a && tr.arm_tag == (point_tag & 0xFF),
               "arm at %lu tag %x", tr.arm_cycle, tr.arm_tag);
     log.check(tr.horizon_reqs == 1 && !tr.replay_seen, "past-horizon requests %d, replay %d",
               tr.horizon_reqs, tr.replay_seen);
@@ -1565,6 +1593,10 @@ int main(int argc, char** argv) {
       {"signature_main", AlarmKind::kMain, false, true, false, false, 0, 0, 4, -1},
       {"signature_checker", AlarmKind::kThird, false, false, false, false, 0, 1, 4, -1},
       {"signature_third", AlarmKind::kMain, true, false, false, false, 0, 2, 4, -1},
+      {"copy_main_minority", AlarmKind::kMain, false, true, false, false, 0, 3, 4, -1},
+      {"copy_checker_minority", AlarmKind::kMain, true, false, false, false, 0, 3, 4, -1},
+      {"copy_third_minority", AlarmKind::kThird, false, false, false, false, 0, 3, 4, -1},
+      {"reused_point", AlarmKind::kMain, false, true, false, false, 0, 3, 0, 0, true},
   };
   for (const ForwardCase& c : forward_cases) test_forward(log, seed, c);
   test_third_outside_triple(log, seed);

@@ -195,6 +195,16 @@ class Bench {
     state.tap[2] = state.step;
   }
 
+  // fold of a recovery point in restore order: pc, x1 to x31, then the rest of the tap
+  static uint64_t point_sig(const ArchState& point) {
+    uint64_t fold = 0;
+    for (int i = 0; i < rb::kArchWords; i++) {
+      uint64_t word = i == 0 ? point.tap[0] : i < kGprs ? point.gpr[i] : point.tap[i - kGprs + 1];
+      fold ^= i == 0 ? word : (word << i) | (word >> (64 - i));
+    }
+    return fold;
+  }
+
   // a core's signature folds its state of the cycle before, and its mcycle counts from the second
   // cycle after its last restore word
   uint64_t core_sig(int k) {
@@ -233,6 +243,13 @@ class Bench {
     dut->main_sig_value = core_sig(0);
     dut->check_sig_value = core_sig(1);
     dut->third_sig_value = core_sig(2);
+
+    // the partner's signature one program cycle after C, on the compare copy that the vote names
+    bool ref_cycle = triple && alarm_cycle != 0 && cycle == alarm_cycle + 1;
+    uint64_t ref = ref_cycle ? point_sig(point) : mix(cycle * 5 + 1);
+    dut->main_sig_d2 = mix(cycle * 5 + 2);
+    dut->main_sig_d4 = ref_cycle && vote == 1 ? ref : mix(cycle * 5 + 3);
+    dut->check_sig_d2 = ref_cycle && vote == 2 ? ref : mix(cycle * 5 + 4);
     dut->restore_uncorr_third = 0;
   }
 
