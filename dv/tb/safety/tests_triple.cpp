@@ -193,7 +193,11 @@ struct TripleRun {
 
     // the main/checker compare ends with the compares made in the cycle of a third-core alarm
     if (third_fed && cycle == third_fed + 2) bench.track_divergence(false);
-    if (model().deciding() || model().in_rollback()) third_tracking = false;
+
+    // the model takes a main/checker alarm before this sample, and the vote of the alarm cycle still counts
+    bool recovering = model().deciding() || model().in_rollback();
+    bool alarm_cycle = recovering && !model().rollbacks().empty() && recovery().alarm_cycle == cycle;
+    if (recovering && !alarm_cycle) third_tracking = false;
     if (!third_tracking) {
       main_history.clear();
       checker_history.clear();
@@ -235,6 +239,7 @@ struct TripleRun {
       bench.model().third_divergence(0);
     }
     if (third_fed && cycle == third_fed + 2 && bench.value(ret_rd_we[kCoreChecker])) donor_writes.push_back(cycle);
+    if (alarm_cycle) third_tracking = false;
   }
 
   bool flip_gpr(int core, int index, int position) {
@@ -375,9 +380,12 @@ void forward_checker(Bench &bench) { forward_from_flip(bench, kCoreChecker, "for
 void forward_third(Bench &bench) { forward_from_flip(bench, kCoreThird, "forward recovery from a third-core flip"); }
 
 // The main core's AMO request is changed in the cycle the DTCM takes it: its operand (the merged
-// result), its word address, or its valid (the write dropped). The model decides from the append
-// cycles whether the write belongs to an instruction at or before P (fallback 5) or is unwound.
-void amo_flip(Bench &bench, const char *suffix, int position, const char *what) {
+// result), its word address, or its valid (the write dropped). The divergent output is the request
+// itself, so C is the request cycle, the AMO retires in C+3 and its merge write, appended in C+2,
+// belongs to an instruction past P and is unwound. The island recovers forward with the main core
+// outvoted, unless an entry appended in C or C+1 counts in P's position (fallback 5). The model
+// decides from the append cycles which one applies, and the DTCM ends as without the fault.
+void amo_flip(Bench &bench, const char *suffix, int position, const char *what, bool dropped = false) {
   compare_safety_outputs(bench);
   TripleRun run(bench);
   if (!run.start(kModeRecover)) return;
@@ -387,23 +395,29 @@ void amo_flip(Bench &bench, const char *suffix, int position, const char *what) 
   const Probe *valid = bench.core_signal(0, "dmem_req_valid");
   if (!run.bench.run_until([&] { return bench.value(valid) && bench.value(amo); }, 2000, "an AMO request")) return;
   size_t before = run.recoveries();
+  if (dropped)
+    bench.set_flipped({"u_cw_core_chk.dmem_zero_a", "u_top_chk.a_flush_tcm_idle"},
+                      "the main core keeps the fields of the request whose valid is cleared, and the checker's copy "
+                      "of the request, which the TCM never saw, is never answered before the checker's flush");
   if (!run.flip_state(kCoreMain, suffix, position)) return;
   if (!run.wait_alarm(before, "the alarm after the AMO flip")) return;
   run.watch_status(what);
   if (!run.wait_first_retirement()) return;
   const Recovery::RollbackResult &recovery = run.recovery();
-  note("%s: %s, fallback %d, minority %d", what, recovery.forward ? "forward" : "rollback", recovery.fallback,
-       recovery.minority);
-  if (!recovery.forward && recovery.fallback != kFallbackDtcmWrite && recovery.fallback != kFallbackNoMajority &&
-      recovery.fallback != kFallbackSplit)
-    fail("%s: unexpected outcome, fallback %d", what, recovery.fallback);
+  note("%s: %s, fallback %d, minority %d, alarm in %lu, flush in %lu, %zu entries unwound", what,
+       recovery.forward ? "forward" : "rollback", recovery.fallback, recovery.minority, recovery.alarm_cycle,
+       recovery.flush_cycle, recovery.unwound.size());
+  if (recovery.forward ? recovery.minority != kCoreMain : recovery.fallback != kFallbackDtcmWrite)
+    fail("%s: the model predicts %s, minority %d, fallback %d, expected a forward recovery outvoting the main core "
+         "or fallback 5",
+         what, recovery.forward ? "a forward recovery" : "a rollback", recovery.minority, recovery.fallback);
   run.expect_recovered(what);
   run.finish(kIterations, what);
 }
 
 void tc1_amo_result(Bench &bench) { amo_flip(bench, "u_mem.u_lsu.dreq_wdata_q", 2, "AMO result of the main core"); }
 void tc1_merge_address(Bench &bench) { amo_flip(bench, "u_mem.u_lsu.dreq_addr_q", 5, "AMO merge address"); }
-void tc1_merge_enable(Bench &bench) { amo_flip(bench, "u_mem.u_lsu.dreq_valid_q", 0, "AMO merge enable"); }
+void tc1_merge_enable(Bench &bench) { amo_flip(bench, "u_mem.u_lsu.dreq_valid_q", 0, "AMO merge enable", true); }
 
 // A word that the traffic program left in the AXI model's RAM, with enough bits set to be told from
 // other data, and its address
@@ -611,33 +625,88 @@ void both_alarms(Bench &bench) {
   run.finish(kIterations, "both alarms");
 }
 
-// The donor is changed while frozen, after its outputs of the alarm cycle were compared and before
-// its state tap is copied. Every restored core then holds the changed word, so either the check
-// before the resume falls back (4) or the restored state is the donor's state at the alarm.
-void donor_copy_flip(Bench &bench) {
+// One bit of the copy of the recovery point is flipped after the copy is written in T+3: the PC word
+// of the CSR buffer that took the donor's tap, or the shadow word written from the donor event. The
+// restore corrects the word and reports LOG_CORR in the cycle it checks that word, the restored cores
+// take the corrected value, so their signatures equal the fold of the restored words and the forward
+// recovery completes without a fallback. The signature check does not look at the donor itself, so a
+// flip of the donor between its compared cycle and its tap would be a second fault.
+bool copy_flip(Bench &bench, bool shadow, int offset) {
   TripleRun run(bench);
-  if (!run.start(kModeRecover)) return;
-  const Probe *donor = bench.core_signal(kCoreThird, "u_csr.mscratch_q");
-  const Probe *restored = bench.core_signal(kCoreMain, "u_csr.mscratch_q");
-  if (!donor || !restored) return;
+  if (!run.start(kModeRecover)) return false;
+  run.state.collect();
+  std::vector<size_t> candidates;
+  for (size_t i = 0; i < run.state.words.size(); i++) {
+    const std::string &name = run.state.words[i].name;
+    bool buffer = name.find("u_ckpt.u_csr.g_buffer[") != std::string::npos && name.size() > 7 &&
+                  name.compare(name.size() - 7, 7, "codes_q") == 0;
+    bool view = name.find("u_shadow.g_reg[") != std::string::npos && run.state.words[i].width == 72;
+    if (shadow ? view : buffer) candidates.push_back(i);
+  }
+  if (candidates.empty()) {
+    fail("vpi: no %s storage found", shadow ? "register shadow" : "checkpoint buffer");
+    return false;
+  }
   run.bench.run_until([&] { return run.watch->taps.size() >= 3; }, 60000, "three checkpoints");
-  bench.run(150);
+  bench.run(150 + offset);
   size_t before = run.recoveries();
-  if (!run.flip_gpr(kCoreMain, 26, 3)) return;
-  if (!run.wait_alarm(before, "the alarm")) return;
-  uint64_t at_alarm = bench.value(donor);
-  bench.run(1);
-  if (!run.flip_state(kCoreThird, "u_csr.mscratch_q", 7)) return;
-  run.model().signature_mismatch();
-  if (!run.wait_first_retirement()) return;
-  uint64_t after = bench.value(restored);
-  bench.run(20);
-  uint32_t status = bench.read(reg(kForwardStatus));
-  if (((status >> 4) & 7) != kFallbackSignature)
-    fail("donor flipped before its tap: FORWARD_STATUS 0x%02x, no fallback 4, restored mscratch 0x%lx, the donor's "
-         "at the alarm 0x%lx",
-         status, after, at_alarm);
-  run.finish(kIterations, "donor copy flip");
+  if (!run.flip_gpr(kCoreMain, 26, 3)) return false;
+  if (!run.wait_alarm(before, "the alarm")) return false;
+  uint64_t alarm = run.recovery().alarm_cycle;
+  run.bench.run_until([&] { return bench.cycle() >= alarm + 2; }, 10, "the decision");
+  DesignState::Snapshot old_copy = run.state.snapshot(candidates);
+  run.bench.run_until([&] { return bench.cycle() >= alarm + 4; }, 10, "the copy");
+  std::vector<size_t> written = changed_words(old_copy, run.state.snapshot(candidates), candidates);
+  if (!run.recovery().forward || run.recovery().point_reused) {
+    fail("%s flip: the model predicts %s, so nothing is copied", shadow ? "shadow" : "buffer",
+         run.recovery().forward ? "a reused checkpoint as the recovery point" : "no forward recovery");
+    return false;
+  }
+  if (written.size() != 1) {
+    if (shadow && written.empty()) {
+      note("offset %d: the donor event writes no register", offset);
+      return false;
+    }
+    fail("%s flip: %zu words written by the copy, expected one", shadow ? "shadow" : "buffer", written.size());
+    return false;
+  }
+  const StorageWord &word = run.state.words[written[0]];
+  int restore_word = 0, position = 9;
+  if (shadow) {
+    size_t at = word.name.find("u_shadow.g_reg[");
+    restore_word = std::atoi(word.name.c_str() + at + 15);
+  }
+  bench.set_flipped({"u_recovery_formal_chk.a_restore_word"},
+                    "it compares the restored codeword with one coded from the checker's copy of the tap");
+  run.state.flip(written[0], position);
+  bench.top()->eval();
+  run.model().flip_buffer(false, 1, restore_word);
+  note("flipped bit %d of %s in cycle %lu, restore word %d", position, word.name.c_str(), bench.cycle(), restore_word);
+
+  const char *what = shadow ? "shadow word of the donor event" : "CSR buffer word of the recovery point";
+  run.watch_status(what);
+  if (!run.wait_first_retirement()) return true;
+  const Recovery::RollbackResult &recovery = run.recovery();
+  if (!recovery.forward || recovery.minority != kCoreMain)
+    fail("%s: the model predicts %s (fallback %d), expected a forward recovery outvoting the main core", what,
+         recovery.forward ? "a forward recovery" : "a rollback", recovery.fallback);
+  bench.run(10);
+  uint32_t status = bench.read(reg(kFaultStatus));
+  if (!(status & bit(cw_tlm::kFaultLogCorr))) fail("%s: FAULT_STATUS 0x%06x without LOG_CORR", what, status);
+  if (status & bit(cw_tlm::kFaultRecovered)) fail("%s: FAULT_STATUS 0x%06x shows a rollback", what, status);
+  bench.check_read(reg(kCorrCount), what);
+  run.expect_recovered(what);
+  run.finish(kIterations, what);
+  return true;
+}
+
+void donor_copy_flip(Bench &bench) {
+  copy_flip(bench, false, 0);
+  if (failure_count()) return;
+  for (int offset = 0; offset < 8; offset++) {
+    if (copy_flip(bench, true, offset) || failure_count()) return;
+  }
+  fail("no donor event with a register write in 8 tries");
 }
 
 // A flop of comparator A's vote path is flipped outside any alarm: its registered vote results, or the
