@@ -86,6 +86,9 @@ module cw_rb_ctl (
     main_sig_value,
     check_sig_value,
     third_sig_value,
+    main_sig_d2,
+    main_sig_d4,
+    check_sig_d2,
     restore_uncorr_third,
     stat_forward,
     stat_forward_minority,
@@ -169,6 +172,7 @@ module cw_rb_ctl (
   localparam [DRAIN_W-1:0] SETTLE_CYCLES = 3'd2;
 
   localparam [CW_ARCH_IDX_W-1:0] LAST_WORD = WORDS - 1;
+  localparam [CW_REC_WORDS-1:0] REC_REQ_WORD = {{(CW_REC_WORDS - 1) {1'b0}}, 1'b1} << CW_REC_REQ;
   localparam [CW_STEP_W-1:0] STEP_ONE = {{(CW_STEP_W - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -240,8 +244,8 @@ module cw_rb_ctl (
   output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   input wire gate_replay_armed;
   input wire gate_replay_mismatch;
-  input wire gate_rec_single;
-  input wire gate_rec_double;
+  input wire [CW_REC_WORDS-1:0] gate_rec_single;
+  input wire [CW_REC_WORDS-1:0] gate_rec_double;
   input wire gate_rsp_wait;
   input wire core_parked;
 
@@ -280,6 +284,9 @@ module cw_rb_ctl (
   input wire [CW_XLEN-1:0] main_sig_value;
   input wire [CW_XLEN-1:0] check_sig_value;
   input wire [CW_XLEN-1:0] third_sig_value;
+  input wire [CW_XLEN-1:0] main_sig_d2;
+  input wire [CW_XLEN-1:0] main_sig_d4;
+  input wire [CW_XLEN-1:0] check_sig_d2;
   input wire restore_uncorr_third;
   output wire stat_forward;
   output reg [MINORITY_W-1:0] stat_forward_minority;
@@ -304,8 +311,8 @@ module cw_rb_ctl (
   reg setup_first_q;
   reg rec_armed_q;
   reg rec_answer_q;
-  reg rec_single_q;
-  reg rsp_wait_q;
+  reg rec_read_q;
+  reg [CW_REC_WORDS-1:0] rec_corr_seen_q;
   reg record_arm_q;
   reg open_q;
 
@@ -320,6 +327,9 @@ module cw_rb_ctl (
   reg sig_main_ok_q;
   reg sig_check_ok_q;
   reg sig_third_ok_q;
+  reg sig_point_ok_q;
+  reg [CW_XLEN-1:0] sig_point_q;
+  reg [CW_XLEN-1:0] sig_point_check_q;
   reg sig_word_valid_q;
   reg [CW_ARCH_IDX_W-1:0] sig_index_q;
   reg [CW_XLEN-1:0] sig_word_q;
@@ -346,6 +356,7 @@ module cw_rb_ctl (
   wire esc_third;
   wire sig_third_match;
   wire sig_pass;
+  wire point_reused;
   wire [CW_XLEN-1:0] restore_data;
   wire [CW_XLEN-1:0] sig_rotate;
   wire second_alarm;
@@ -364,7 +375,9 @@ module cw_rb_ctl (
   wire escalate;
   wire complete;
   wire rec_read;
-  wire rec_corr_read;
+  wire rec_data_read;
+  wire [CW_REC_WORDS-1:0] rec_words_read;
+  wire [CW_REC_WORDS-1:0] rec_corr_new;
   wire gate_rec_uncorr;
 
   // start and status
@@ -432,16 +445,17 @@ module cw_rb_ctl (
   assign gate_replay_tag = target_serial;
   assign window_close = valid_pulse && (valid_step >= horizon_q);
 
-  // read from the arm until the answer, which can come after the commit, and not once stopped
-  assign rec_read = (rb_state_q != ST_STOP) &&
-      (rec_armed_q || gate_replay_armed || (rec_answer_q && gate_rsp_wait));
-
-  // the record view lags its words by one cycle, so a word corrected in the last wait cycle is
-  // flagged in the cycle after it
-  assign rec_corr_read = rec_read || ((rb_state_q != ST_STOP) && rec_answer_q && rsp_wait_q);
+  // The gate reads the record from the arm until the answer, which can come after the commit,
+  // and flags each word in the cycle after its read. A record that the arm leaves unarmed has
+  // only its request word read.
+  assign rec_read = rec_read_q && (rb_state_q != ST_STOP);
+  assign rec_data_read = rec_read && (gate_replay_armed || !rec_armed_q);
+  assign rec_words_read = ({CW_REC_WORDS{rec_read}} & REC_REQ_WORD) |
+      ({CW_REC_WORDS{rec_data_read}} & ~REC_REQ_WORD);
+  assign rec_corr_new = gate_rec_single & rec_words_read & ~rec_corr_seen_q;
 
   // escalation rules
-  assign gate_rec_uncorr = gate_rec_double && rec_read;
+  assign gate_rec_uncorr = |(gate_rec_double & rec_words_read);
   assign esc_window = second_alarm || esc_third;
   assign esc_limit = over_limit;
   assign esc_uncorr = busy && (rb_state_q != ST_STOP) && (undo_err_uncorr || replay_err_uncorr ||
@@ -474,6 +488,7 @@ module cw_rb_ctl (
       setup_first_q <= 1'b0;
       rec_armed_q <= 1'b0;
       rec_answer_q <= 1'b0;
+      rec_read_q <= 1'b0;
       record_arm_q <= 1'b0;
       rb_flush <= 1'b0;
       unwind_start <= 1'b0;
@@ -516,6 +531,7 @@ module cw_rb_ctl (
       // the first event after the resume
       rec_armed_q  <= gate_replay_arm;
       rec_answer_q <= !main_ret_valid && (rec_answer_q || gate_replay_armed);
+      rec_read_q   <= gate_replay_arm || gate_replay_armed || (rec_answer_q && gate_rsp_wait);
 
       case (rb_state_q)
         ST_IDLE: begin
@@ -635,8 +651,7 @@ module cw_rb_ctl (
     if (!rst_n) begin
       stat_recovery_valid <= 1'b0;
       stat_recovery_cycles <= {REG_DATA_W{1'b0}};
-      rec_single_q <= 1'b0;
-      rsp_wait_q <= 1'b0;
+      rec_corr_seen_q <= {CW_REC_WORDS{1'b0}};
       flt_log_corr <= 1'b0;
       flt_log_uncorr <= 1'b0;
       flt_recovered <= 1'b0;
@@ -651,11 +666,10 @@ module cw_rb_ctl (
         stat_recovery_cycles <= {{(REG_DATA_W - COUNT_W) {1'b0}}, count_q + 1'b1};
       end
 
-      // the record's corrected flag stays up while it is read, so only its rise is reported
-      rec_single_q <= gate_rec_single;
-      rsp_wait_q <= gate_rsp_wait;
+      // a record word's corrected flag stays up while it is read, so each word is reported once
+      rec_corr_seen_q <= gate_rec_single & rec_words_read;
       flt_log_corr <= undo_err_corr || replay_err_corr || (restore_valid && restore_single) ||
-          (gate_rec_single && rec_corr_read && (rec_armed_q || !rec_single_q));
+          (|rec_corr_new);
       flt_escalated <= escalate;
       flt_rb_window <= esc_window;
       flt_rb_limit <= esc_limit;
@@ -697,8 +711,11 @@ module cw_rb_ctl (
   assign sig_rotate = (sig_word_q << sig_index_q) |
       (sig_word_q >> (ROTATE_SPAN - {1'b0, sig_index_q}));
   assign sig_third_match = (third_sig_value == sig_fold_q);
-  assign sig_pass = sig_main_ok_q && sig_check_ok_q &&
+  assign sig_pass = sig_main_ok_q && sig_check_ok_q && sig_point_ok_q &&
       (sig_pending_q ? sig_third_match : sig_third_ok_q);
+
+  // a reused checkpoint is restored with its own mcycle, and nothing was copied
+  assign point_reused = (fwd_step == target_step);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -713,6 +730,9 @@ module cw_rb_ctl (
       sig_main_ok_q <= 1'b0;
       sig_check_ok_q <= 1'b0;
       sig_third_ok_q <= 1'b0;
+      sig_point_ok_q <= 1'b0;
+      sig_point_q <= {CW_XLEN{1'b0}};
+      sig_point_check_q <= {CW_XLEN{1'b0}};
       sig_word_valid_q <= 1'b0;
       sig_index_q <= CW_ARCH_PC;
       sig_word_q <= {CW_XLEN{1'b0}};
@@ -755,6 +775,16 @@ module cw_rb_ctl (
         fwd_q <= 1'b0;
       end
 
+      // The signature of the agreeing core one program cycle after the recovery cycle folds the
+      // state that the donor holds, so a fault in the copy from the donor shows against it. After
+      // a main/checker alarm the vote decides which of the two copies is the partner.
+      if (start_q) begin
+        sig_point_q <= kind_third_q ? main_sig_d2 : main_sig_d4;
+        sig_point_check_q <= check_sig_d2;
+      end else if (decide && vote_check_only) begin
+        sig_point_q <= sig_point_check_q;
+      end
+
       // restored words folded as the cores fold their state
       sig_word_valid_q <= restore_valid;
       sig_index_q <= restore_index;
@@ -770,7 +800,8 @@ module cw_rb_ctl (
         sig_pending_q <= fwd_q;
       end else if (sig_pending_q && !restore_busy_q && (rb_state_q == ST_RESTORE)) begin
         if (delay_q == SIG_MAIN_DELAY) begin
-          sig_main_ok_q <= (main_sig_value == sig_fold_q);
+          sig_main_ok_q  <= (main_sig_value == sig_fold_q);
+          sig_point_ok_q <= point_reused || (sig_point_q == sig_fold_q);
         end
         if (delay_q == SIG_CHECK_DELAY) begin
           sig_check_ok_q <= (check_sig_value == sig_fold_q);

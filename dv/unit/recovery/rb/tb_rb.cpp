@@ -53,6 +53,7 @@ struct Setup {
   bool point_reused = false;
   std::vector<int> unwind_lengths;
   uint64_t sig_fault[3] = {0, 0, 0};
+  uint64_t point_fault = 0;
   bool third_uncorr = false;
 };
 
@@ -134,6 +135,12 @@ struct Trace {
 
 tcm::Secded secded;
 
+// record words of the gate's check flags
+const uint8_t kRecReq = 1u << 0;
+const uint8_t kRecWdata = 1u << 1;
+const uint8_t kRecRdata = 1u << 2;
+const uint8_t kRecRsp = 1u << 3;
+
 uint64_t word_data(int index) { return 0x0101010101010101ull * uint64_t(index + 1) ^ 0x5A00ull; }
 
 class Bench {
@@ -147,6 +154,7 @@ class Bench {
   uint64_t cycle = 0;
   std::mt19937 rng;
   std::mt19937 sig_rng;
+  std::mt19937 ref_rng;
   bool raw_third = false;
   uint64_t third_uncorr_cycle = 0;
 
@@ -166,8 +174,8 @@ class Bench {
   bool inject_replay_uncorr = false;
   bool inject_replay_mismatch = false;
   bool inject_gate_mismatch = false;
-  bool inject_rec_single = false;
-  bool inject_rec_double = false;
+  uint8_t inject_rec_single = 0;
+  uint8_t inject_rec_double = 0;
   bool inject_restore_uncorr_main = false;
   bool inject_restore_uncorr_check = false;
   bool extra_retire = false;
@@ -204,7 +212,7 @@ class Bench {
   bool retire_now = false;
   int replay_end_left = -1;
 
-  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed), sig_rng(seed + 7) {
+  Bench(TestLog* test_log, uint32_t seed) : log(test_log), rng(seed), sig_rng(seed + 7), ref_rng(seed + 11) {
     context.reset(new VerilatedContext);
     context->randReset(2);
     context->fatalOnError(false);
@@ -253,6 +261,19 @@ class Bench {
     return fold ^ setup.sig_fault[k];
   }
 
+  // the partner's signature one program cycle after the recovery cycle folds the recovery point as
+  // the donor holds it, mcycle included; a copy fault makes the restored words differ from it
+  uint64_t point_sig() {
+    uint64_t fold = 0;
+    for (int i = 0; i < rb::kArchWords; i++) {
+      uint64_t word = word_data(i);
+      fold ^= i == 0 ? word : (word << i) | (word >> (64 - i));
+    }
+    return fold ^ setup.point_fault;
+  }
+
+  uint64_t ref_noise() { return ref_rng() ^ (uint64_t(ref_rng()) << 32); }
+
   // the vote of the alarm's divergent cycle is presented only two cycles after the alarm
   void apply_triple() {
     bool vote_cycle = seq_on && !seq_third && cycle == seq_start + 2;
@@ -267,6 +288,13 @@ class Bench {
     dut->main_sig_value = core_sig(0, cycle);
     dut->check_sig_value = core_sig(1, cycle);
     dut->third_sig_value = core_sig(2, cycle);
+
+    // compare copies of the signatures, which hold the partner's in T+1 only
+    bool ref_cycle = seq_on && cycle == seq_start + 1;
+    bool partner_check = !seq_third && setup.vote_check && !setup.vote_main;
+    dut->main_sig_d2 = ref_cycle && seq_third ? point_sig() : ref_noise();
+    dut->main_sig_d4 = ref_cycle && !seq_third && !partner_check ? point_sig() : ref_noise();
+    dut->check_sig_d2 = ref_cycle && partner_check ? point_sig() : ref_noise();
     dut->restore_uncorr_third = setup.third_uncorr && cycle == third_uncorr_cycle;
   }
 
@@ -496,7 +524,7 @@ class Bench {
     // armed device access for its response, and the first retirement. The gate drops the armed
     // flag when it matches the access, and flags a mismatch for an uncorrectable record a cycle
     // after it finds one while it answers.
-    answer_double = answering && inject_rec_double;
+    answer_double = answering && inject_rec_double != 0;
     halted_for = halt ? halted_for + 1 : 0;
     if (halt) refill_count = 0;
     core_idle = halt && halted_for > setup.idle_delay;
@@ -858,29 +886,34 @@ void test_restore_words(TestLog& log, uint32_t seed) {
 enum class Fault {
   kUndoUncorr, kReplayUncorr, kRecordUncorr, kRestoreMain, kRestoreCheck,
   kReplayMismatch, kGateMismatch, kRetireArmed, kUndoCorr, kReplayCorr, kRecordCorr,
-  kRequestCorr, kRequestUncorr, kCommittedCorr, kCommittedUncorr
+  kRequestCorr, kRequestUncorr, kCommittedCorr, kCommittedUncorr, kArmedDataUncorr,
+  kUnarmedDataUncorr, kUnarmedDataCorr, kTwoCorrected, kAnswerCorr, kAnswerUncorr
 };
 
 void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name) {
   log.begin(std::string("escalation_") + name);
   Bench b(&log, seed);
   b.setup.undo_entries = 20;
-  bool committed = fault == Fault::kCommittedCorr || fault == Fault::kCommittedUncorr;
+  bool committed = fault == Fault::kCommittedCorr || fault == Fault::kCommittedUncorr ||
+                   fault == Fault::kTwoCorrected || fault == Fault::kAnswerCorr ||
+                   fault == Fault::kAnswerUncorr;
   b.setup.record_ours = fault == Fault::kRecordUncorr || fault == Fault::kRetireArmed ||
-                        fault == Fault::kRecordCorr || fault == Fault::kGateMismatch || committed;
+                        fault == Fault::kRecordCorr || fault == Fault::kGateMismatch ||
+                        fault == Fault::kArmedDataUncorr || committed;
   b.setup.replay_wait = 30;
   if (committed) b.setup.commit_after = 5;
   b.reset();
   b.verify_until(120);
   b.alarm();
   bool injected = false;
+  uint64_t first_corr = 0;
   for (int i = 0; i < 1000 && !b.trace.escalated; i++) {
     b.inject_undo_uncorr = b.inject_undo_corr = false;
     b.inject_replay_uncorr = b.inject_replay_corr = b.inject_replay_mismatch = false;
     b.inject_restore_uncorr_main = b.inject_restore_uncorr_check = false;
     b.inject_gate_mismatch = b.extra_retire = false;
-    b.inject_rec_single = b.inject_rec_double = false;
-    if (!injected) {
+    b.inject_rec_single = b.inject_rec_double = 0;
+    if (!injected || fault == Fault::kTwoCorrected) {
       bool unwinding = b.trace.unwind_starts == 1 && b.trace.unwind_done_cycle == 0;
       bool restoring = !b.trace.restore_order.empty() && b.trace.restore_dones == 0;
       bool resumed = b.trace.resumed && !b.dut->rb_halt;
@@ -895,47 +928,90 @@ void test_escalation(TestLog& log, uint32_t seed, Fault fault, const char* name)
         case Fault::kGateMismatch: injected = b.inject_gate_mismatch = resumed; break;
         case Fault::kRetireArmed: injected = b.extra_retire = resumed && b.armed; break;
         case Fault::kRecordUncorr:
-          injected = b.inject_rec_double = resumed && b.armed;
+          injected = resumed && b.armed;
+          b.inject_rec_double = injected ? kRecRdata : 0;
           break;
         case Fault::kRecordCorr:
-          b.inject_rec_single = b.armed;
+          b.inject_rec_single = b.armed ? kRecWdata : 0;
           injected = b.trace.corr > 0;
           break;
-        // the gate reads the request word of a record it does not arm in the cycle after the arm
+        // the gate flags the words read in the arm cycle in the cycle after it, the request word
+        // of a record it does not arm included
         case Fault::kRequestCorr:
-          injected = b.inject_rec_single = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          b.inject_rec_single = injected ? kRecReq : 0;
           break;
         case Fault::kRequestUncorr:
           injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
-          b.inject_rec_double = b.inject_gate_mismatch = injected;
+          b.inject_rec_double = injected ? kRecReq : 0;
+          b.inject_gate_mismatch = injected;
+          break;
+        // a data word counts at the arm only for a record that the gate arms
+        case Fault::kArmedDataUncorr:
+        case Fault::kUnarmedDataUncorr:
+          injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          b.inject_rec_double = injected ? kRecWdata : 0;
+          b.inject_gate_mismatch = injected && fault == Fault::kArmedDataUncorr;
+          break;
+        case Fault::kUnarmedDataCorr:
+          injected = b.trace.arms == 1 && b.cycle == b.trace.arm_cycle + 1;
+          b.inject_rec_single = injected ? kRecRdata : 0;
           break;
         // the matched access still waits at the gate for the response of its first issue
         case Fault::kCommittedCorr:
-          b.inject_rec_single = b.answering;
+          b.inject_rec_single = b.answering ? kRecRsp : 0;
           injected = b.trace.corr > 0;
           break;
         case Fault::kCommittedUncorr:
-          injected = b.inject_rec_double = resumed && b.answering;
+          injected = resumed && b.answering;
+          b.inject_rec_double = injected ? kRecRdata : 0;
+          break;
+        // the request word goes into error during the wait and the write data word five cycles
+        // after its report, while the request word is still in error
+        case Fault::kTwoCorrected:
+          if (b.answering) b.inject_rec_single = kRecReq;
+          if (b.trace.corr > 0 && first_corr == 0) first_corr = b.cycle;
+          if (first_corr != 0 && b.cycle >= first_corr + 5) b.inject_rec_single |= kRecWdata;
+          injected = b.trace.corr > 1;
+          if (!b.answering) b.inject_rec_single = 0;
+          break;
+        // the flags of the answer cycle arrive in the cycle after it, when the gate no longer
+        // shows the wait, and an uncorrectable word there also refuses the access
+        case Fault::kAnswerCorr:
+        case Fault::kAnswerUncorr:
+          injected = resumed && b.answering && b.wait_left == 0;
+          if (fault == Fault::kAnswerCorr) {
+            b.inject_rec_single = injected ? kRecRdata : 0;
+          } else {
+            b.inject_rec_double = injected ? kRecRdata : 0;
+            b.inject_gate_mismatch = injected;
+          }
           break;
       }
     }
     b.tick();
   }
-  b.inject_rec_single = false;
+  b.inject_rec_single = 0;
+  b.inject_rec_double = 0;
   b.run(5);
   bool corrected = fault == Fault::kUndoCorr || fault == Fault::kReplayCorr ||
                    fault == Fault::kRecordCorr || fault == Fault::kRequestCorr ||
-                   fault == Fault::kCommittedCorr;
-  if (corrected) {
+                   fault == Fault::kCommittedCorr || fault == Fault::kTwoCorrected ||
+                   fault == Fault::kAnswerCorr;
+  bool ignored = fault == Fault::kUnarmedDataUncorr || fault == Fault::kUnarmedDataCorr;
+  if (corrected || ignored) {
+    int reports = ignored ? 0 : (fault == Fault::kTwoCorrected ? 2 : 1);
     b.run_rollback();
-    log.check(b.trace.corr == 1 && b.trace.escalated == 0 && b.trace.recovered == 1,
-              "correction reports %d escalations %d recovered %d", b.trace.corr, b.trace.escalated,
-              b.trace.recovered);
+    log.check(injected, "fault never injected");
+    log.check(b.trace.corr == reports && b.trace.escalated == 0 && b.trace.recovered == 1,
+              "correction reports %d (expected %d) escalations %d recovered %d", b.trace.corr,
+              reports, b.trace.escalated, b.trace.recovered);
   } else {
     bool uncorr = fault == Fault::kUndoUncorr || fault == Fault::kReplayUncorr ||
                   fault == Fault::kRecordUncorr || fault == Fault::kRestoreMain ||
                   fault == Fault::kRestoreCheck || fault == Fault::kRequestUncorr ||
-                  fault == Fault::kCommittedUncorr;
+                  fault == Fault::kCommittedUncorr || fault == Fault::kArmedDataUncorr ||
+                  fault == Fault::kAnswerUncorr;
     log.check(injected, "fault never injected");
     log.check(b.trace.escalated == 1, "escalation reports %d", b.trace.escalated);
     log.check(b.trace.uncorr == (uncorr ? 1 : 0) && b.trace.mismatch == (uncorr ? 0 : 1),
@@ -1182,6 +1258,7 @@ struct ForwardCase {
   int sig_fault_core;
   int fallback;
   int minority;
+  bool reused = false;
 };
 
 bool contiguous(const std::vector<uint64_t>& cycles, uint64_t first, uint64_t last) {
@@ -1204,7 +1281,9 @@ void test_forward(TestLog& log, uint32_t seed, const ForwardCase& c) {
   s.vote_check = c.vote_check;
   s.vote_split = c.vote_split;
   s.suspect = c.suspect;
-  if (c.sig_fault_core >= 0) s.sig_fault[c.sig_fault_core] = 1ull << 21;
+  if (c.sig_fault_core == 3) s.point_fault = 1ull << 21;
+  if (c.sig_fault_core >= 0 && c.sig_fault_core < 3) s.sig_fault[c.sig_fault_core] = 1ull << 21;
+  s.point_reused = c.reused;
   bool forward = c.fallback == 0;
   bool reached_restore = forward || c.fallback == 4;
   if (reached_restore) s.unwind_lengths = {4};
@@ -1225,7 +1304,7 @@ void test_forward(TestLog& log, uint32_t seed, const ForwardCase& c) {
     b.run(c.pair_alarm_after - 1);
     b.alarm();
   }
-  if (forward) b.model.horizon = s.fwd_step;
+  if (forward) b.model.horizon = c.reused ? s.target_step : s.fwd_step;
   b.run_rollback();
   const Trace& tr = b.trace;
 
@@ -1311,16 +1390,19 @@ void test_forward(TestLog& log, uint32_t seed, const ForwardCase& c) {
   }
   if (forward) {
     uint64_t a = start + 66;
+    uint64_t point_step = c.reused ? s.target_step : s.fwd_step;
+    uint32_t point_tag = c.reused ? serial : serial + 1;
     log.check(tr.validates.size() == 1 && tr.validates[0] == start + 65 && tr.drops.empty(),
               "validation %zu at %lu", tr.validates.size(),
               tr.validates.empty() ? 0 : tr.validates[0]);
     log.check(tr.restore_dones == 1 && tr.restore_done_cycle == start + 65, "restore done at %lu",
               tr.restore_done_cycle);
-    log.check(tr.replay_starts == 1 && tr.replay_start_cycle == a && tr.replay_step == s.fwd_step &&
-                  tr.replay_horizon == s.fwd_step && tr.replay_from == s.fwd_replay,
+    log.check(tr.replay_starts == 1 && tr.replay_start_cycle == a && tr.replay_step == point_step &&
+                  tr.replay_horizon == point_step &&
+                  tr.replay_from == (c.reused ? s.target_replay : s.fwd_replay),
               "replay start at %lu step %lu horizon %lu from %x", tr.replay_start_cycle,
               tr.replay_step, tr.replay_horizon, tr.replay_from);
-    log.check(tr.arms == 1 && tr.arm_cycle == a && tr.arm_tag == ((serial + 1) & 0xFF),
+    log.check(tr.arms == 1 && tr.arm_cycle == a && tr.arm_tag == (point_tag & 0xFF),
               "arm at %lu tag %x", tr.arm_cycle, tr.arm_tag);
     log.check(tr.horizon_reqs == 1 && !tr.replay_seen, "past-horizon requests %d, replay %d",
               tr.horizon_reqs, tr.replay_seen);
@@ -1479,6 +1561,12 @@ int main(int argc, char** argv) {
   test_escalation(log, seed, Fault::kRequestUncorr, "request_word_uncorrectable");
   test_escalation(log, seed, Fault::kCommittedCorr, "record_corrected_after_commit");
   test_escalation(log, seed, Fault::kCommittedUncorr, "record_uncorrectable_after_commit");
+  test_escalation(log, seed, Fault::kArmedDataUncorr, "record_data_uncorrectable_at_arm");
+  test_escalation(log, seed, Fault::kUnarmedDataUncorr, "unarmed_data_uncorrectable");
+  test_escalation(log, seed, Fault::kUnarmedDataCorr, "unarmed_data_corrected");
+  test_escalation(log, seed, Fault::kTwoCorrected, "record_two_corrected");
+  test_escalation(log, seed, Fault::kAnswerCorr, "record_corrected_at_answer");
+  test_escalation(log, seed, Fault::kAnswerUncorr, "record_uncorrectable_at_answer");
   test_second_alarm(log, seed, true);
   test_second_alarm(log, seed, false);
   test_limit(log, seed, false);
@@ -1505,6 +1593,10 @@ int main(int argc, char** argv) {
       {"signature_main", AlarmKind::kMain, false, true, false, false, 0, 0, 4, -1},
       {"signature_checker", AlarmKind::kThird, false, false, false, false, 0, 1, 4, -1},
       {"signature_third", AlarmKind::kMain, true, false, false, false, 0, 2, 4, -1},
+      {"copy_main_minority", AlarmKind::kMain, false, true, false, false, 0, 3, 4, -1},
+      {"copy_checker_minority", AlarmKind::kMain, true, false, false, false, 0, 3, 4, -1},
+      {"copy_third_minority", AlarmKind::kThird, false, false, false, false, 0, 3, 4, -1},
+      {"reused_point", AlarmKind::kMain, false, true, false, false, 0, 3, 0, 0, true},
   };
   for (const ForwardCase& c : forward_cases) test_forward(log, seed, c);
   test_third_outside_triple(log, seed);
