@@ -47,13 +47,20 @@ else
   report tlm_unit 0 "model unit tests did not build, see $build/log/test_tlm.build"
 fi
 
-# test program
+# test program, and the same code moved by four compressed nops for the tests named *_shifted
+build_program() {
+  local name=$1 elf=$2
+  shift 2
+  riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles \
+    -O2 -g -I dv/tests/cases/common -T dv/tests/cases/common/link.ld "$@" \
+    dv/tests/cases/common/crt0.S dv/tests/cases/safety/safety.c dv/tests/cases/safety/waits.S \
+    -o "$elf" >"$build/log/$name.build" 2>&1 ||
+    report "$name" 0 "program did not build, see $build/log/$name.build"
+}
 program="$build/safety.elf"
-if ! riscv64-unknown-elf-gcc -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib -nostartfiles \
-  -O2 -g -I dv/tests/cases/common -T dv/tests/cases/common/link.ld \
-  dv/tests/cases/common/crt0.S dv/tests/cases/safety/safety.c dv/tests/cases/safety/waits.S -o "$program" >"$build/log/program.build" 2>&1; then
-  report safety_program 0 "program did not build, see $build/log/program.build"
-fi
+shifted="$build/safety_shifted.elf"
+build_program safety_program "$program"
+build_program safety_shifted "$shifted" -DSAFETY_PAD=4
 
 # testbench against the default build, with the bound checkers when present
 sva=()
@@ -88,7 +95,8 @@ if ! verilator --cc --exe --build "${threads[@]}" --assert --x-assign unique --x
 else
   # tests side by side, each leaving its verdict in a file, reported in the order of the list
   run_one() {
-    local name=$1 log="$build/log/$1.log" code line data=()
+    local name=$1 log="$build/log/$1.log" code line data=() elf=$program
+    [[ $name == *_shifted ]] && elf=$shifted
     if [ -n "${COVERAGE:-}" ]; then
       rm -f "$COVERAGE/safety_$name.dat"
       data=(+verilator+coverage+file+"$COVERAGE/safety_$name.dat")
@@ -96,7 +104,7 @@ else
 
     # the bench counts assertion failures and fails the test, the limit lets later checks report too
     timeout "$wall" "$bench" +verilator+rand+reset+2 +verilator+seed+$seed +verilator+error+limit+100000 +seed=$seed \
-      +test="$name" +program="$program" "${data[@]}" >"$log" 2>&1
+      +test="$name" +program="$elf" "${data[@]}" >"$log" 2>&1
     code=$?
     if [ $code -eq 0 ] && grep -q "^PASS $name$" "$log"; then
       if [ -n "${COVERAGE:-}" ] && [ ! -f "$COVERAGE/safety_$name.dat" ]; then

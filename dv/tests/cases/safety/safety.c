@@ -12,6 +12,14 @@ volatile uint64_t counter[16];
 volatile uint64_t trap_cause, trap_value, trap_count, irq_count;
 volatile uint64_t result[4];
 
+// Never called. The shifted build sets SAFETY_PAD to move every function behind it by that
+// many compressed nops, so that a fault meets the loops at another point.
+#if defined(SAFETY_PAD) && SAFETY_PAD > 0
+#define PAD_TEXT(count) #count
+#define PAD_COUNT(count) PAD_TEXT(count)
+void layout_pad(void) { __asm__ volatile(".rept " PAD_COUNT(SAFETY_PAD) "\n c.nop\n .endr"); }
+#endif
+
 uint64_t cw_trap(struct cw_frame *frame, uint64_t mcause, uint64_t mepc, uint64_t mtval) {
   (void)frame;
   if (mcause & MCAUSE_INTERRUPT) {
