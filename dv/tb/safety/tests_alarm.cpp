@@ -373,18 +373,24 @@ size_t find_storage(const DesignState &state, std::initializer_list<const char *
   return state.words.size();
 }
 
-// the fault registers after a fatal fault that the model does not see, checked against the specification
-void expect_fatal(Bench &bench, int source, uint64_t earliest, uint64_t latest, const char *what) {
+// The fault registers after a fatal fault that the model does not see, checked against the
+// specification. From the safe state on nothing leaves decode and no trap is entered, but the
+// instructions already in execute, memory and writeback still complete, so the main core reports
+// at most three more events. A divide in execute can take up to about 66 cycles to get there.
+// Returns the instruction bits of those events.
+std::vector<uint32_t> expect_fatal(Bench &bench, int source, uint64_t earliest, uint64_t latest, const char *what) {
   const Probe *valid = bench.core_signal(0, "ret_valid");
-  uint64_t last_retire = 0;
-  bench.monitors.push_back([&bench, valid, &last_retire] {
-    if (bench.value(valid)) last_retire = bench.cycle();
+  const Probe *insn = bench.core_signal(0, "ret_insn");
+  std::vector<std::pair<uint64_t, uint32_t>> events;
+  bench.monitors.push_back([&bench, valid, insn, &events] {
+    if (bench.value(valid)) events.push_back({bench.cycle(), uint32_t(bench.value(insn))});
   });
   bench.run(200);
   bench.monitors.pop_back();
+  std::vector<uint32_t> drained;
   if (!bench.safe_state_seen()) {
     fail("%s: no safe_state", what);
-    return;
+    return drained;
   }
   if (bench.safe_state_cycle() < earliest || bench.safe_state_cycle() > latest)
     fail("%s: safe_state in cycle %lu, expected in cycles %lu to %lu", what, bench.safe_state_cycle(), earliest, latest);
@@ -393,29 +399,34 @@ void expect_fatal(Bench &bench, int source, uint64_t earliest, uint64_t latest, 
   if (!(status & (1u << source))) fail("%s: FAULT_STATUS 0x%05x without bit %d", what, status, source);
   if (first != (1u << source)) fail("%s: FAULT_FIRST 0x%05x, expected 0x%05x", what, first, 1u << source);
   if (!(bench.read(reg(kStatus)) & (1u << 5))) fail("%s: STATUS.SAFE_STATE clear", what);
-  if (last_retire > bench.safe_state_cycle() + 10)
-    fail("%s: main core retired in cycle %lu, safe_state since %lu", what, last_retire, bench.safe_state_cycle());
+
+  uint64_t last = 0;
+  for (const auto &event : events)
+    if (event.first > bench.safe_state_cycle()) {
+      drained.push_back(event.second);
+      last = event.first;
+    }
+  if (drained.size() > 3)
+    fail("%s: main core reported %zu events after safe_state in cycle %lu, the last in cycle %lu", what,
+         drained.size(), bench.safe_state_cycle(), last);
   if (bench.axi_valid_rises_after(bench.safe_state_cycle() + 10))
     fail("%s: AXI request after the safe state", what);
+  return drained;
 }
 
-// Comparator A's registered rail is set for one cycle while B's stays clear. The invalid pair
-// is registered in t+5 and sets CMP_PAIR and safe_state in t+6, with the rail at t+4.
-void comparator_pair(Bench &bench) {
-  bench.power_on();
-  DesignState state;
-  state.collect();
-  size_t rail = find_storage(state, {".u_cmp.", "g_side[0]", "cmp_rail_q"});
-  if (rail == state.words.size()) return;
+// Comparator A's registered rail is set for one cycle, the given number of cycles after RUN, while
+// B's stays clear. The invalid pair is registered in t+5 and sets CMP_PAIR and safe_state in t+6,
+// with the rail at t+4. Returns the instruction bits of the events after the safe state.
+std::vector<uint32_t> comparator_pair_after(Bench &bench, DesignState &state, size_t rail, uint64_t delay) {
   if (!boot_program(bench, kModeTraffic, [&] {
         bench.set_word(program(), "iterations", 1000000);
         bench.check_write(reg(kSelftestPeriod), 0, "SELFTEST_PERIOD");
       }))
-    return;
-  bench.run(3000);
+    return {};
+  bench.run(delay);
   if (bench.safe_state_seen() || (bench.read(reg(kFaultStatus)) & kFaultMask)) {
     fail("fault before the rail flip, FAULT_STATUS 0x%05x", bench.read(reg(kFaultStatus)));
-    return;
+    return {};
   }
   std::vector<uint32_t> before = state.read(rail);
   bench.set_flipped({"u_lockstep_chk.a_rail_a_has_cause", "u_lockstep_chk.a_pair_valid",
@@ -425,12 +436,53 @@ void comparator_pair(Bench &bench) {
   bench.top()->eval();
   if (state.read(rail) == before) {
     fail("vpi: %s does not keep a flip", state.words[rail].name.c_str());
-    return;
+    return {};
   }
   uint64_t rail_cycle = bench.cycle();
   note("%s set in cycle %lu", state.words[rail].name.c_str(), rail_cycle);
-  expect_fatal(bench, cw_tlm::kFaultCmpPair, rail_cycle + 2, rail_cycle + 2, "invalid dual-rail pair");
+  std::vector<uint32_t> drained =
+      expect_fatal(bench, cw_tlm::kFaultCmpPair, rail_cycle + 2, rail_cycle + 2, "invalid dual-rail pair");
   if (!(bench.read(reg(kFaultStatus)) & (1u << cw_tlm::kFaultAlarm))) fail("no ALARM with the true rail set");
+  return drained;
+}
+
+void comparator_pair(Bench &bench) {
+  bench.power_on();
+  DesignState state;
+  state.collect();
+  size_t rail = find_storage(state, {".u_cmp.", "g_side[0]", "cmp_rail_q"});
+  if (rail == state.words.size()) return;
+  comparator_pair_after(bench, state, rail, 3000);
+}
+
+// div, divu, rem and remu, and their word forms
+bool is_divide(uint32_t insn) {
+  uint32_t opcode = insn & 0x7F, funct3 = (insn >> 12) & 7, funct7 = insn >> 25;
+  return (opcode == 0x33 || opcode == 0x3B) && funct7 == 1 && funct3 >= 4;
+}
+
+// The same fault on the program built with its code shifted, swept across an iteration of the
+// traffic loop. The sweep must meet the loop's divide in execute at least once, and that divide
+// then retires long after the safe state.
+void comparator_pair_shifted(Bench &bench) {
+  if (!program().symbols.count("layout_pad")) {
+    fail("program %s is not the shifted build (no layout_pad)", program_path().c_str());
+    return;
+  }
+  bench.power_on();
+  DesignState state;
+  state.collect();
+  size_t rail = find_storage(state, {".u_cmp.", "g_side[0]", "cmp_rail_q"});
+  if (rail == state.words.size()) return;
+  int met = 0, runs = 0;
+  for (uint64_t delay = 3000; delay < 3128; delay += 8) {
+    if (runs) bench.power_on();
+    std::vector<uint32_t> drained = comparator_pair_after(bench, state, rail, delay);
+    runs++;
+    if (std::any_of(drained.begin(), drained.end(), is_divide)) met++;
+  }
+  note("%d of %d faults met a divide in flight", met, runs);
+  if (!met) fail("no fault of the sweep met a divide in flight, so the drain after the safe state went untested");
 }
 
 // The mismatch flop of comparator B's retire lane is held clear from power-on, so that lane
@@ -560,6 +612,7 @@ Register alarm_campaign("alarm_campaign", campaign, 8000000);
 Register alarm_reaction("alarm_reaction", reaction, 1000000);
 Register alarm_irq_same_cycle("alarm_irq_same_cycle", irq_with_alarm, 1000000);
 Register alarm_comparator_pair("alarm_comparator_pair", comparator_pair, 400000);
+Register alarm_comparator_pair_shifted("alarm_comparator_pair_shifted", comparator_pair_shifted, 1000000);
 Register alarm_selftest_lane("alarm_selftest_lane", selftest_dead_lane, 400000);
 Register alarm_around_access("alarm_around_access", around_access, 1000000);
 
