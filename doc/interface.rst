@@ -2443,7 +2443,10 @@ Whichever path raises it, the following holds with s the first cycle in which
 ``safe_state`` is high:
 
 * From cycle s both cores are halted and the commit gate commits nothing. It
-  drops every access it has not committed.
+  drops every access it has not committed. A halted core issues nothing from
+  decode and enters no trap, and the instructions already in execute, memory
+  and writeback still complete, so up to three events (a divide among them)
+  can retire after cycle s.
 * From cycle s+1 neither ``axi_arvalid`` nor ``axi_awvalid`` rises. A request
   that the AXI master accepted from the gate in cycle s−1 can still raise its
   valid in cycle s.
