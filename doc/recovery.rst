@@ -948,6 +948,8 @@ cycle decides the rule.
      - Fault bits
    * - 1
      - An alarm inside the recovery window, including during the rollback.
+       An alarm of either kind in cycle T escalates in cycle T+1, so
+       ``safe_state`` is asserted in cycle T+2.
        In triple-core mode a third-core alarm counts as well (see `Recovery
        window after a forward recovery`_).
      - ``RB_WINDOW``, ``ESCALATED``
