@@ -96,7 +96,19 @@ module cw_recovery_formal_chk (
     replay_tail,
     replay_stored,
     replay_end_pos,
-    target_replay_pos
+    target_replay_pos,
+    cfg_triple,
+    cmp_third_alarm,
+    rb_tap_donor,
+    donor_tap_data,
+    donor_ret_valid,
+    donor_ret_rd,
+    donor_ret_rd_we,
+    donor_ret_rd_data,
+    vfy_late,
+    fwd_active,
+    fwd_drop,
+    point_undo
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -112,6 +124,7 @@ module cw_recovery_formal_chk (
   parameter LIMIT = CW_RB_LIMIT;
   parameter COUNT_W = CW_RB_COUNT_W;
   parameter RESTORE_WORDS = CW_ARCH_WORDS;
+  parameter TRIPLE = 0;
 
   localparam UNDO_INDEX_W = UNDO_POS_W - 1;
   localparam TAP_STEP_WORD = CW_ARCH_STEP - CW_ARCH_MODE + 1;
@@ -228,6 +241,37 @@ module cw_recovery_formal_chk (
   input wire [REPLAY_POS_W-1:0] replay_end_pos;
   input wire [REPLAY_POS_W-1:0] target_replay_pos;
 
+  // forward recovery in triple-core mode
+  input wire cfg_triple;
+  input wire cmp_third_alarm;
+  input wire rb_tap_donor;
+  input wire [CW_TAP_W-1:0] donor_tap_data;
+  input wire donor_ret_valid;
+  input wire [CW_REG_IDX_W-1:0] donor_ret_rd;
+  input wire donor_ret_rd_we;
+  input wire [CW_XLEN-1:0] donor_ret_rd_data;
+  input wire vfy_late;
+  input wire fwd_active;
+  input wire fwd_drop;
+  input wire [UNDO_POS_W-1:0] point_undo;
+
+  // A start on a third-core alarm masks the main/checker compare only from T+2, and the alarms of
+  // T+1 and T+2 after any start belong to the forward decision. The recovery point copied from the
+  // donor's tap is restored from the buffer that received it and the shadow's current view, and
+  // becomes the target when the restore is done. Its undo position is the undo log's and is
+  // checked by the unit and top-level tests.
+  wire chk_triple = (TRIPLE != 0) && cfg_triple && cfg_active;
+  wire chk_third_start = chk_triple && rb_start && !cmp_alarm;
+  wire [CW_STEP_W-1:0] chk_donor_step = donor_tap_data[TAP_STEP_WORD*CW_XLEN+:CW_XLEN];
+  reg [1:0] chk_third_q;
+  reg [1:0] chk_start_q;
+  reg chk_point_q;
+  reg [CW_STEP_W-1:0] chk_point_step_q;
+  wire chk_point_copy;
+  wire chk_point_validate = chk_triple && restore_done && fwd_active && chk_point_q;
+  wire chk_point_horizon = chk_triple && restore_done && fwd_active;
+  wire chk_forward_unwind = chk_triple && fwd_active && chk_point_q;
+
   // rollback phases seen from the ports
   reg chk_seq_q;
   reg chk_flushed_q;
@@ -312,6 +356,13 @@ module cw_recovery_formal_chk (
         if (rb_restore_valid) begin
           chk_words_q <= chk_words_q + 1'b1;
         end
+
+        // a failed signature check unwinds and restores again, to the target
+        if (chk_triple && fwd_drop) begin
+          chk_unwind_started_q <= 1'b0;
+          chk_unwind_ended_q <= 1'b0;
+          chk_words_q <= '0;
+        end
       end
       if (chk_window_q && main_ret_valid) begin
         chk_retired_q <= 1'b1;
@@ -324,10 +375,34 @@ module cw_recovery_formal_chk (
       if (vfy_valid) begin
         chk_horizon_live_q <= vfy_step + STEP_ONE;
       end
+      if (chk_point_horizon) begin
+        chk_horizon_q <= chk_point_step_q;
+      end
       if (valid_pulse) begin
         chk_events_q <= '0;
       end else if (vfy_event) begin
         chk_events_q <= chk_events_q + REPLAY_ONE;
+      end
+    end
+  end
+
+  // forward recovery phases
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_third_q <= 2'b00;
+      chk_start_q <= 2'b00;
+      chk_point_q <= 1'b0;
+      chk_point_step_q <= '0;
+    end else begin
+      chk_third_q <= {chk_third_q[0], chk_third_start};
+      chk_start_q <= {chk_start_q[0], chk_triple && rb_start};
+      if (chk_point_copy) begin
+        chk_point_q <= 1'b1;
+      end else if ((restore_done && fwd_active) || fwd_drop) begin
+        chk_point_q <= 1'b0;
+      end
+      if (chk_triple && rb_tap_donor) begin
+        chk_point_step_q <= chk_donor_step;
       end
     end
   end
@@ -347,6 +422,10 @@ module cw_recovery_formal_chk (
   wire chk_tap_taken = main_ckpt_tap_valid && chk_req_out_q && !rb_start;
   wire chk_tap_new = chk_tap_taken && (chk_tap_step != chk_tgt_step_q) && !cmp_alarm;
   wire chk_validate = chk_pend_q && (chk_pend_age_q == AGE_VALIDATE) && !cmp_alarm && !rb_start;
+  wire [UNDO_POS_W-1:0] chk_unwind_to = chk_forward_unwind ? point_undo : chk_tgt_undo_q;
+
+  // a donor tap at a step other than the target's is copied, and a reused target is not
+  assign chk_point_copy = chk_triple && rb_tap_donor && (chk_donor_step != chk_tgt_step_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,8 +459,12 @@ module cw_recovery_formal_chk (
         chk_tgt_step_q   <= chk_pend_step_q;
         chk_tgt_undo_q   <= chk_pend_undo_q;
         chk_tgt_buffer_q <= !chk_tgt_buffer_q;
+      end else if (chk_point_validate) begin
+        chk_tgt_step_q   <= chk_point_step_q;
+        chk_tgt_undo_q   <= point_undo;
+        chk_tgt_buffer_q <= !chk_tgt_buffer_q;
       end
-      chk_head_q <= (unwind_start && !rb_stop) ? chk_tgt_undo_q : chk_head;
+      chk_head_q <= (unwind_start && !rb_stop) ? chk_unwind_to : chk_head;
     end
   end
 
@@ -410,7 +493,7 @@ module cw_recovery_formal_chk (
     end else if (unwind_start && !rb_stop) begin
       chk_unwinding_q  <= 1'b1;
       chk_unwind_pos_q <= chk_head_q;
-      chk_unwind_end_q <= chk_tgt_undo_q;
+      chk_unwind_end_q <= chk_unwind_to;
     end else begin
       if (chk_unwind_write) begin
         chk_unwind_pos_q <= chk_unwind_next;
@@ -429,13 +512,20 @@ module cw_recovery_formal_chk (
   reg [CW_RESTORE_CODE_W-1:0] chk_expect_code_q;
   reg [CW_XLEN-1:0] chk_expect_value;
   wire [CW_TCM_CHECK_W-1:0] chk_expect_check;
-  wire chk_gpr_write = vfy_valid && vfy_rd_we && !vfy_trap && (vfy_rd != 5'd0);
+  wire chk_gpr_write = (vfy_valid || (chk_triple && vfy_late)) && vfy_rd_we && !vfy_trap &&
+      (vfy_rd != 5'd0);
+  wire chk_donor_write = chk_point_copy && donor_ret_valid && donor_ret_rd_we && (donor_ret_rd != 5'd0);
+  wire chk_tap_write = main_ckpt_tap_valid && !chk_pend_q && !chk_point_q &&
+      !(chk_triple && rb_tap_donor);
+  wire chk_read_buffer = chk_tgt_buffer_q ^ chk_point_q;
   integer chk_word;
 
+  // a recovery point awaiting validation is read from the other buffer and the current view
   always @(*) begin
     if ((rst_index >= CW_ARCH_GPR_FIRST) && (rst_index <= CW_ARCH_GPR_LAST)) begin
-      chk_expect_value = chk_gpr_ckpt[rst_index[CW_REG_IDX_W-1:0]];
-    end else if (chk_image_q && !chk_tgt_buffer_q) begin
+      chk_expect_value = chk_point_q ? chk_gpr_live[rst_index[CW_REG_IDX_W-1:0]] :
+          chk_gpr_ckpt[rst_index[CW_REG_IDX_W-1:0]];
+    end else if (chk_image_q && !chk_read_buffer) begin
       case (rst_index)
         CW_ARCH_PC: chk_expect_value = {{(CW_XLEN - CW_ADDR_W) {1'b0}}, cfg_boot_addr};
         CW_ARCH_MODE: chk_expect_value = RESET_MODE;
@@ -444,9 +534,9 @@ module cw_recovery_formal_chk (
         default: chk_expect_value = '0;
       endcase
     end else if (rst_index == CW_ARCH_PC) begin
-      chk_expect_value = chk_buffer[chk_tgt_buffer_q][0];
+      chk_expect_value = chk_buffer[chk_read_buffer][0];
     end else begin
-      chk_expect_value = chk_buffer[chk_tgt_buffer_q][rst_index-CW_ARCH_MODE+1];
+      chk_expect_value = chk_buffer[chk_read_buffer][rst_index-CW_ARCH_MODE+1];
     end
   end
 
@@ -466,18 +556,22 @@ module cw_recovery_formal_chk (
         chk_gpr_live[chk_word] <= '0;
       end
     end else begin
-      if (main_ckpt_tap_valid && !chk_pend_q && chk_tgt_buffer_q) begin
+      if ((chk_tap_write || chk_point_copy) && chk_tgt_buffer_q) begin
         chk_image_q <= 1'b0;
       end
       for (chk_word = 1; chk_word < 32; chk_word = chk_word + 1) begin
-        if (restore_done) begin
+        if (restore_done && !chk_point_validate) begin
           chk_gpr_live[chk_word] <= chk_gpr_ckpt[chk_word];
+        end else if (chk_donor_write && (donor_ret_rd == chk_word[CW_REG_IDX_W-1:0])) begin
+          chk_gpr_live[chk_word] <= donor_ret_rd_data;
         end else if (chk_gpr_write && (vfy_rd == chk_word[CW_REG_IDX_W-1:0])) begin
           chk_gpr_live[chk_word] <= vfy_rd_data;
         end
         if (chk_validate) begin
           chk_gpr_ckpt[chk_word] <= (chk_gpr_write && (vfy_rd == chk_word[CW_REG_IDX_W-1:0])) ? vfy_rd_data :
               chk_gpr_live[chk_word];
+        end else if (chk_point_validate) begin
+          chk_gpr_ckpt[chk_word] <= chk_gpr_live[chk_word];
         end
       end
     end
@@ -485,7 +579,11 @@ module cw_recovery_formal_chk (
 
   always @(posedge clk) begin
     chk_expect_code_q <= {chk_expect_check, chk_expect_value};
-    if (main_ckpt_tap_valid && !chk_pend_q) begin
+    if (chk_point_copy) begin
+      for (chk_word = 0; chk_word < CW_TAP_WORDS; chk_word = chk_word + 1) begin
+        chk_buffer[!chk_tgt_buffer_q][chk_word] <= donor_tap_data[chk_word*CW_XLEN+:CW_XLEN];
+      end
+    end else if (chk_tap_write) begin
       for (chk_word = 0; chk_word < CW_TAP_WORDS; chk_word = chk_word + 1) begin
         chk_buffer[!chk_tgt_buffer_q][chk_word] <= main_ckpt_tap_data[chk_word*CW_XLEN+:CW_XLEN];
       end
@@ -498,22 +596,26 @@ module cw_recovery_formal_chk (
   // leaves unarmed reads the request word alone
   wire chk_record_uncorr = chk_read_q && (gate_rec_double[CW_REC_REQ] ||
       ((gate_replay_armed || !chk_arm_q) && (|gate_rec_double)));
-  wire chk_cause_window = chk_live && cmp_alarm && !chk_mask_q;
+  wire chk_cause_window = chk_live && cmp_alarm && !chk_mask_q && !(|chk_third_q);
+  wire chk_cause_third = chk_live && chk_triple && cmp_third_alarm && !(|chk_start_q);
   wire chk_cause_uncorr = chk_live && (undo_err_uncorr || replay_err_uncorr ||
       restore_uncorr_main || restore_uncorr_check || chk_record_uncorr);
   wire chk_cause_mismatch = chk_live && (replay_mismatch ||
       (gate_replay_mismatch && !chk_record_uncorr) || (main_ret_valid && gate_replay_armed));
-  wire chk_cause_any = chk_cause_window || chk_cause_uncorr || chk_cause_mismatch || esc_limit;
+  wire chk_cause_any = chk_cause_window || chk_cause_third || chk_cause_uncorr ||
+      chk_cause_mismatch || esc_limit;
 
   // halt, mask and the order of the steps
   a_start_on_alarm :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_start |-> cmp_alarm && rb_halt && cmp_mask);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_start |-> rb_halt && (cmp_alarm ? cmp_mask : (chk_triple && cmp_third_alarm)));
   a_alarm_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
       cmp_alarm && !chk_busy && !safe_state && !chk_stopped_q && !chk_safe_stop_q && !flt_escalated |->
       rb_start);
   a_halt_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_halt |-> cmp_mask);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_halt |-> cmp_mask || chk_third_start || chk_third_q[0]);
   a_halt_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_seq_q && !(chk_unwind_ended_q && chk_restore_ended_q && chk_replay_started_q) |-> rb_halt);
@@ -538,7 +640,8 @@ module cw_recovery_formal_chk (
 
   // target selection
   a_validate :
-  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) valid_pulse == chk_validate);
+  assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
+      valid_pulse == (chk_validate || chk_point_validate));
   a_target_step :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active) target_step == chk_tgt_step_q);
   a_target_undo :
@@ -549,11 +652,12 @@ module cw_recovery_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
       tap_write |-> tap_buffer != chk_tgt_buffer_q);
   a_unwind_to_target :
-  assert property (@(posedge clk) disable iff (!rst_n) unwind_start |-> unwind_to == chk_tgt_undo_q);
+  assert property (@(posedge clk) disable iff (!rst_n) unwind_start |-> unwind_to == chk_unwind_to);
 
   // replay from the target to the horizon
   a_horizon :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_seq_q |-> replay_horizon == chk_horizon_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_seq_q |-> replay_horizon == (chk_point_horizon ? chk_point_step_q : chk_horizon_q));
   a_replay_from :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_seq_q && chk_replay_started_q && rb_replay_active |-> replay_remain == chk_events_at_alarm_q);
@@ -565,7 +669,8 @@ module cw_recovery_formal_chk (
   a_replay_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) rb_replay_active |-> chk_window_q || chk_seq_q);
 
-  // unwind writes
+  // unwind writes; an uncorrectable entry is dropped and reported in the cycle it would have been
+  // presented, which the formal bench assumes away
   a_unwind_only :
   assert property (@(posedge clk) disable iff (!rst_n) unwind_valid |-> chk_unwinding_q);
   a_unwind_bound :
@@ -580,7 +685,7 @@ module cw_recovery_formal_chk (
   a_unwind_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_unwinding_q && chk_unwind_write && (chk_unwind_next != chk_unwind_end_q) |=>
-      unwind_valid || flt_escalated || chk_stopped_q || chk_safe_stop_q);
+      unwind_valid || flt_escalated || chk_stopped_q || chk_safe_stop_q || undo_err_uncorr);
 
   // restore data
   a_restore_word :
@@ -589,7 +694,8 @@ module cw_recovery_formal_chk (
 
   // escalation
   a_window_bit :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_cause_window |=> flt_escalated && flt_rb_window);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_cause_window || chk_cause_third |=> flt_escalated && flt_rb_window);
   a_uncorr_bit :
   assert property (@(posedge clk) disable iff (!rst_n) chk_cause_uncorr |=> flt_escalated && flt_log_uncorr);
   a_mismatch_bit :
@@ -676,10 +782,11 @@ module cw_recovery_formal_chk (
       (rb_count <= COUNT_LIMIT));
   l_horizon :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
-      (chk_horizon_live_q == rb_horizon_live) && (chk_horizon_q == replay_horizon));
+      (chk_horizon_live_q == rb_horizon_live) &&
+      ((chk_point_horizon ? chk_point_step_q : chk_horizon_q) == replay_horizon));
   l_stream_open :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
-      (rb_mask == chk_halted_state) &&
+      (rb_mask == (chk_halted_state && !chk_third_q[0])) &&
       (rb_stream_stop == chk_stopping_state));
   l_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
@@ -742,7 +849,7 @@ module cw_recovery_formal_chk (
       (undo_tail == chk_tgt_undo_q) && (undo_count == undo_head - undo_tail));
   l_unwind_target :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
-      undo_busy |-> (undo_target == chk_tgt_undo_q) && (chk_head_q == chk_tgt_undo_q));
+      undo_busy |-> (undo_target == chk_unwind_end_q) && (chk_head_q == chk_unwind_end_q));
   l_stored :
   assert property (@(posedge clk) disable iff (!rst_n || !cfg_active)
       (replay_tail == target_replay_pos) && (replay_stored == replay_end_pos - replay_tail));
@@ -772,7 +879,8 @@ bind cw_recovery cw_recovery_formal_chk #(
     .REPLAY_POS_W (REPLAY_POS_W),
     .LIMIT        (RB_LIMIT),
     .COUNT_W      (RB_COUNT_W),
-    .RESTORE_WORDS(RESTORE_WORDS)
+    .RESTORE_WORDS(RESTORE_WORDS),
+    .TRIPLE       (TRIPLE)
 ) u_recovery_formal_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -871,5 +979,17 @@ bind cw_recovery cw_recovery_formal_chk #(
     .replay_tail         (u_replay.tail_q),
     .replay_stored       (u_replay.stored_q),
     .replay_end_pos      (u_replay.end_q),
-    .target_replay_pos   (target_replay)
+    .target_replay_pos   (target_replay),
+    .cfg_triple          (cfg_triple),
+    .cmp_third_alarm     (cmp_third_alarm),
+    .rb_tap_donor        (rb_tap_donor),
+    .donor_tap_data      (donor_tap_data),
+    .donor_ret_valid     (donor_ret_valid),
+    .donor_ret_rd        (donor_ret_rd),
+    .donor_ret_rd_we     (donor_ret_rd_we),
+    .donor_ret_rd_data   (donor_ret_rd_data),
+    .vfy_late            (vfy_late),
+    .fwd_active          (u_rb_ctl.fwd_q),
+    .fwd_drop            (fwd_drop),
+    .point_undo          (u_ckpt.point_undo)
 );

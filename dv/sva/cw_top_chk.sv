@@ -26,6 +26,7 @@ module cw_top_chk (
     check_dmem_rsp_valid,
     rb_flush,
     check_ctl_flush,
+    check_ctl_freeze,
     rb_halt,
     stat_rollback,
     core_parked,
@@ -87,6 +88,7 @@ module cw_top_chk (
   input wire check_dmem_rsp_valid;
   input wire rb_flush;
   input wire check_ctl_flush;
+  input wire check_ctl_freeze;
   input wire rb_halt;
   input wire stat_rollback;
   input wire core_parked;
@@ -158,7 +160,8 @@ module cw_top_chk (
   wire chk_main_answered = !main_dmem_req_write || (main_dmem_req_amo != CW_AMO_NONE);
   wire chk_check_answered = !check_dmem_req_write || (check_dmem_req_amo != CW_AMO_NONE);
   wire chk_main_store_now = main_dmem_req_valid && main_dmem_req_ready && !chk_main_answered;
-  wire chk_check_store_now = check_dmem_req_valid && check_dmem_req_ready && !chk_check_answered;
+  wire chk_check_store_now = check_dmem_req_valid && check_dmem_req_ready && !chk_check_answered &&
+      !check_ctl_freeze;
   reg chk_main_store_q;
   reg chk_check_store_q;
   wire chk_main_store = chk_main_store_now || chk_main_store_q;
@@ -173,11 +176,18 @@ module cw_top_chk (
   wire [OPEN_W-1:0] chk_main_data_open = chk_main_data_open_q +
       (main_dmem_req_valid && main_dmem_req_ready && chk_main_answered ? OPEN_ONE : '0) -
       (main_dmem_rsp_valid ? OPEN_ONE : '0);
+  // A frozen checker takes no request and loses the responses of its frozen cycles, so its counts
+  // are void from a freeze until its flush, which clears them. Its inputs are the main core's,
+  // which has nothing outstanding at its own flush, so no response reaches it after that.
+  reg chk_check_frozen_q;
+  wire chk_check_taken = !check_ctl_freeze;
   wire [OPEN_W-1:0] chk_check_fetch_open = chk_check_fetch_open_q +
-      (check_imem_req_valid && check_imem_req_ready ? OPEN_ONE : '0) - (check_imem_rsp_valid ? OPEN_ONE : '0);
+      (check_imem_req_valid && check_imem_req_ready && chk_check_taken ? OPEN_ONE : '0) -
+      (check_imem_rsp_valid && chk_check_taken ? OPEN_ONE : '0);
   wire [OPEN_W-1:0] chk_check_data_open = chk_check_data_open_q +
-      (check_dmem_req_valid && check_dmem_req_ready && chk_check_answered ? OPEN_ONE : '0) -
-      (check_dmem_rsp_valid ? OPEN_ONE : '0);
+      (check_dmem_req_valid && check_dmem_req_ready && chk_check_answered && chk_check_taken ?
+       OPEN_ONE : '0) - (check_dmem_rsp_valid && chk_check_taken ? OPEN_ONE : '0);
+  wire chk_check_clear = check_ctl_flush && chk_check_frozen_q;
 
   always @(posedge clk or negedge func_rst_n) begin
     if (!func_rst_n) begin
@@ -187,13 +197,15 @@ module cw_top_chk (
       chk_check_data_open_q  <= '0;
       chk_main_store_q       <= 1'b0;
       chk_check_store_q      <= 1'b0;
+      chk_check_frozen_q     <= 1'b0;
     end else begin
       chk_main_fetch_open_q  <= chk_main_fetch_open;
       chk_main_data_open_q   <= chk_main_data_open;
-      chk_check_fetch_open_q <= chk_check_fetch_open;
-      chk_check_data_open_q  <= chk_check_data_open;
+      chk_check_fetch_open_q <= chk_check_clear ? '0 : chk_check_fetch_open;
+      chk_check_data_open_q  <= chk_check_clear ? '0 : chk_check_data_open;
       chk_main_store_q       <= chk_main_store_now;
-      chk_check_store_q      <= chk_check_store_now;
+      chk_check_store_q      <= chk_check_store_now && !chk_check_clear;
+      chk_check_frozen_q     <= check_ctl_freeze || (chk_check_frozen_q && !check_ctl_flush);
     end
   end
 
@@ -202,8 +214,8 @@ module cw_top_chk (
   a_flush_tcm_idle :
   assert property (@(posedge clk) disable iff (!func_rst_n || cfg_split)
       !(rb_flush && ((chk_main_fetch_open != '0) || (chk_main_data_open != '0) || chk_main_store)) &&
-      !(check_ctl_flush && ((chk_check_fetch_open != '0) || (chk_check_data_open != '0) ||
-        chk_check_store)));
+      !(check_ctl_flush && !chk_check_frozen_q && ((chk_check_fetch_open != '0) ||
+        (chk_check_data_open != '0) || chk_check_store)));
 
   // nothing leaves the island before its compare has passed
   a_ar_after_compare :
@@ -333,6 +345,7 @@ bind cw_dcls_top cw_top_chk u_top_chk (
     .check_dmem_rsp_valid(u_pair.check_dmem_rsp_valid),
     .rb_flush            (rb_flush),
     .check_ctl_flush     (u_pair.check_ctl_flush),
+    .check_ctl_freeze    (u_pair.check_ctl_freeze),
     .rb_halt             (rb_halt),
     .stat_rollback       (stat_rollback),
     .core_parked         (core_parked),

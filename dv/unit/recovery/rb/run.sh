@@ -31,7 +31,8 @@ recovery="rtl/common/cw_ram_sp.v rtl/common/cw_secded_enc.v rtl/common/cw_secded
   $(grep -v '^+' rtl/recovery.f | tr '\n' ' ')"
 benches=(
   "tb_rb cw_rb_ctl rtl/common/cw_secded_dec.v rtl/recovery/cw_rb_ctl.v dv/sva/cw_rb_ctl_chk.sv"
-  "tb_recovery cw_recovery $recovery dv/sva/cw_rb_ctl_chk.sv dv/sva/cw_recovery_chk.sv"
+  "tb_recovery cw_recovery $recovery dv/sva/cw_rb_ctl_chk.sv dv/sva/cw_recovery_chk.sv
+    dv/sva/cw_recovery_formal_chk.sv"
 )
 
 for bench in "${benches[@]}"; do
