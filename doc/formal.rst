@@ -731,7 +731,15 @@ freely chosen position and one architectural word at a freely chosen index.
 The same properties are written as concurrent SVA in
 ``dv/sva/cw_recovery_formal_chk.sv``, which is bound to every ``cw_recovery``
 in Verilator. There the model holds every undo entry and every restored word,
-so each unwind write and each restore word is checked.
+so each unwind write and each restore word is checked. An uncorrectable undo
+entry, which the unwind drops, is allowed for there. The proofs build the
+subsystem without the forward path, and in triple-core mode the simulation
+checker also follows the forward recovery: the start on a third-core alarm,
+the decision cycles after it, the copy of the recovery point into the other
+buffer and the current view of the shadow, its restore, unwind and
+validation, and the third-core alarm as an escalation cause. The undo
+position of the recovery point is taken from the design there, because the
+unit and top-level tests check it.
 
 The recovery units take the number of restored words and the restore data
 width as parameters (``RESTORE_WORDS`` and ``RESTORE_DATA_W`` of
