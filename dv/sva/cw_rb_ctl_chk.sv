@@ -147,8 +147,8 @@ module cw_rb_ctl_chk #(
       (rb_freeze_third || rb_freeze_check || rb_tap_donor || stream_extend || stat_forward ||
        flt_forward) |-> cfg_triple);
 
-  // one donor, frozen from the start for four cycles with the cores halted, tapped in its last
-  // frozen cycle
+  // one donor, frozen from the start for four cycles with the cores halted and named from the
+  // second, tapped in its last frozen cycle
   a_freeze_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(rb_freeze_third && rb_freeze_check));
   a_freeze_halted :
@@ -156,7 +156,7 @@ module cw_rb_ctl_chk #(
       (rb_freeze_third || rb_freeze_check) |-> rb_halt);
   a_freeze_select :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rb_freeze_third || rb_freeze_check) |-> rb_donor_sel == rb_freeze_check);
+      (rb_freeze_third || rb_freeze_check) && !rb_start |-> rb_donor_sel == rb_freeze_check);
   a_freeze_third_start :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       rb_freeze_third

@@ -256,9 +256,9 @@ module cw_recovery_formal_chk (
   input wire [UNDO_POS_W-1:0] point_undo;
 
   // A start on a third-core alarm masks the main/checker compare only from T+2, and the alarms of
-  // T+1 and T+2 after any start belong to the forward decision. The recovery point copied from the
-  // donor's tap is restored from the buffer that received it and the shadow's current view, and
-  // becomes the target when the restore is done. Its undo position is the undo log's and is
+  // T+1 and T+2 after any start belong to the forward decision. The donor's tap and event are
+  // written to the other buffer and the shadow's current view; unless P reuses the newest
+  // checkpoint, the restore reads them and P becomes the target when the restore is done. Its undo position is the undo log's and is
   // checked by the unit and top-level tests.
   wire chk_triple = (TRIPLE != 0) && cfg_triple && cfg_active;
   wire chk_third_start = chk_triple && rb_start && !cmp_alarm;
@@ -514,9 +514,9 @@ module cw_recovery_formal_chk (
   wire [CW_TCM_CHECK_W-1:0] chk_expect_check;
   wire chk_gpr_write = (vfy_valid || (chk_triple && vfy_late)) && vfy_rd_we && !vfy_trap &&
       (vfy_rd != 5'd0);
-  wire chk_donor_write = chk_point_copy && donor_ret_valid && donor_ret_rd_we && (donor_ret_rd != 5'd0);
-  wire chk_tap_write = main_ckpt_tap_valid && !chk_pend_q && !chk_point_q &&
-      !(chk_triple && rb_tap_donor);
+  wire chk_donor_tap = chk_triple && rb_tap_donor;
+  wire chk_donor_write = chk_donor_tap && donor_ret_valid && donor_ret_rd_we && (donor_ret_rd != 5'd0);
+  wire chk_tap_write = main_ckpt_tap_valid && !chk_pend_q && !chk_point_q && !chk_donor_tap;
   wire chk_read_buffer = chk_tgt_buffer_q ^ chk_point_q;
   integer chk_word;
 
@@ -556,7 +556,7 @@ module cw_recovery_formal_chk (
         chk_gpr_live[chk_word] <= '0;
       end
     end else begin
-      if ((chk_tap_write || chk_point_copy) && chk_tgt_buffer_q) begin
+      if ((chk_tap_write || chk_donor_tap) && chk_tgt_buffer_q) begin
         chk_image_q <= 1'b0;
       end
       for (chk_word = 1; chk_word < 32; chk_word = chk_word + 1) begin
@@ -579,7 +579,7 @@ module cw_recovery_formal_chk (
 
   always @(posedge clk) begin
     chk_expect_code_q <= {chk_expect_check, chk_expect_value};
-    if (chk_point_copy) begin
+    if (chk_donor_tap) begin
       for (chk_word = 0; chk_word < CW_TAP_WORDS; chk_word = chk_word + 1) begin
         chk_buffer[!chk_tgt_buffer_q][chk_word] <= donor_tap_data[chk_word*CW_XLEN+:CW_XLEN];
       end

@@ -325,7 +325,7 @@ module cw_ckpt (
   // a core tap is kept off the buffer that holds the forward recovery point
   assign core_tap_write = core_tap_valid && !await_q && !point_pending && !fwd_tap;
   assign tap_write = core_tap_write || point_copy;
-  assign buffer_tap_data = point_copy ? donor_tap_data : core_tap_data;
+  assign buffer_tap_data = fwd_tap ? donor_tap_data : core_tap_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -395,7 +395,10 @@ module cw_ckpt (
         end
       end
 
-      assign point_copy = donor_taken && (donor_step != target_step_q);
+      // The donor's tap and its event are written whether or not P reuses the newest checkpoint,
+      // and only the registered compare decides which buffer and view the restore reads, so the
+      // step compare stays off the write path of the tap.
+      assign point_copy = donor_taken;
       assign point_pending = pending_q;
       assign point_validate = fwd_validate && pending_q;
       assign point_step = step_q;
@@ -423,8 +426,8 @@ module cw_ckpt (
   // donor's own retirement
   assign shadow_write = ((vfy_valid || vfy_late) && vfy_rd_we && !vfy_trap) ||
       (point_copy && donor_ret_valid && donor_ret_rd_we);
-  assign shadow_index = point_copy ? donor_ret_rd : vfy_rd;
-  assign shadow_data = point_copy ? donor_ret_rd_data : vfy_rd_data;
+  assign shadow_index = fwd_tap ? donor_ret_rd : vfy_rd;
+  assign shadow_data = fwd_tap ? donor_ret_rd_data : vfy_rd_data;
 
   cw_ckpt_shadow #(
       .WORDS (WORDS),

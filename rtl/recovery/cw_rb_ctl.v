@@ -699,7 +699,8 @@ module cw_rb_ctl (
   // donor freeze, tap and the verified stream kept after a third-core alarm
   assign rb_freeze_third = (start_forward && !start_third) || (freeze_q && !kind_third_q);
   assign rb_freeze_check = start_third || (freeze_q && kind_third_q);
-  assign rb_donor_sel = start ? start_third : kind_third_q;
+  // the donor is named from T+1, so no path from the alarm runs through the tap select
+  assign rb_donor_sel = kind_third_q;
   assign rb_tap_donor = fwd_q && (age_q == AGE_TAP) && (rb_state_q != ST_STOP);
   assign stream_extend = start_third || extend_q;
   assign fwd_mark = start && triple;

@@ -440,7 +440,9 @@ class Bench {
     }
     if (dut->rb_freeze_third) trace.freeze_third.push_back(cycle);
     if (dut->rb_freeze_check) trace.freeze_check.push_back(cycle);
-    if ((dut->rb_freeze_third || dut->rb_freeze_check) && dut->rb_donor_sel != dut->rb_freeze_check) {
+    // the donor select follows the freeze from T+1
+    if ((dut->rb_freeze_third || dut->rb_freeze_check) && !dut->rb_start &&
+        dut->rb_donor_sel != dut->rb_freeze_check) {
       trace.donor_sel_wrong++;
     }
     if (dut->rb_tap_donor) trace.taps.push_back(cycle);
