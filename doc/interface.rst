@@ -1689,8 +1689,9 @@ and split mode.
        and then continues as if the frozen cycles had not occurred
        (``mcycle`` does not count them). The freeze is not a checkpoint
        drain and needs no boundary. A functional reset clears a frozen core.
-       The input is sampled on the falling edge of ``clk``, so it must be
-       driven from a flop and settle within half a clock period.
+       The input is sampled on the falling edge of ``clk``, so it is decoded
+       from flops through a few gates and must settle within the first half
+       of the cycle.
    * - ``ctl_tap``
      - While high, ``ckpt_tap_valid`` is high and ``ckpt_tap_data`` carries
        the retired state in the same cycle, frozen or not. The input has no

@@ -622,8 +622,8 @@ the rollback table keeps its meaning unless this table changes it.
        recorder, the interval counter and the horizon, also after a
        third-core alarm. The donor candidate is frozen
        (``rb_freeze_third`` after a main/checker alarm, ``rb_freeze_check``
-       after a third-core alarm) and ``rb_donor_sel`` names it (0 the third
-       core, 1 the checker). Both are held through T+3. ``cmp_mask`` is high
+       after a third-core alarm), and ``rb_donor_sel`` names it from T+1 (0
+       the third core, 1 the checker). Both are held through T+3. ``cmp_mask`` is high
        from T after a main/checker alarm and from T+2 after a third-core
        alarm. ``cmp_third_mask`` is high from T+2. When both alarms are high
        in T, nothing is frozen and the island rolls back (fallback 2).
@@ -649,11 +649,13 @@ the rollback table keeps its meaning unless this table changes it.
      - ``rb_tap_donor`` is high and the donor presents its state tap in the
        same cycle. When the tap's step count equals the step count of the
        newest validated checkpoint, nothing has retired since that
-       checkpoint, and it is reused as P: nothing is copied. Otherwise the
-       tap is copied into the inactive CSR buffer, the donor event's register
-       write (``donor_ret_rd``, ``donor_ret_rd_data`` when
-       ``donor_ret_valid`` and ``donor_ret_rd_we`` are set) is written to the
-       shadow's current view, and the undo position of P is latched.
+       checkpoint, and it is reused as P. In either case the tap is copied
+       into the inactive CSR buffer, the donor event's register write
+       (``donor_ret_rd``, ``donor_ret_rd_data`` when ``donor_ret_valid`` and
+       ``donor_ret_rd_we`` are set) is written to the shadow's current view,
+       and the undo position of P is latched. A reused P is restored from the
+       newest checkpoint, so the copy is not read, and the current view is set
+       back at the end of the restore as after a rollback.
    * - 6
      - T+4
      - The donor is released. It is halted and flushed through its own
