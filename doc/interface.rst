@@ -1070,7 +1070,8 @@ table holds one 32-bit value.
        triple-core mode.
 
 A write to ``MODE`` with both ``SPLIT`` and ``TRIPLE`` set fails in every
-build and leaves ``MODE`` unchanged.
+build and leaves ``MODE`` unchanged. So does a write that sets ``SPLIT``
+while triple-core mode is in effect (``STATUS.TRIPLE``).
 
 ``BOOT_ADDR`` is the first PC of the lockstep pair, or of core 0 in split
 mode, and ``BOOT_ADDR1`` that of core 1 in split mode. ``DEBUG_ADDR`` is the

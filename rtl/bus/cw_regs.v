@@ -204,6 +204,8 @@ module cw_regs (
   wire [CW_REG_DATA_W-1:0] mode_value;
   wire [CW_REG_DATA_W-1:0] forward_status_value;
   wire mode_both;
+  wire mode_split_triple;
+  wire mode_refused;
 
   // one access a cycle: apb first, then the gates in turn
   assign core_conflict = reg0_req_valid && reg1_req_valid && !apb_reg_valid;
@@ -246,6 +248,10 @@ module cw_regs (
   assign mode_value = {{(CW_REG_DATA_W - CW_MODE_W) {1'b0}}, mode_triple_q, cfg_split};
   assign mode_both = acc_wdata[CW_MODE_SPLIT] && acc_wdata[CW_MODE_TRIPLE];
 
+  // split mode cannot be selected while triple-core mode is in effect
+  assign mode_split_triple = acc_wdata[CW_MODE_SPLIT] && cfg_triple;
+  assign mode_refused = mode_both || mode_split_triple;
+
   assign forward_status_value = {
     {(CW_REG_DATA_W - CW_FORWARD_FALLBACK_LSB - CW_FORWARD_FALLBACK_W) {1'b0}},
     forward_fallback_q,
@@ -279,7 +285,7 @@ module cw_regs (
       end
       CW_REG_MODE: begin
         acc_rdata = mode_value;
-        acc_err   = acc_err || (acc_write && (cfg_locked || cfg_run || mode_both));
+        acc_err   = acc_err || (acc_write && (cfg_locked || cfg_run || mode_refused));
       end
       CW_REG_BOOT_ADDR: begin
         acc_rdata = cfg_boot_addr;

@@ -212,6 +212,7 @@ class Model {
       r.err = strb != 0xF || is_read_only(off) || (locked && is_locked_config(off));
       if (off == kMode && run) r.err = true;
       if (off == kMode && (wdata & (kModeSplit | kModeTriple)) == (kModeSplit | kModeTriple)) r.err = true;
+      if (off == kMode && (wdata & kModeSplit) && triple_active) r.err = true;
       if (off == kCtrl && (wdata & 1) && !in.init_done) r.err = true;
       if (off == kCkptInterval && (wdata < 256 || wdata > 4096)) r.err = true;
       if (off == kBusTimeout && wdata < 16) r.err = true;

@@ -149,6 +149,9 @@ void test_mode_triple(TestLog& log, uint32_t seed) {
   log.check(b.model.triple_active, "triple-core mode not in effect after a functional reset");
   b.reg_read(regs::kMode);
   b.reg_read(regs::kStatus);
+  // split mode is refused while triple-core mode is in effect
+  log.check(b.reg_write(regs::kMode, regs::kModeSplit).err, "SPLIT set while triple-core mode is in effect");
+  b.reg_read(regs::kMode);
   // a write during the reset takes effect at its release
   b.in.rst_n = false;
   b.idle(2);
