@@ -299,12 +299,15 @@ class CoreProbes {
   Probe third_alarm;
   bool flip(int core, size_t index, int bit);
   void list(FILE *out) const;
+  // an input port of the core, which is no core state even where a constant drives it
+  bool is_input(int core, const std::string &name) const { return inputs_[core].count(name) != 0; }
 
  private:
   void walk(vpiHandle module, int core, const std::string &prefix);
   void find_alarm(vpiHandle module, const std::string &wanted, Probe &found, bool third);
   std::map<std::string, Probe> by_name_[kMaxCores];
   std::vector<Probe> named_outputs_[kMaxCores];
+  std::set<std::string> inputs_[kMaxCores];
 };
 
 // comparator lane of a core output, by its name: fetch, data, device, retire, signature, checkpoint, status

@@ -53,7 +53,9 @@ void CoreProbes::walk(vpiHandle module, int core, const std::string &prefix) {
       state[core].push_back(probe);
       if (full.size() > prefix.size() && full.compare(0, prefix.size(), prefix) == 0 &&
           full.find('.', prefix.size() + 1) == std::string::npos) {
-        if (vpi_get(vpiDirection, var) == vpiOutput)
+        int direction = vpi_get(vpiDirection, var);
+        if (direction == vpiInput) inputs_[core].insert(full);
+        if (direction == vpiOutput)
           outputs[core].push_back(probe);
         else if (is_output_name(leaf_of(full)))
           named_outputs_[core].push_back(probe);

@@ -60,13 +60,13 @@ std::string &last_flop() {
 }
 
 // Assertions that a random flip in one core breaks by itself. A flipped flop behind one of the
-// core's ports drives fields that its own port checks require to be zero or consistent, and the
-// main core's delayed retire stream carries such fields on. A flipped valid flop sends the TCMs a
-// request at an address of neither. Once the cores' requests differ, the checker core is answered
+// core's ports drives fields that its own port checks require to be zero, consistent or held while
+// a device access waits, and the main core's delayed retire stream carries such fields on. A
+// flipped valid flop sends the TCMs a request at an address of neither. Once the cores' requests differ, the checker core is answered
 // with the main core's responses, so its own count of open TCM accesses is off at its flush.
 std::vector<std::string> broken_by_flip(Bench &bench, int core) {
   std::vector<std::string> names = {"u_top_chk.a_flush_tcm_idle", "u_top_chk.a_itcm_address"};
-  for (const char *name : {"dmem_zero_a", "dev_zero_a", "ret_zero_a", "ret_fields_a"})
+  for (const char *name : {"dmem_zero_a", "dev_zero_a", "ret_zero_a", "ret_fields_a", "dev_stable_a"})
     names.push_back(bench.probes().scope[core] + ".u_cw_core_chk." + name);
   if (core == 0) names.push_back("u_recovery_chk.a_late_kind_quiet");
   return names;
@@ -76,6 +76,10 @@ bool apply_flip(Bench &bench, const Flip &flip, Outcome &outcome) {
   std::vector<Probe> &state = bench.probes().state[flip.core];
   if (flip.index >= state.size()) return false;
   const Probe &probe = state[flip.index];
+
+  // A drawn flip leaves the core's input ports alone. A constant such as the main core's ctl_tap keeps
+  // a flipped value for the rest of the run, which is a stuck-at fault rather than a flip of state.
+  if (flip.drawn && bench.probes().is_input(flip.core, probe.name)) return false;
   std::vector<uint32_t> before, after;
   bench.probes().read_words(probe, before);
   if (flip.drawn) bench.set_flipped(broken_by_flip(bench, flip.core), "port checks of a flipped core state");
@@ -141,6 +145,7 @@ Outcome flip_run(Bench &bench, Flip &flip, std::mt19937_64 &random, const std::f
     flip.bit = int(random() % std::max(1, state[flip.index].width));
   }
   if (!outcome.flipped) return outcome;
+  note("flipped %s in cycle %lu", last_flop().c_str(), bench.cycle());
 
   // the first divergence is kept, because the rollback restarts the comparison
   bool rollback = bench.model().recovery() != nullptr;
