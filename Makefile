@@ -203,9 +203,10 @@ formal:
 synth:
 	bash syn/run_synth.sh $(TOP) $(BUILD)/synth
 
-# the island is too large to lay out whole, so the layout takes it unit by unit
-PNR_UNITS ?= cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault cw_ckpt cw_tcm \
-  cw_axi_master cw_regs
+# The island is too large to lay out whole, so the layout takes it unit by unit. The checkpoint
+# engine is past 40,000 cells and is taken as its register shadow and its CSR buffers.
+PNR_UNITS ?= cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault cw_ckpt_shadow \
+  cw_ckpt_csr cw_tcm cw_axi_master cw_regs
 
 pnr:
 	bash syn/run_pnr.sh $(BUILD)/pnr $(PNR_UNITS)
