@@ -264,7 +264,8 @@ bool Island::write_common(uint32_t offset, uint32_t data, bool apb) {
   if (info->domain == kFunctional && functional_reset_) return false;
   if (info->access == kRO) return false;
   if (info->locked && locked_) return false;
-  if (offset == kMode && (run() || (data & 3) == 3)) return false;
+  // SPLIT cannot be asked for while triple-core mode is in effect, nor together with TRIPLE
+  if (offset == kMode && (run() || (data & 3) == 3 || ((data & 1) && triple_active_))) return false;
   if (offset == kCtrl && (data & 1) && !init_done_) return false;
   if (offset == kCkptInterval && (data < 256 || data > 4096)) return false;
   if (offset == kBusTimeout && data < 16) return false;

@@ -347,7 +347,9 @@ struct TripleRun {
   void finish(uint32_t iterations, const char *what) {
     bench.run_until([&] { return bench.axi().end_seen() || bench.safe_state_seen(); }, 600000, "the end of the program");
     if (bench.axi().end_code()) fail("%s: program ended with code 0x%lx", what, bench.axi().end_code());
-    if (bench.safe_state_seen()) fail("%s: safe state in cycle %lu", what, bench.safe_state_cycle());
+    if (bench.safe_state_seen())
+      fail("%s: safe state in cycle %lu, FAULT_FIRST 0x%06x, FORWARD_STATUS 0x%02x", what, bench.safe_state_cycle(),
+           bench.read(reg(kFaultFirst)), bench.read(reg(kForwardStatus)));
     bench.check_read(reg(kFaultStatus), what);
     bench.check_read(reg(kCkptCount), what);
     if (iterations) expect_program_results(bench, iterations);
@@ -675,9 +677,8 @@ void both_alarms(Bench &bench) {
 // One bit of the copy of the recovery point is flipped after the copy is written in T+3: the PC word
 // of the CSR buffer that took the donor's tap, or the shadow word written from the donor event. The
 // restore corrects the word and reports LOG_CORR in the cycle it checks that word, the restored cores
-// take the corrected value, so their signatures equal the fold of the restored words and the forward
-// recovery completes without a fallback. The signature check does not look at the donor itself, so a
-// flip of the donor between its compared cycle and its tap would be a second fault.
+// take the corrected value, so their signatures and the agreeing core's equal the fold of the
+// restored words and the forward recovery completes without a fallback.
 bool copy_flip(Bench &bench, bool shadow, int offset) {
   TripleRun run(bench);
   if (!run.start(kModeRecover)) return false;
@@ -747,13 +748,44 @@ bool copy_flip(Bench &bench, bool shadow, int offset) {
   return true;
 }
 
-void donor_copy_flip(Bench &bench) {
+void copy_word_flip(Bench &bench) {
   copy_flip(bench, false, 0);
   if (failure_count()) return;
   for (int offset = 0; offset < 8; offset++) {
     if (copy_flip(bench, true, offset) || failure_count()) return;
   }
   fail("no donor event with a register write in 8 tries");
+}
+
+// The donor is changed while frozen, after its outputs of the alarm cycle were compared and before
+// its state tap is copied. The fold of the restored words then differs from the signature of the core
+// that agreed with the donor, so the check before the resume falls back (4), and the rollback restores
+// the newest checkpoint.
+void donor_copy_flip(Bench &bench) {
+  TripleRun run(bench);
+  if (!run.start(kModeRecover)) return;
+  const Probe *donor = bench.core_signal(kCoreThird, "u_csr.mscratch_q");
+  const Probe *restored = bench.core_signal(kCoreMain, "u_csr.mscratch_q");
+  if (!donor || !restored) return;
+  run.bench.run_until([&] { return run.watch->taps.size() >= 3; }, 60000, "three checkpoints");
+  bench.run(150);
+  size_t before = run.recoveries();
+  if (!run.flip_gpr(kCoreMain, 26, 3)) return;
+  if (!run.wait_alarm(before, "the alarm")) return;
+  uint64_t at_alarm = bench.value(donor);
+  bench.run(1);
+  if (!run.flip_state(kCoreThird, "u_csr.mscratch_q", 7)) return;
+  run.model().signature_mismatch();
+  if (!run.wait_first_retirement()) return;
+  uint64_t after = bench.value(restored);
+  bench.run(20);
+  uint32_t status = bench.read(reg(kForwardStatus));
+  if (((status >> 4) & 7) != kFallbackSignature)
+    fail("donor flipped before its tap: FORWARD_STATUS 0x%02x, no fallback 4, restored mscratch 0x%lx, the donor's "
+         "at the alarm 0x%lx",
+         status, after, at_alarm);
+  run.expect_recovered("donor copy flip");
+  run.finish(kIterations, "donor copy flip");
 }
 
 // A flop of comparator A's vote path is flipped outside any alarm: its registered vote results, or the
@@ -924,6 +956,17 @@ void mode_writes(Bench &bench) {
   bench.check_read(reg(kMode), "MODE while RUN is set");
   bench.check_read(reg(kStatus), "STATUS while running in triple-core mode");
   bench.check_read(reg(kSelftestStatus), "SELFTEST_STATUS after the boot round of 42 steps");
+
+  // unlocked, with triple-core mode in effect, a write that sets SPLIT is refused
+  bench.power_on();
+  bench.check_write(reg(kMode), 2, "MODE.TRIPLE");
+  bench.rst_assert();
+  bench.run(6);
+  bench.rst_release();
+  bench.run_until([&] { return !bench.functional_in_reset(); }, 20, "the end of the reset");
+  bench.check_write(reg(kMode), 1, "MODE.SPLIT while triple-core mode is in effect");
+  bench.check_read(reg(kMode), "MODE after the refused SPLIT write");
+  bench.check_read(reg(kStatus), "STATUS after the refused SPLIT write");
 }
 
 Register tri_forward_main("tri_forward_main", forward_main, 2000000);
@@ -938,6 +981,7 @@ Register tri_tc4_repeated_fault("tri_tc4_repeated_fault", tc4_repeated_fault, 20
 Register tri_no_majority("tri_no_majority", no_majority, 2000000);
 Register tri_both_alarms("tri_both_alarms", both_alarms, 2000000);
 Register tri_donor_copy_flip("tri_donor_copy_flip", donor_copy_flip, 2000000);
+Register tri_copy_word_flip("tri_copy_word_flip", copy_word_flip, 2000000);
 Register tri_vote_result_flip("tri_vote_result_flip", vote_result_flip, 400000);
 Register tri_vote_lane_flip("tri_vote_lane_flip", vote_lane_flip, 400000);
 Register tri_outstanding_at_alarm("tri_outstanding_at_alarm", outstanding_at_alarm, 2000000);
