@@ -1620,6 +1620,9 @@ void tri_registers() {
   island.tick();
   expect(island.triple() && (island.value(kStatus) & 0x100), "STATUS.TRIPLE after the functional reset");
   expect(island.value(kMode) == 0, "MODE write in the last reset cycle lost");
+  expect(!island.apb_write(kMode, 1), "MODE.SPLIT accepted while triple-core mode is in effect");
+  island.tick();
+  expect(island.value(kMode) == 0, "refused MODE.SPLIT write changed MODE");
   island.functional_reset(true);
   island.tick();
   island.functional_reset(false);
