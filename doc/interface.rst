@@ -1070,7 +1070,8 @@ table holds one 32-bit value.
        triple-core mode.
 
 A write to ``MODE`` with both ``SPLIT`` and ``TRIPLE`` set fails in every
-build and leaves ``MODE`` unchanged.
+build and leaves ``MODE`` unchanged. So does a write that sets ``SPLIT``
+while triple-core mode is in effect (``STATUS.TRIPLE``).
 
 ``BOOT_ADDR`` is the first PC of the lockstep pair, or of core 0 in split
 mode, and ``BOOT_ADDR1`` that of core 1 in split mode. ``DEBUG_ADDR`` is the
@@ -1689,8 +1690,9 @@ and split mode.
        and then continues as if the frozen cycles had not occurred
        (``mcycle`` does not count them). The freeze is not a checkpoint
        drain and needs no boundary. A functional reset clears a frozen core.
-       The input is sampled on the falling edge of ``clk``, so it must be
-       driven from a flop and settle within half a clock period.
+       The input is sampled on the falling edge of ``clk``, so it is decoded
+       from flops through a few gates and must settle within the first half
+       of the cycle.
    * - ``ctl_tap``
      - While high, ``ckpt_tap_valid`` is high and ``ckpt_tap_data`` carries
        the retired state in the same cycle, frozen or not. The input has no
