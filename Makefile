@@ -6,7 +6,7 @@ SPIKE ?= $(abspath $(BUILD)/venv/bin/spike)
 export SPIKE
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test unit sim-models top top-builds safety split elab formal synth model mutants clean \
+.PHONY: all ci lint test unit sim-models top top-builds top-triple safety split elab formal synth model mutants clean \
   campaign campaign-ci campaign-latency recovery-time ckpt-overhead device-time measure coverage coverage-report pnr pnr-core pnr-island \
   gate-xstart gate-top rtl-xstart
 
@@ -115,6 +115,10 @@ top-builds:
 	rm -rf $(COVERAGE_DATA)/top-builds
 	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --builds no_split,no_rollback,no_periodic_selftest,no_triple \
 	  --coverage $(COVERAGE_DATA)/top-builds
+
+# the whole program list in triple-core mode, outside CI; CI runs the tri_ subset of the list
+top-triple:
+	python3 dv/tb/run_tests.py --build-dir $(BUILD)/sim --mode triple
 
 safety:
 	rm -rf $(COVERAGE_DATA)/safety
