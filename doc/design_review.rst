@@ -533,8 +533,9 @@ Review of the triple-core mode
 
 One reviewer, who had only the requirements, the plan and the recovery
 specification, worked cases through the triple-core section of the plan. Each
-fix below is in the plan and in the interface specification. No test covers
-these cases yet, so the last column names the planned test.
+fix below is in the plan and in the interface specification. The triple-core
+tests run in ``make top`` (the ``tri_`` tests of the list) and ``make
+safety``, and the triple-core sample of the campaign in ``make measure``.
 
 .. list-table::
    :header-rows: 1
@@ -559,10 +560,16 @@ these cases yet, so the last column names the planned test.
        recovery point sends the island to a rollback
        (``FORWARD_STATUS.FALLBACK`` 5). The unwind position and this test are
        derived from the cycle of each append and the compared retire stream.
-     - Planned: directed triple-mode tests that flip the main core's AMO
-       result, its merge address and its merge enable, each ending rolled
-       back with the DTCM of the fault-free run as the reference model
-       predicts.
+     - Safety tests ``tri_tc1_amo_result``, ``tri_tc1_merge_address`` and
+       ``tri_tc1_merge_enable``. In this design the DTCM writes an AMO's
+       merged word before the AMO retires, so a flipped AMO request is
+       appended past the recovery point and unwound, and each test ends in
+       a forward recovery with the main core outvoted, or in a rollback by
+       fallback 5 when a neighbouring store's entry counts, with the DTCM of
+       the fault-free run, as the reference model predicts (recovery
+       specification, Undo position of P). The fallback itself is covered
+       by the ``forward`` test of the log unit tests and the triple-core
+       rollback figure of ``make recovery-time``.
    * - TC-2
      - The third core takes its inputs from the checker's skew. A flip in a
        shared stage that carries a device load's response gives the checker
@@ -571,10 +578,12 @@ these cases yet, so the last column names the planned test.
      - serious
      - The third core has a four-stage delay of the main core's inputs of its
        own, sharing no flop with the checker's skew.
-     - Planned: directed test flipping each stage of the checker's skew and
-       of the third core's delay while it carries load data, each ending in
-       a forward recovery from a correct core or a rollback, never a wrong
-       final state.
+     - Safety test ``tri_tc2_delay_stages`` (each stage of both delays
+       flipped while it carries load data, ending in a forward recovery from
+       a correct core or a rollback with the final state of the fault-free
+       run), and the lockstep unit test ``pair`` (every input reaches the
+       third core exactly four cycles late, and a flip in each stage of
+       either delay reaches only its own core).
    * - TC-3
      - After a third-core alarm the frozen checker meets the main core's next
        outputs in the unchanged main/checker compare, and the false alarm
@@ -585,10 +594,10 @@ these cases yet, so the last column names the planned test.
      - The verified stream and the main/checker compare go on for the
        compares made up to the alarm cycle T, and the compare is masked from
        T+1.
-     - Planned: directed test with third-core flips at several points, one
-       of them a retirement just before the alarm that writes a GPR, ending
-       in a forward recovery from the checker without escalation and with
-       the final state of the fault-free run.
+     - Safety test ``tri_tc3_third_flips``, and the top-level tests
+       ``tri_third_gpr``, ``tri_third_pc``, ``tri_third_csr``,
+       ``tri_third_pipeline``, ``tri_third_retire`` and
+       ``tri_third_unused``.
    * - TC-4
      - Validating the recovery point before the resume closed the recovery
        window, so a permanent fault hit once per loop iteration recovers
@@ -596,8 +605,7 @@ these cases yet, so the last column names the planned test.
      - serious
      - The window stays open until a checkpoint from an ordinary tap after
        the resume has been validated.
-     - Planned: directed test with a stuck fault in one core, hit in every
-       loop iteration, escalating at the second alarm.
+     - Safety test ``tri_tc4_repeated_fault``.
    * - TC-5
      - The third core drives the outputs of a program cycle four cycles after
        the main core, so its own alarm cannot come four cycles after the main
@@ -608,5 +616,73 @@ these cases yet, so the last column names the planned test.
        third core drives the divergent output, a separate figure of the
        interface specification that is measured on its own.
        No requirement is eased.
-     - Planned: triple-mode fault campaign with a latency histogram split by
-       core.
+     - The triple-core sample of ``make campaign-ci`` (part of ``make
+       measure``), which checks every alarm's latency by core. The
+       20,000-flip triple-core campaign (``make campaign
+       CAMPAIGN_MODE=triple``) has not been run.
+
+Review of the triple-core RTL
+-----------------------------
+
+The triple-core units were built apart and then merged. A reviewer who had no
+part in their design read the merged RTL against the specification and the
+architecture, and the integration tests found the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 9 37 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-1
+     - The signature check before the resume compared each restored core
+       with the fold of the restored words only, which come from the same
+       copy. A flip of the donor between the vote and its tap reached all
+       three cores, which resumed with the wrong ``mscratch``.
+     - serious
+     - The fold of the restored words must also equal the signature that
+       the core agreeing with the donor drove one cycle after the recovery
+       cycle, held in the vote copies and latched in cycle T+1.
+     - Safety test ``tri_donor_copy_flip`` (fallback 4, listed as a known
+       issue for a reference-model rule after the fallback), and the
+       copy-fault cases of ``tb_rb`` in the rollback unit tests.
+   * - TR-2
+     - ``MODE.TRIPLE`` set and a functional reset given, then ``MODE.SPLIT``
+       written during the boot self-test: split mode took effect at once
+       beside triple-core mode, and the boot self-test stalled on the masked
+       vote lanes.
+     - minor
+     - A ``MODE`` write that sets ``SPLIT`` while triple-core mode is in
+       effect is refused with PSLVERR.
+     - Safety test ``tri_mode_writes`` and the register unit tests.
+   * - TR-3
+     - The donor select was decoded from the alarm in its own cycle and
+       reached the state tap, the tap fold and the checkpoint buffer write
+       through about 38 gate levels, a false path in function but a timed
+       one.
+     - minor
+     - The donor select comes from the registered alarm kind, and the
+       checkpoint reuse compare is registered.
+     - ``make synth``, and the ``forward`` test of the checkpoint unit
+       tests.
+   * - TR-4
+     - A third core released from reset after the cores left boot hold
+       counts ``mcycle`` from a later cycle, so its signature never matches.
+     - serious
+     - ``MODE.TRIPLE`` takes effect at the release of the next functional
+       reset, and the third core leaves reset exactly four cycles after the
+       main core in triple-core mode only.
+     - Lockstep unit test ``pair`` (``park``), and every triple-core top-level
+       and safety test, which boot through that reset.
+   * - TR-5
+     - A flip of the main core's ``ctl_tap`` input, which is tied low,
+       stuck in the simulator and looked like a state flip that made the
+       main core tap during a rollback.
+     - minor
+     - None in the design, because an input tied low holds no state. The
+       testbenches no longer flip core input ports.
+     - Safety test ``alarm_campaign``.
+

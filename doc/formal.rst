@@ -523,6 +523,11 @@ per task, because SymbiYosys starts the clock of a task while it still waits
 for a job slot. The proofs are unbounded, and a cover step is a cycle count
 from the start of the functional reset.
 
+The rows of ``cw_gate_record.sby`` were measured before the gate began to
+decode the record in the cycle that uses it. After that change every task of
+the three gate proofs and of the rollback sequencing proof passed again in one
+``make formal`` run, whose processor times were not taken.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 14 44 12
