@@ -242,6 +242,7 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | assertions after random flips | the top-level testbench switches the bound checkers off after a random flip of the campaign (`make campaign`, `make measure`), because the flip may break any invariant of the flipped core, and judges the run by the alarm, the final state and the AXI trace. The safety testbench excuses only the assertions that each test names after its own flip (table in `dv/tests/README.rst`) |
 | signature check of a forward recovery | the restored cores' signatures are compared with the fold of the restored words and with the signature that the core agreeing with the donor drove one cycle after the recovery cycle, so a fault in the copy from the donor falls back to a rollback. The safety test `tri_donor_copy_flip` flips the donor before its tap and sees fallback 4 and the registers the model predicts, but the reference model then finds a checkpoint request that no boundary serves within the freeze limit; it is not yet known whether the model or the design is wrong (listed in `dv/tests/safety_known_issues.txt`) |
 | escalation cycle of rule 1 | the recovery specification now gives it (an alarm in cycle T escalates in T+1, so `safe_state` is asserted in T+2), and the design follows it. The reference model still places it in T, and the window tests of both modes accept `safe_state` in T+1 or T+2 |
+| recovery window after a forward recovery | the window stays open until a checkpoint from an ordinary tap after the resume is validated, so that a fault hit in every loop iteration escalates (design review TC-4). No checkpoint is requested for that, so the window lasts up to a checkpoint interval or the next device access, and a second, independent fault in that stretch escalates where lockstep mode would roll back a second time (`rb_stream_stop@triple` of `make top-triple`, listed in `dv/tests/triple_known_issues.txt`) |
 | fallback 5 rolls back more than it must | a forward recovery with the main core outvoted falls back to a rollback when a store retired in the recovery cycle or the one before, although those DTCM writes come from requests that had already passed comparison. The outcome is correct but slower: 61 of the first 2,000 triple-core flips rolled back this way |
 | freeze enable timing | the freeze of the checker and the third core is decoded from the alarm flops and sampled by the clock gate's enable flop on the falling edge, so it has half a cycle. The island synthesis times it (+885.5 ps at the fast corner; the slow-corner worst path is elsewhere at +114.1 ps), but the unit layouts time the rollback controller's freeze outputs as full-cycle ports |
 | triple-core closure not done | the 20,000-flip campaign in triple-core mode, a formal proof of the forward sequence, mutants in the changed units and the layouts of the changed units have not been run or written yet. The formal rollback sequencing proof builds the recovery units without the forward path |
