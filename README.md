@@ -168,19 +168,19 @@ through `FLOW_HOME`, and `make model` runs rumur.
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
 | `make rtl-xstart` | the smoke program on the RTL of each of the five builds in Icarus Verilog, started from X (outside CI) |
 
-`make ci` was timed on a clean clone of the final tree with an empty HOME,
-held to two processors (`taskset -c 0,1`, so `CI_JOBS` was 2), on a machine
-with eight processors whose other six were busy with `.ci/run` and layouts. It
-passed in 49 minutes (2,950 s) against the limit of 90 minutes, with 5,790 CPU
-seconds (user plus system): 85 top-level tests, 72 runs on the reduced builds,
-132 safety tests and model unit tests passed and the 3 listed as known issues
-failed as listed, every formal task passed, 64 mutants were killed with 2
-waived, and the coverage report met its targets. The table gives the CPU
-seconds of each target in an earlier two-processor run (52 minutes, 4,931 CPU
-seconds, on a tree with fewer safety tests), taken from make's recipes, beside
-figures measured target by target before that. `.ci/run` from a clean clone of
-the same tree with an empty HOME, held to four processors beside that run and
-two layouts, passed in 28 minutes (1,680 s) with the same results.
+`.ci/run` from a clean clone with an empty HOME, on eight processors that the
+fault campaign, a layout and a triple-core run of the program list shared,
+passed in 25 minutes (1,508 s) with 5,869 CPU seconds (user plus system): 124
+top-level tests, 100 runs on the four reduced builds, 161 safety tests and
+model unit tests passed and the 1 listed as a known issue failed as listed,
+every formal task passed, 64 mutants were killed with 2 waived, and the
+coverage report met its targets. `make ci` held to two processors has not been
+timed on this tree, which adds the third core to every island model and the
+triple-core tests. The earlier two-processor run (49 minutes, 5,790 CPU
+seconds, on the tree of release 1.0) used about as many CPU seconds. The table
+gives the CPU seconds of each target in an earlier two-processor run (52
+minutes, 4,931 CPU seconds, on a tree with fewer safety tests), taken from
+make's recipes, beside figures measured target by target before that.
 
 | target | before | timed run |
 |---|---|---|
@@ -213,8 +213,8 @@ two layouts, passed in 28 minutes (1,680 s) with the same results.
 | gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 35 minutes of simulation on a loaded machine), `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 20 minutes), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block left reset with every control output known and stayed known for 64 cycles, and the netlists of the seven units laid out earlier for 200 cycles, in earlier runs. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last changes to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
 | formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof, and its tasks took 169 s of processor time together in a `make -j2 formal` run, the longest (`cover_replay`) 54 s | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
-| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16) in the final `.ci/run`. M13 runs the top-level test `rb_record_irq_holdoff`, because the gate bench does not compile against it. Each row runs only the named tests that kill it | `make mutants` |
-| code coverage | 98.6% of the RTL's line points and 98.8% of its branch points in the final `.ci/run`, target 90% each, met; all 76 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
+| mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16) in the final `.ci/run`. No rows have been drawn yet for the units that triple-core mode changed. M13 runs the top-level test `rb_record_irq_holdoff`, because the gate bench does not compile against it. Each row runs only the named tests that kill it | `make mutants` |
+| code coverage | 97.4% of the RTL's line points and 98.8% of its branch points in the final `.ci/run`, with the triple-core tests, target 90% each, met; all 77 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
 
 Synthesis times every path except those through the unbuffered reset nets
 (`func_rst_n`, the checker's reset, `por_rst_n`), which it lists in
