@@ -208,7 +208,7 @@ make's recipes, beside figures measured target by target before that.
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench. In triple-core mode the `tri_` tests of the list (fault-free programs, flips in each of the three cores, the corner cases and device accesses outstanding at the alarm) match Spike with the discarded stretch removed, and `make top-triple`, on commit `822b5c7`, ran the other 74 programs of the list in triple-core mode: 72 matched and the 2 listed in `dv/tests/triple_known_issues.txt` failed as listed (11 tests that name their own build and 4 written for another mode were left out) | `make test`, `make top-triple` |
-| unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC), `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC), `cw_regs` (4,276 cells, setup +419.5 ps WC, hold +13.7 ps WC, on the RTL of release 1.0) and, on the current RTL of the checkpoint engine, its register shadow `cw_ckpt_shadow` (23,211 cells, ports timed against a virtual clock with 100 ps latency, below the unit's own fast-corner clock insertion of 106 ps; setup +471.5 ps WC, hold +70.0 ps WC and +39.0 ps BC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged, and the first seven on the RTL before the last changes to the rollback controller | `make pnr` |
+| unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC), `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC), `cw_regs` (4,276 cells, setup +419.5 ps WC, hold +13.7 ps WC, on the RTL of release 1.0) and, on the current RTL of the checkpoint engine, its register shadow `cw_ckpt_shadow` (23,211 cells, ports timed against a virtual clock with 100 ps latency, below the unit's own fast-corner clock insertion of 106 ps; setup +471.5 ps WC, hold +70.0 ps WC and +39.0 ps BC) and its CSR buffers `cw_ckpt_csr` (23,098 cells, 80 ps latency; setup +491.0 ps WC, hold +44.3 ps WC and +51.5 ps BC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged, and the first seven on the RTL before the last changes to the rollback controller | `make pnr` |
 | core unit layouts | the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC. On the RTL of this release, with every net routed, 0 router DRC violations and positive setup and hold slack at both corners, all 15 units: `cw_core_mul` (27,997 cells, setup +537.6 ps WC, hold +34.3 ps WC), `cw_core_regfile` (19,080 cells, 28% utilization, setup +472.1 ps WC, hold +50.7 ps WC), `cw_core_csr` (17,003 cells, 22% utilization, hold +32.8 ps WC), `cw_core_ckpt` (11,530 cells, 6% utilization, setup +894.0 ps WC, hold +73.3 ps BC), `cw_core_mem` (7,886 cells, hold +19.4 ps WC), `cw_core_exec` (6,280 cells, setup +113.1 ps WC), `cw_core_wb` (6,147 cells, hold +15.8 ps WC), `cw_core_fetch` (6,629 cells, hold +22.0 ps WC), `cw_core_pmp` (3,400 cells), `cw_core_alu` (3,293 cells), `cw_core_div` (2,815 cells, hold +17.7 ps WC), `cw_core_ctrl` (1,739 cells, hold +11.8 ps WC), `cw_core_lsu` (1,086 cells, hold +14.9 ps WC), `cw_core_decode` (886 cells) and `cw_core_rvc` (287 cells). The pin-heavy units (`cw_core_ckpt` with about 5,500 pins, `cw_core_csr`, `cw_core_mem`, `cw_core_wb`) have dies sized by their pins, and `cw_core_regfile`, whose detailed routing did not converge at the shared utilization, a larger die (`syn/config.mk`). The core's top module, which holds the pipeline wiring, is not laid out by itself | `make pnr-core` |
 | gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 35 minutes of simulation on a loaded machine), `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 20 minutes), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block left reset with every control output known and stayed known for 64 cycles, and the netlists of the seven units laid out earlier for 200 cycles, in earlier runs. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last changes to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
 | formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof, and its tasks took 169 s of processor time together in a `make -j2 formal` run, the longest (`cover_replay`) 54 s | `make formal` |
@@ -231,7 +231,7 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 |---|---|
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold -1.9 ps before placement | the island synthesis, with ideal clocks and no hold buffers, reports -1.9 ps at the fast corner from the DTCM read data flops into the write data pins of the undo log RAM, and `make synth` reports hold without checking it. The laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out, so its hold after clock tree synthesis is not known |
-| layout incomplete | The TCM (22,308 cells, 8 macros) was laid out a third time, alone with eight threads, with its ports timed against a virtual clock with 400 ps latency: every net routed, 0 router DRC violations, setup met at both corners (+319.0 ps slow, +1,156.5 ps fast) and hold at the slow corner (+64.0 ps), but hold missed at the fast corner by 69.3 ps (total -17,559 ps) on its read data outputs (`data_rsp_rdata`), because the 400 ps latency exceeds the fast-corner clock insertion of those output flops. The first attempt had failed clock tree synthesis hold repair with the ports at the clock root, and the second was stopped in detailed routing when the machine ran out of memory. After three attempts the TCM is listed as a miss with these figures. The checkpoint engine (48,385 cells, past 40,000) is laid out as its register shadow and CSR buffers (see Measured results); its top module is not laid out by itself. The whole core as one hard block was run twice (the first had not finished detailed routing after 3 hours 40 minutes; the second passed clock tree synthesis and global routing with setup and hold met and no overflow, and was stopped in detailed routing at 40% of its first pass, 7,393 violations and 20.8 GB), so the core is laid out unit by unit. The island assembly from hardened blocks (`make pnr-island`) has not been run, because the core has no hard macro, and `syn/report_layout.tcl` expects two core macros where the island now has three. The units changed by triple-core mode (`cw_cmp`, `cw_rb_ctl`, `cw_undo_log`, `cw_regs`, `cw_fault` and the core units) have not been laid out again since the change. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
+| layout incomplete | The TCM (22,308 cells, 8 macros) was laid out a third time, alone with eight threads, with its ports timed against a virtual clock with 400 ps latency: every net routed, 0 router DRC violations, setup met at both corners (+319.0 ps slow, +1,156.5 ps fast) and hold at the slow corner (+64.0 ps), but hold missed at the fast corner by 69.3 ps (total -17,559 ps) on its read data outputs (`data_rsp_rdata`), because the 400 ps latency exceeds the fast-corner clock insertion of those output flops. The first attempt had failed clock tree synthesis hold repair with the ports at the clock root, and the second was stopped in detailed routing when the machine ran out of memory. After three attempts the TCM is listed as a miss with these figures. The checkpoint engine (48,385 cells, past 40,000) is laid out as its register shadow and its CSR buffers, both of which pass every check (see Measured results); its top module is not laid out by itself. The whole core as one hard block was run twice (the first had not finished detailed routing after 3 hours 40 minutes; the second passed clock tree synthesis and global routing with setup and hold met and no overflow, and was stopped in detailed routing at 40% of its first pass, 7,393 violations and 20.8 GB), so the core is laid out unit by unit. The island assembly from hardened blocks (`make pnr-island`) has not been run, because the core has no hard macro, and `syn/report_layout.tcl` expects two core macros where the island now has three. The units changed by triple-core mode (`cw_cmp`, `cw_rb_ctl`, `cw_undo_log`, `cw_regs`, `cw_fault` and the core units) have not been laid out again since the change. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
 | large modules | `cw_lockstep_pair.v` (1,553 lines), `cw_core.v`, `cw_dcls_top.v` and `cw_bus_regs.v` are 890 to 1,550 lines, mostly port lists and instance connections. `cw_rb_ctl.v` holds 860 lines of logic with the forward sequence, past the 600 lines after which a module should be split |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
