@@ -170,7 +170,7 @@ through `FLOW_HOME`, and `make model` runs rumur.
 
 `.ci/run` from a clean clone with an empty HOME, on eight processors that the
 fault campaign, a layout and a triple-core run of the program list shared,
-passed in 25 minutes (1,508 s) with 5,869 CPU seconds (user plus system): 124
+passed in 26 minutes (1,530 s) with 6,053 CPU seconds (user plus system): 124
 top-level tests, 100 runs on the four reduced builds, 161 safety tests and
 model unit tests passed and the 1 listed as a known issue failed as listed,
 every formal task passed, 64 mutants were killed with 2 waived, and the
