@@ -168,10 +168,9 @@ through `FLOW_HOME`, and `make model` runs rumur.
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
 | `make rtl-xstart` | the smoke program on the RTL of each of the five builds in Icarus Verilog, started from X (outside CI) |
 
-`.ci/run` from a clean clone with an empty HOME, on eight processors that the
-fault campaign, a layout and a triple-core run of the program list shared,
-passed in 26 minutes (1,530 s) with 6,053 CPU seconds (user plus system): 124
-top-level tests, 100 runs on the four reduced builds, 161 safety tests and
+`.ci/run` from a clean clone with an empty HOME, on eight processors that a
+layout of the checkpoint engine shared, passed in 26 minutes (1,530 s) with
+6,053 CPU seconds (user plus system): 124 top-level tests, 100 runs on the four reduced builds, 161 safety tests and
 model unit tests passed and the 1 listed as a known issue failed as listed,
 every formal task passed, 64 mutants were killed with 2 waived, and the
 coverage report met its targets. `make ci` held to two processors has not been
