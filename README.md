@@ -170,16 +170,17 @@ through `FLOW_HOME`, and `make model` runs rumur.
 
 `.ci/run` from a clean clone with an empty HOME, on eight processors that a
 layout of the checkpoint engine shared, passed in 26 minutes (1,530 s) with
-6,053 CPU seconds (user plus system): 124 top-level tests, 100 runs on the four reduced builds, 161 safety tests and
-model unit tests passed and the 1 listed as a known issue failed as listed,
-every formal task passed, 64 mutants were killed with 2 waived, and the
-coverage report met its targets. `make ci` held to two processors has not been
-timed on this tree, which adds the third core to every island model and the
-triple-core tests. The earlier two-processor run (49 minutes, 5,790 CPU
-seconds, on the tree of release 1.0) used about as many CPU seconds. The table
-gives the CPU seconds of each target in an earlier two-processor run (52
-minutes, 4,931 CPU seconds, on a tree with fewer safety tests), taken from
-make's recipes, beside figures measured target by target before that.
+6,053 CPU seconds (user plus system): 124 top-level tests, 100 runs on the four
+reduced builds, 161 safety tests and model unit tests passed and the 1 listed
+as a known issue failed as listed, every formal task passed, 64 mutants were
+killed with 2 waived, and the coverage report met its targets. `make ci` held
+to two processors has not been timed on this tree, which adds the third core to
+every island model and the triple-core tests. The earlier two-processor run (49
+minutes, 5,790 CPU seconds, on the tree of release 1.0) used about as many CPU
+seconds. The table gives the CPU seconds of each target in an earlier
+two-processor run (52 minutes, 4,931 CPU seconds, on a tree with fewer safety
+tests), taken from make's recipes, beside figures measured target by target
+before that.
 
 | target | before | timed run |
 |---|---|---|
