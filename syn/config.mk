@@ -75,6 +75,19 @@ CW_IO_LATENCY_cw_ckpt_shadow := 100
 CW_IO_LATENCY_cw_ckpt_csr := 80
 export CW_IO_LATENCY ?= $(or $(CW_IO_LATENCY_$(DESIGN_NAME)),0)
 
+# The island and the core are synthesized with every laid-out unit kept as its
+# own module, so that the timing at each unit's ports can be read off the
+# parent. Smaller modules are flattened into their parent.
+CW_LAYOUT_UNITS := cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault cw_ckpt_shadow \
+  cw_ckpt_csr cw_tcm cw_axi_master cw_regs cw_core_alu cw_core_ckpt cw_core_csr cw_core_ctrl \
+  cw_core_decode cw_core_div cw_core_exec cw_core_fetch cw_core_lsu cw_core_mem cw_core_mul \
+  cw_core_pmp cw_core_regfile cw_core_rvc cw_core_wb
+ifneq ($(filter cw_dcls_top_ cw_core_,$(DESIGN_NAME)_$(CW_HIERARCHY)),)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export SYNTH_KEEP_MODULES = $(CW_LAYOUT_UNITS)
+endif
+
 # every macro shape the ram wrapper maps, for every top that can hold a ram
 CW_ALL_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
