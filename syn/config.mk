@@ -85,7 +85,13 @@ CW_LAYOUT_UNITS := cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault c
 ifneq ($(filter cw_dcls_top_ cw_core_,$(DESIGN_NAME)_$(CW_HIERARCHY)),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-export SYNTH_KEEP_MODULES = $(CW_LAYOUT_UNITS)
+# The slang frontend names every instance's module after its path
+# (cw_gate$cw_dcls_top.u_bus.u_gate), so the names to keep are read from the
+# canonical netlist that the first synthesis step writes.
+cw_space := $(subst ,, )
+CW_CANONICAL = $(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil
+export SYNTH_KEEP_MODULES = $(if $(wildcard $(CW_CANONICAL)),$(shell sed -n \
+  's/^module \\\(\($(subst $(cw_space),\|,$(strip $(CW_LAYOUT_UNITS)))\)\$$.*\)$$/\1/p' $(CW_CANONICAL)))
 endif
 
 # every macro shape the ram wrapper maps, for every top that can hold a ram
