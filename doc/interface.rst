@@ -935,8 +935,8 @@ value of ``STATUS``. ``SELFTEST_STATUS`` is a copy of the comparator status
 taken every cycle in the power-on domain. It reads zero in the first cycle
 after the power-on reset and then follows the comparators. While the boot
 self-test is pending it reads 0x0000_0004 except for ``NEXT_LANE``,
-``NEXT_SIDE`` and ``NEXT_SET``, which advance with every step, and during a
-functional reset it reads 0x0000_0004.
+``NEXT_SIDE`` and ``NEXT_SET``, which advance with every step, and from the
+second cycle of a functional reset it reads 0x0000_0004.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -1307,8 +1307,11 @@ counter, a new ``BUS_TIMEOUT`` to accesses issued after the write, and a new
 ``WDG_MAX``, ``SCRUB_INTERVAL``, ``SELFTEST_PERIOD`` and ``ERRPIN_PERIOD`` are
 compared with their running counts in every cycle, so a new value applies to
 the interval in progress. A value at or below the count already reached
-makes the event due in the cycle after the write takes effect. For
-``WDG_MAX`` that event is a watchdog timeout.
+makes the event due in the cycle after the write takes effect. For a write
+set up in cycle w, ``err_pin`` then changes level in cycle w + 2, the
+periodic self-test step is issued in cycle w + 1, the scrubber presents its
+request in cycle w + 2, and the watchdog times out in cycle w + 1, with
+``safe_state`` in cycle w + 2.
 
 Lock
 ~~~~
@@ -2232,8 +2235,9 @@ Bus timeout
 
 An AXI access that gets no response in time completes with an error response
 to the core, records ``FAULT_STATUS.BUS_TIMEOUT`` and sets ``BUS_ERR_ADDR``.
-The timer starts when the gate issues the access, one cycle before
-``axi_arvalid`` or ``axi_awvalid`` rises in cycle a. A response whose
+The timer starts one cycle before the access's own ``axi_arvalid`` or
+``axi_awvalid`` rises in cycle a, so in split mode a wait for the other core's
+use of the channel does not count. A response whose
 handshake is in cycle a + ``BUS_TIMEOUT`` − 2 or earlier completes the access
 normally. Otherwise the core receives the error response in cycle
 a + ``BUS_TIMEOUT`` and ``FAULT_STATUS.BUS_TIMEOUT`` is set in the cycle after.
@@ -2255,7 +2259,9 @@ Error responses
 SLVERR or DECERR on ``axi_bresp`` or ``axi_rresp`` completes the access with
 an error, records ``FAULT_STATUS.BUS_ERROR`` and sets ``BUS_ERR_ADDR``. The
 core takes a load access fault (cause 5) or a store access fault (cause 7),
-with ``mtval`` set to the access address. OKAY and EXOKAY are both success.
+with ``mtval`` set to the access address. ``FAULT_STATUS.BUS_ERROR`` and
+``BUS_ERR_ADDR`` are set two cycles after the response handshake. OKAY and
+EXOKAY are both success.
 An error from the register block gives the same access fault without a fault
 report. With the rollback path, an error response is recorded like data and
 gives the same access fault again on re-execution.
@@ -2472,7 +2478,9 @@ clear. From the cycle in which ``CTRL.RUN`` becomes set it changes level every
 ``ERRPIN_PERIOD`` cycles (every cycle for zero and one), so an external monitor
 sees a square wave with a period of twice ``ERRPIN_PERIOD``. The count restarts
 whenever ``CTRL.RUN`` is clear (see `Access rules`_ for a change of
-``ERRPIN_PERIOD``). From the cycle after ``safe_state`` is asserted by the fault
+``ERRPIN_PERIOD``). The first change is in cycle r + ``ERRPIN_PERIOD``
+(r + 1 for zero and one), where r is the first cycle in which ``CTRL.RUN``
+reads as set. From the cycle after ``safe_state`` is asserted by the fault
 aggregator, ``err_pin`` is held low.
 
 First fault
@@ -2524,7 +2532,8 @@ Counters
        beyond its own compare.
    * - ``RUN_CYCLES``
      - wraps
-     - Cycles with ``CTRL.RUN`` set.
+     - Cycles with ``CTRL.RUN`` set. A read in cycle c counts the cycles
+       with ``CTRL.RUN`` set before cycle c.
    * - ``LAST_RECOVERY``
      -
      - Recovery time of the most recent completed rollback or forward
