@@ -41,6 +41,11 @@ CAMPAIGN_FLIPS = 20000
 CI_SAMPLE = 200
 CI_TRIPLE_PER_CORE = 20
 OUTCOME_TARGET = 99.0
+OUTCOMES = {"lockstep": ("masked", "rolledback", "safe", "escape", "error"),
+            "triple": ("masked", "forward", "rolledback", "safe", "escape", "error")}
+# outcomes that count toward the fault outcome target
+GOOD_OUTCOMES = {"lockstep": ("masked", "rolledback"), "triple": ("masked", "forward", "rolledback")}
+OUTCOME_NAMES = {"masked": "masked", "forward": "recovered forward", "rolledback": "rolled back"}
 # the main/checker alarm after the main core's divergent cycle, the third-core alarm after the third core's own
 LATENCY_TARGETS = {"main": 4, "checker": 4, "third": 2}
 RECOVERY_TARGET = 400
@@ -214,26 +219,35 @@ def run_plan(args, prepared, plan, run_dir):
             if code != 0:
                 failed_drivers.append(stem)
 
-    outcomes = {}
-    for stem, _ in jobs:
-        results = Path(f"{stem}.results")
-        if results.exists():
-            for line in results.read_text().splitlines():
-                fields = line.split("\t")
-                outcomes[fields[0]] = fields[1:]
-    rows = []
+    rows = read_results(plan, [Path(f"{stem}.results") for stem, _ in jobs])
     with open(run_dir / "results.tsv", "w") as table:
         table.write("# id\ttest\tcore\tflop\tbit\tcycle\toutcome\tlatency\tdivergent output\tdetail\n")
-        for number, test, core, signal, bit, _, mode in plan:
-            cycle, outcome, latency, output, detail = outcomes.get(number, ["-", "error", "-", "-", "no result"])
-            rows.append(dict(id=number, test=test, core=core, flop=signal, bit=bit, cycle=cycle, outcome=outcome,
-                             latency=latency, output=output, detail=detail, mode=mode))
-            fields = [number, test, core, signal, bit, cycle, outcome, latency, output, detail]
+        for row in rows:
+            fields = [row[key] for key in ("id", "test", "core", "flop", "bit", "cycle", "outcome", "latency",
+                                           "output", "detail")]
             table.write("\t".join(str(field) for field in fields) + "\n")
     for stem in failed_drivers:
         tail = Path(f"{stem}.log").read_text(errors="replace").splitlines()[-3:]
         print(f"FAIL driver {Path(stem).name}: " + " | ".join(tail))
     return rows, failed_drivers
+
+
+def read_results(plan, files):
+    lines = {}
+    for results in files:
+        if results.exists():
+            for line in results.read_text().splitlines():
+                lines[line.split("\t", 1)[0]] = line
+    rows = []
+    for number, test, core, signal, bit, _, mode in plan:
+        fields = lines[number].split("\t")[1:] if number in lines else ["-", "error", "-", "-", "no result"]
+        # a line the driver did not write in full counts as a flip that did not run
+        if len(fields) != 5 or fields[1] not in OUTCOMES[mode]:
+            fields = ["-", "error", "-", "-", f"unparsed result line: {lines[number]!r}"]
+        cycle, outcome, latency, output, detail = fields
+        rows.append(dict(id=number, test=test, core=core, flop=signal, bit=bit, cycle=cycle, outcome=outcome,
+                         latency=latency, output=output, detail=detail, mode=mode))
+    return rows
 
 
 def latency_groups(mode):
@@ -251,9 +265,7 @@ def summarize(rows, seed, mode="lockstep"):
     counts = collections.Counter(row["outcome"] for row in rows)
     total = len(rows)
     print(f"outcomes of {total} flips in {MODE_NAMES[mode]}:")
-    kinds = ("masked", "forward", "rolledback", "safe", "escape", "error") if mode == "triple" else \
-        ("masked", "rolledback", "safe", "escape", "error")
-    for outcome in kinds:
+    for outcome in OUTCOMES[mode]:
         share = 100.0 * counts[outcome] / total if total else 0.0
         print(f"  {outcome:<11} {counts[outcome]:>6}  {share:6.2f}%")
 
@@ -289,64 +301,89 @@ def summarize(rows, seed, mode="lockstep"):
     for row in errors:
         print(f"  not run: flip {row['id']} {row['test']} {row['core']} {row['flop']} bit {row['bit']}: "
               f"{row['detail']}")
-    good = counts["masked"] + counts["rolledback"] + counts["forward"]
-    share = 100.0 * good / total if total else 0.0
-    return share, escapes, wrong, errors
+    good = sum(counts[outcome] for outcome in GOOD_OUTCOMES[mode])
+    return good, escapes, wrong, errors
 
 
 def good_outcomes(mode):
-    return "masked, recovered forward or rolled back" if mode == "triple" else "masked or rolled back"
+    names = [OUTCOME_NAMES[outcome] for outcome in GOOD_OUTCOMES[mode]]
+    return ", ".join(names[:-1]) + " or " + names[-1]
+
+
+def outcome_missed(label, mode, good, rows, errors):
+    """Prints the share of good outcomes against the target; true when it is missed or no flip ran."""
+    total = len(rows)
+    if total == len(errors):
+        print(f"FAIL {label} in {MODE_NAMES[mode]}: no flip ran, target at least {OUTCOME_TARGET:.0f}% "
+              f"{good_outcomes(mode)}")
+        return True
+    missed = 100 * good < OUTCOME_TARGET * total
+    print(f"{'FAIL ' if missed else ''}{label} in {MODE_NAMES[mode]}: {100.0 * good / total:.2f}% "
+          f"{good_outcomes(mode)} to the fault-free final state ({good} of {total} flips), target at least "
+          f"{OUTCOME_TARGET:.0f}%, {'MISSED' if missed else 'met'}")
+    return missed
 
 
 def command_campaign(args):
     prepared = prepare(args)
     plan = draw(campaign_tests(), population(prepared[1], args.mode), args.flips, args.seed, args.mode)
     rows, failed = run_plan(args, prepared, plan, args.build_dir / results_folder(args.mode))
-    share, escapes, wrong, errors = summarize(rows, args.seed, args.mode)
-    verdict = "met" if share >= OUTCOME_TARGET else "MISSED"
-    print(f"fault outcome in {MODE_NAMES[args.mode]}: {share:.2f}% {good_outcomes(args.mode)} to the fault-free "
-          f"final state, target at least {OUTCOME_TARGET:.0f}%, {verdict}")
-    return 1 if failed or errors or wrong or share < OUTCOME_TARGET else 0
+    good, escapes, wrong, errors = summarize(rows, args.seed, args.mode)
+    missed = outcome_missed("fault outcome", args.mode, good, rows, errors)
+    return 1 if failed or errors or wrong or missed else 0
 
 
 def results_folder(mode):
     return "full" if mode == "lockstep" else "full_triple"
 
 
-def command_ci(args):
-    prepared = prepare(args)
+def ci_plan(flops, seed):
     tests = campaign_tests()
-    plan = draw(tests, population(prepared[1], "lockstep"), CAMPAIGN_FLIPS, args.seed)[:CI_SAMPLE]
+    plan = draw(tests, population(flops, "lockstep"), CAMPAIGN_FLIPS, seed)[:CI_SAMPLE]
 
     # the first flips of each core in the draw of the triple-mode campaign
-    full = draw(tests, population(prepared[1], "triple"), CAMPAIGN_FLIPS, args.seed, "triple")
+    full = draw(tests, population(flops, "triple"), CAMPAIGN_FLIPS, seed, "triple")
     triple = []
     for core in MODE_CORES["triple"]:
         triple += [flip for flip in full if flip[2] == core][:CI_TRIPLE_PER_CORE]
-    rows, failed = run_plan(args, prepared, plan + PLANTED + RETIRE_PORT + triple, args.build_dir / "ci")
+    return plan + PLANTED + RETIRE_PORT + triple
+
+
+def check_ci(rows, failed, seed):
     planted = [row for row in rows if row["id"].startswith("P")]
     directed = [row for row in rows if row["id"].startswith("R")]
     triple_rows = [row for row in rows if row["id"].startswith("T")]
     rows = [row for row in rows if row["id"][0].isdigit()]
-    share, escapes, wrong, errors = summarize(rows, args.seed)
+
+    good, escapes, wrong, errors = summarize(rows, seed)
     caught = [row for row in planted if row["outcome"] == "escape" and "DTCM" in row["detail"]]
     print(f"classification check: {len(caught)} of {len(planted)} planted DTCM flips reported as escapes")
-    recovered = [row for row in directed if row["outcome"] in ("masked", "rolledback") and not off_target(row)]
-    print(f"retire port flips: {len(recovered)} of {len(directed)} masked or rolled back")
+    recovered = [row for row in directed if row["outcome"] in GOOD_OUTCOMES["lockstep"] and not off_target(row)]
+    print(f"retire port flips: {len(recovered)} of {len(directed)} {good_outcomes('lockstep')}")
     for row in directed:
         if row not in recovered:
             print(f"  flip {row['id']} {row['test']} {row['core']} {row['flop']} bit {row['bit']} "
                   f"cycle {row['cycle']}: {row['outcome']}, latency {row['latency']}, {row['detail']}")
-    print(f"campaign sample: {share:.2f}% masked or rolled back, {len(escapes)} escapes, "
-          f"{len(wrong)} alarms off {LATENCY_TARGETS['main']} cycles, {len(errors)} not run")
-    status = (failed or errors or wrong or escapes or len(caught) != len(planted)
-              or len(recovered) != len(RETIRE_PORT))
+    print(f"campaign sample: {len(escapes)} escapes, {len(wrong)} alarms off {LATENCY_TARGETS['main']} cycles, "
+          f"{len(errors)} not run")
+    missed = outcome_missed("campaign sample", "lockstep", good, rows, errors)
+    status = (failed or errors or wrong or escapes or missed or len(rows) != CI_SAMPLE
+              or len(caught) != len(planted) or len(recovered) != len(RETIRE_PORT))
 
-    triple_share, triple_escapes, triple_wrong, triple_errors = summarize(triple_rows, args.seed, "triple")
-    print(f"campaign sample in triple-core mode: {triple_share:.2f}% {good_outcomes('triple')}, "
-          f"{len(triple_escapes)} escapes, {len(triple_wrong)} alarms off target, {len(triple_errors)} not run")
-    status = status or triple_escapes or triple_wrong or triple_errors or len(triple_rows) != 3 * CI_TRIPLE_PER_CORE
+    triple_good, triple_escapes, triple_wrong, triple_errors = summarize(triple_rows, seed, "triple")
+    print(f"campaign sample in triple-core mode: {len(triple_escapes)} escapes, {len(triple_wrong)} alarms off "
+          f"target, {len(triple_errors)} not run")
+    triple_missed = outcome_missed("campaign sample", "triple", triple_good, triple_rows, triple_errors)
+    status = (status or triple_escapes or triple_wrong or triple_errors or triple_missed
+              or len(triple_rows) != 3 * CI_TRIPLE_PER_CORE)
     return 1 if status else 0
+
+
+def command_ci(args):
+    prepared = prepare(args)
+    plan = ci_plan(prepared[1], args.seed)
+    rows, failed = run_plan(args, prepared, plan, args.build_dir / "ci")
+    return check_ci(rows, failed, args.seed)
 
 
 def command_latency(args):
