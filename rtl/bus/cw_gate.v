@@ -201,6 +201,7 @@ module cw_gate (
   wire bus_reg_done;
   wire bus_mst_done;
   wire bus_err_done;
+  wire bus_held;
   wire bus_expire;
   wire bus_unsent;
   wire bus_done;
@@ -350,7 +351,11 @@ module cw_gate (
   assign bus_reg_done = (bus_target_q == TGT_REG) && reg_rsp_valid;
   assign bus_mst_done = (bus_target_q == TGT_MST) && mst_rsp_valid;
   assign bus_err_done = (bus_target_q == TGT_ERR);
-  assign bus_expire = (bus_target_q == TGT_MST) && !mst_rsp_valid &&
+  // The timer holds while the master's arbiter keeps the request back, because in split mode the
+  // other core's use of the channel must not count. A quiesced master never takes the request, so
+  // in the safe state the timer runs on.
+  assign bus_held = mst_req_valid && !mst_req_ready && !gate_drop;
+  assign bus_expire = (bus_target_q == TGT_MST) && !mst_rsp_valid && !bus_held &&
       (bus_timer_q == {TIMER_W{1'b0}});
   assign bus_unsent = gate_drop && mst_req_valid && !mst_req_ready;
   assign bus_done = bus_reg_done || bus_mst_done || bus_err_done || bus_expire;
@@ -407,7 +412,7 @@ module cw_gate (
         end
       end else if (bus_done) begin
         bus_target_q <= TGT_NONE;
-      end else if (bus_target_q == TGT_MST) begin
+      end else if ((bus_target_q == TGT_MST) && !bus_held) begin
         bus_timer_q <= bus_timer_q - 1'b1;
       end
 

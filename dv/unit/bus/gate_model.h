@@ -142,6 +142,10 @@ class Model {
     bool drop = in.drop || (!in.split && in.cmp_alarm);
 
     // bus side
+    // The timeout counts from the cycle in which the master takes the request, one cycle before
+    // its axi valid rises. The quiesced master of the safe state never takes it, so there the
+    // count runs on.
+    bool held = bus_ == Target::kAxi && out.mst_valid && !in.mst_req_ready && !in.drop;
     bool done = false;
     bool expire = false;
     uint64_t done_rdata = 0;
@@ -154,7 +158,7 @@ class Model {
       done = true;
       done_rdata = in.mst_rsp_rdata;
       done_err = in.mst_rsp_err;
-    } else if (bus_ == Target::kAxi && cycle == deadline_) {
+    } else if (bus_ == Target::kAxi && !held && left_ == 0) {
       done = true;
       done_err = true;
       // a request the quiesced master never took did not reach the bus, so nothing is reported
@@ -263,12 +267,13 @@ class Model {
     }
 
     // bus state and record
+    if (bus_ == Target::kAxi && !done && !held) left_--;
     Record stored_next = stored_;
     if (issue) {
       issues += (target == Target::kReg || target == Target::kAxi) ? 1 : 0;
       bus_ = target;
       bus_addr_ = req.addr;
-      deadline_ = cycle + 1 + in.timeout;
+      left_ = in.timeout;
       if (target == Target::kReg) {
         next.reg_valid = true;
         next.reg_addr = req.addr & 0xFFF;
@@ -361,7 +366,7 @@ class Model {
   uint32_t tag_ = 0;
   Target bus_ = Target::kNone;
   uint32_t bus_addr_ = 0;
-  uint64_t deadline_ = 0;
+  uint32_t left_ = 0;
   bool draining_ = false;
   bool replay_armed_ = false;
   Record stored_;

@@ -47,6 +47,9 @@ class Bench {
   std::vector<uint64_t> wait_cycles;
   uint64_t rsp_cycle = 0;
   uint64_t mst_rsp_cycle = 0;
+  uint64_t timeout_cycle = 0;
+  uint64_t rsp_rdata = 0;
+  bool rsp_err = false;
   uint64_t first_issue_cycle = 0;
   uint64_t record_done_cycle = 0;
 
@@ -159,12 +162,19 @@ class Bench {
     dut->eval();
     if (in.rst_n) compare();
     if (dut->gate_rsp_wait) wait_cycles.push_back(cycle);
-    if (dut->dev_rsp_valid) rsp_cycle = cycle;
+    if (dut->dev_rsp_valid) {
+      rsp_cycle = cycle;
+      rsp_rdata = dut->dev_rsp_rdata;
+      rsp_err = dut->dev_rsp_err;
+    }
     if (in.mst_rsp_valid) mst_rsp_cycle = cycle;
     if (model.out.view.done && !record_done_cycle) record_done_cycle = cycle;
     if ((dut->mst_req_valid || dut->reg_req_valid) && !first_issue_cycle) first_issue_cycle = cycle;
     if (dut->dev_rsp_valid) responses++;
-    if (dut->gate_timeout) timeouts++;
+    if (dut->gate_timeout) {
+      timeouts++;
+      timeout_cycle = cycle;
+    }
     if (dut->gate_replay_mismatch) mismatches++;
     environment_after();
     if (in.rst_n) {
@@ -453,6 +463,7 @@ void test_quiesced_no_timeout(TestLog& log, uint32_t seed) {
   // committed, then the safe state quiesces the master before it takes the request
   for (int i = 0; i < 12 && !b.dut->mst_req_valid; i++) b.tick();
   log.check(b.dut->mst_req_valid, "access not committed");
+  uint64_t quiesced = b.cycle;
   b.in.drop = true;
   b.in.mst_req_ready = false;
   bool error_seen = false;
@@ -461,11 +472,97 @@ void test_quiesced_no_timeout(TestLog& log, uint32_t seed) {
     error_seen = error_seen || (b.dut->dev_rsp_valid && b.dut->dev_rsp_err);
   }
   log.check(b.responses == 1 && error_seen, "responses %d, error %d", b.responses, error_seen);
+  log.check(b.rsp_cycle == quiesced + 16 + 1, "error response in cycle %lu, quiesced in %lu",
+            b.rsp_cycle, quiesced);
   log.check(b.timeouts == 0, "timeout reported for an access that never reached the bus");
   b.in.req.valid = false;
   b.run(20);
   log.check(b.timeouts == 0 && b.axi_issued == 0, "timeouts %d, issues %d", b.timeouts,
             b.axi_issued);
+  log.end();
+}
+
+// The master takes a request in cycle m and raises its axi valid in cycle a = m + 1, and it
+// passes the response handshake of cycle h to the gate in cycle h + 1.
+void test_axi_wait_not_counted(TestLog& log, uint32_t seed) {
+  log.begin("axi_wait_not_counted");
+  const uint32_t timeout = 16;
+  const int held_cycles = 6;
+  for (int split = 0; split < 2; split++) {
+    for (int write = 0; write < 2; write++) {
+      for (int late = 0; late < 2; late++) {
+        Bench b(&log, seed);
+        b.reset();
+        b.in.timeout = timeout;
+        b.in.split = split;
+        b.in.mst_req_ready = false;
+        // handshake in a + BUS_TIMEOUT - 2, the last on time, or one cycle later
+        b.axi_latency = late ? timeout : timeout - 1;
+        uint32_t addr = 0x30000100u + 8 * (4 * split + 2 * write + late);
+        Request req = write ? axi_write(addr, 0x1122334455667788ull) : axi_read(addr);
+        b.in.req = req;
+        int waited = 0;
+        uint64_t take = 0;
+        uint64_t reply_data = 0;
+        for (int i = 0; i < 80 && b.responses == 0; i++) {
+          if (b.dut->mst_req_valid && !take) {
+            b.in.mst_req_ready = ++waited > held_cycles;
+            if (b.in.mst_req_ready) take = b.cycle;
+          }
+          b.tick();
+          if (take && !reply_data && !b.axi_replies.empty()) {
+            reply_data = b.axi_replies.back().rdata;
+          }
+          b.in.mst_req_ready = true;
+        }
+        b.in.req.valid = false;
+        uint64_t a = take + 1;
+        const char* kind = write ? "store" : "load";
+        const char* mode = split ? "split" : "lockstep";
+        log.check(take != 0 && b.responses == 1, "%s %s: taken in %lu, responses %d", mode, kind,
+                  take, b.responses);
+        log.check(b.rsp_cycle == a + timeout, "%s %s: response in cycle %lu, expected %lu", mode,
+                  kind, b.rsp_cycle, a + timeout);
+        if (late) {
+          log.check(b.timeouts == 1 && b.timeout_cycle == a + timeout,
+                    "%s late %s: %d timeouts, reported in %lu, expected %lu", mode, kind,
+                    b.timeouts, b.timeout_cycle, a + timeout);
+          b.run(4);
+          log.check(b.rsp_err && b.rsp_rdata == 0 && b.responses == 1,
+                    "%s late %s: response %016lx/%d, %d responses", mode, kind, b.rsp_rdata,
+                    b.rsp_err, b.responses);
+        } else {
+          log.check(!b.rsp_err && (write || b.rsp_rdata == reply_data),
+                    "%s %s: response %016lx/%d, expected %016lx/0", mode, kind, b.rsp_rdata,
+                    b.rsp_err, reply_data);
+          b.run(4);
+        }
+        log.check(b.timeouts == late, "%s %s: %d timeouts after the response", mode, kind,
+                  b.timeouts);
+      }
+    }
+  }
+
+  // an access held back by the arbiter when the safe state quiesces the master
+  Bench b(&log, seed);
+  b.reset();
+  b.in.timeout = timeout;
+  b.in.split = true;
+  b.in.mst_req_ready = false;
+  b.in.req = axi_read(0x30000200);
+  int waited = 0;
+  for (int i = 0; i < 20 && waited < held_cycles; i++) {
+    b.tick();
+    if (b.dut->mst_req_valid) waited++;
+  }
+  uint64_t quiesced = b.cycle;
+  b.in.drop = true;
+  for (int i = 0; i < 40 && b.responses == 0; i++) b.tick();
+  log.check(b.responses == 1 && b.rsp_cycle == quiesced + timeout + 1,
+            "held then quiesced: %d responses, in cycle %lu, quiesced in %lu", b.responses,
+            b.rsp_cycle, quiesced);
+  log.check(b.timeouts == 0 && b.axi_issued == 0, "held then quiesced: %d timeouts, %d issues",
+            b.timeouts, b.axi_issued);
   log.end();
 }
 
@@ -1200,6 +1297,7 @@ int main(int argc, char** argv) {
   test_one_outstanding(log, seed);
   test_timeout_and_late_response(log, seed);
   test_quiesced_no_timeout(log, seed);
+  test_axi_wait_not_counted(log, seed);
   test_register_routing(log, seed);
   test_checkpoint_hook(log, seed);
   test_record_secded(log, seed);
