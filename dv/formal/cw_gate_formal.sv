@@ -59,6 +59,8 @@ module cw_gate_formal (
   localparam CKPT_MAX = 3;
   // gate state of an access answered from the record
   localparam [2:0] GATE_REPLAY = 3'd3;
+  // bus target of an axi transaction
+  localparam [1:0] TARGET_MST = 2'd2;
   localparam PAYLOAD_W = CW_ADDR_W + CW_SIZE_W + 1 + CW_XLEN + 1;
   localparam REG_PAYLOAD_W = CW_REG_OFFSET_W + 1 + REG_DATA_W;
 
@@ -245,8 +247,10 @@ module cw_gate_formal (
   // progress bounds from the largest timeout in use
   wire [LEFT_W-1:0] timeout_max = (cfg_bus_timeout[LEFT_W-1:0] > timeout_max_q) ?
       cfg_bus_timeout[LEFT_W-1:0] : timeout_max_q;
-  wire [AGE_W-1:0] issue_limit = ((timeout_max > COMPARE_AGE) ? timeout_max : COMPARE_AGE) + 2;
-  wire [AGE_W-1:0] answer_limit = issue_limit + ((timeout_max > 2) ? timeout_max : 2) + 2;
+  // an earlier axi transaction can wait one cycle for the master before its timer starts
+  wire [AGE_W-1:0] bus_wait = {{(AGE_W - LEFT_W) {1'b0}}, timeout_max} + 1'b1;
+  wire [AGE_W-1:0] issue_limit = ((bus_wait > COMPARE_AGE) ? bus_wait : COMPARE_AGE) + 2;
+  wire [AGE_W-1:0] answer_limit = issue_limit + ((timeout_max > 1) ? timeout_max : 1) + 3;
   // the original transaction of an armed record was issued before the access was presented
   wire [AGE_W-1:0] record_limit = ((timeout_max > 3) ? timeout_max : 3) + 4;
 
@@ -257,6 +261,7 @@ module cw_gate_formal (
   reg mst_owned_q;
   reg [LEFT_W-1:0] mst_left_q;
   reg mst_expired_q;
+  reg mst_waited_q;
   reg [CW_ADDR_W-1:0] mst_addr_q;
   reg [PAYLOAD_W-1:0] mst_payload_q;
   reg reg_hold_q;
@@ -270,10 +275,12 @@ module cw_gate_formal (
   wire reg_issue = reg_req_valid && !reg_hold_q;
   wire issued = (present_q && issued_q) || mst_issue || reg_issue;
   wire mst_open = mst_open_q || mst_issue;
+  // the timer holds while the master has not taken the request, except in the safe state
+  wire mst_held = mst_req_valid && !mst_req_ready && !gate_drop;
   wire [LEFT_W-1:0] mst_left = mst_issue ? timeout_q : mst_left_q;
   wire mst_expired = mst_open_q && mst_expired_q;
   wire mst_on_time = !mst_expired;
-  wire mst_last = mst_open && !mst_expired && (mst_left == {LEFT_W{1'b0}});
+  wire mst_last = mst_open && !mst_expired && !mst_held && (mst_left == {LEFT_W{1'b0}});
   wire mst_owned = live && (mst_owned_q || mst_issue);
   wire reg_owned = live && (reg_owned_q || reg_issue);
   wire own_mst_rsp = mst_rsp_valid && mst_owned && mst_on_time;
@@ -343,6 +350,7 @@ module cw_gate_formal (
       mst_owned_q <= 1'b0;
       mst_left_q <= {LEFT_W{1'b0}};
       mst_expired_q <= 1'b0;
+      mst_waited_q <= 1'b0;
       mst_addr_q <= {CW_ADDR_W{1'b0}};
       mst_payload_q <= {PAYLOAD_W{1'b0}};
       reg_hold_q <= 1'b0;
@@ -356,8 +364,9 @@ module cw_gate_formal (
       mst_open_q <= mst_open && !mst_rsp_valid;
       mst_accepted_q <= (mst_accepted_q || (mst_req_valid && mst_req_ready)) && !mst_rsp_valid;
       mst_owned_q <= mst_owned;
-      mst_left_q <= (mst_left == {LEFT_W{1'b0}}) ? mst_left : mst_left - 1'b1;
+      mst_left_q <= ((mst_left == {LEFT_W{1'b0}}) || mst_held) ? mst_left : mst_left - 1'b1;
       mst_expired_q <= mst_open && (mst_expired || (mst_last && !mst_rsp_valid));
+      mst_waited_q <= mst_held || (mst_waited_q && !mst_issue);
       mst_payload_q <= mst_payload;
       reg_hold_q <= reg_req_valid && !reg_req_ready;
       reg_open_q <= (reg_open_q || reg_issue) && !reg_rsp_valid;
@@ -666,6 +675,7 @@ module cw_gate_formal (
       u_armed : assume (cmp_armed || cfg_split);
       u_ckpt_bound : assume (!(ckpt_pending && (age > CKPT_MAX) && !gate_ckpt_done));
       u_reg_ready_bound : assume (!reg_hold_q || reg_req_ready);
+      u_mst_ready_bound : assume (!mst_hold_q || mst_req_ready || gate_drop);
       u_reg_rsp_next : assume (!reg_accepted_q || reg_rsp_valid);
     end
   end
@@ -703,6 +713,10 @@ module cw_gate_formal (
           ((dev_rsp_rdata == expect_rdata_q) && (dev_rsp_err == expect_err_q)));
       a_rsp_kept : assert (!expect_q || dev_rsp_valid);
       a_timeout_answer : assert (!(timeout_due_q && present_q) || (dev_rsp_valid && dev_rsp_err));
+      // helper: the gate's bus timer follows the model's while the transaction runs
+      a_timer_model :
+      assert (!(mst_open && !mst_expired) || ((u_gate.bus_target_q == TARGET_MST) &&
+          (u_gate.bus_timer_q == {{(TIMER_W - LEFT_W) {1'b0}}, mst_left})));
     end
     if (rst_n && (PROOF == PROOF_REPORT)) begin
       a_timeout_report :
@@ -819,6 +833,7 @@ module cw_gate_formal (
       c_dropped : cover (present_q && alarm_early_q && alarm_compare_q && !dev_req_valid);
       c_alarm_after_commit : cover (dev_rsp_valid && expect_q && present_q && alarm_compare_q);
       c_timeout : cover (timeout_due_q && dev_rsp_valid);
+      c_timeout_after_wait : cover (timeout_due_q && dev_rsp_valid && mst_waited_q);
       c_late_discarded : cover (mst_rsp_valid && mst_expired && !present_q);
       c_stale_error : cover (dev_rsp_valid && !expect_q && mst_expired && !first_in_regs);
       c_reg_beside_stale : cover (reg_issue && mst_expired);

@@ -54,7 +54,9 @@ module cw_gate_formal_chk (
     mst_rsp_rdata,
     mst_rsp_err,
     gate_timeout,
-    gate_timeout_addr
+    gate_timeout_addr,
+    bus_target_q,
+    bus_timer_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -72,6 +74,7 @@ module cw_gate_formal_chk (
   localparam [AGE_W-1:0] CKPT_MAX = 3;
   localparam GATE_STATE_W = 3;
   localparam [GATE_STATE_W-1:0] GATE_REPLAY = 3'd3;
+  localparam [1:0] TARGET_MST = 2'd2;
   localparam PAYLOAD_W = CW_ADDR_W + CW_SIZE_W + 1 + CW_XLEN + 1;
   localparam REG_PAYLOAD_W = CW_REG_OFFSET_W + 1 + REG_DATA_W;
 
@@ -131,6 +134,8 @@ module cw_gate_formal_chk (
   input wire mst_rsp_err;
   input wire gate_timeout;
   input wire [CW_ADDR_W-1:0] gate_timeout_addr;
+  input wire [1:0] bus_target_q;
+  input wire [TIMER_W-1:0] bus_timer_q;
 
   // presentation of one access
   reg present_q;
@@ -153,14 +158,16 @@ module cw_gate_formal_chk (
 
   // the request as first presented, which is the value its compare covers
   wire [PAYLOAD_W-1:0] first = present_q ? first_q : payload;
-  wire [CW_ADDR_W-1:0] first_addr = first[PAYLOAD_W-1-:CW_ADDR_W];
-  wire [CW_SIZE_W-1:0] first_size = first[CW_XLEN+2+:CW_SIZE_W];
-  wire [REG_PAYLOAD_W-1:0] first_reg = {
-    first_addr[CW_REG_OFFSET_W-1:0], first[CW_XLEN+1], first[1+:REG_DATA_W]
+
+  // the request as the cycle before held it, which is what an issue carries
+  wire [CW_ADDR_W-1:0] issued_addr = first_q[PAYLOAD_W-1-:CW_ADDR_W];
+  wire [CW_SIZE_W-1:0] issued_size = first_q[CW_XLEN+2+:CW_SIZE_W];
+  wire [REG_PAYLOAD_W-1:0] issued_reg = {
+    issued_addr[CW_REG_OFFSET_W-1:0], first_q[CW_XLEN+1], first_q[1+:REG_DATA_W]
   };
-  wire in_regs = (first_addr[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
+  wire issued_in_regs = (issued_addr[CW_ADDR_W-1:CW_REG_OFFSET_W] ==
       CW_REGS_BASE[CW_ADDR_W-1:CW_REG_OFFSET_W]);
-  wire reg_ok = (first_size == CW_SIZE_W32) && (first_addr[1:0] == 2'b00);
+  wire issued_reg_ok = (issued_size == CW_SIZE_W32) && (issued_addr[1:0] == 2'b00);
 
   wire [AGE_W-1:0] age = present_q ? age_q : {AGE_W{1'b0}};
   wire split = present_q ? split_q : cfg_split;
@@ -199,9 +206,11 @@ module cw_gate_formal_chk (
   wire reg_issue = reg_req_valid && !reg_hold_q;
   wire issued = (present_q && issued_q) || mst_issue || reg_issue;
   wire mst_open = mst_open_q || mst_issue;
+  // the timer holds while the master has not taken the request, except in the safe state
+  wire mst_held = mst_req_valid && !mst_req_ready && !gate_drop;
   wire [TIMER_W-1:0] mst_left = mst_issue ? timeout_q : mst_left_q;
   wire mst_expired = mst_open_q && mst_expired_q;
-  wire mst_last = mst_open && !mst_expired && (mst_left == {TIMER_W{1'b0}});
+  wire mst_last = mst_open && !mst_expired && !mst_held && (mst_left == {TIMER_W{1'b0}});
   wire mst_owned = live && (mst_owned_q || mst_issue);
   wire reg_owned = live && (reg_owned_q || reg_issue);
   wire own_mst_rsp = mst_rsp_valid && mst_owned && !mst_expired;
@@ -213,6 +222,45 @@ module cw_gate_formal_chk (
   wire own_err = own_reg_rsp ? reg_rsp_err : mst_rsp_err;
   wire timeout_due = mst_owned && mst_last && !mst_rsp_valid;
 
+  // Every history term of a property is a register cleared by the reset, because a reset pulse
+  // that no clock edge samples would leave $past and |=> looking at the cycle before the clear.
+  reg run_q;
+  reg split_last_q;
+  reg commit_ok_q;
+  reg [PAYLOAD_W-1:0] mst_payload_q;
+  reg [REG_PAYLOAD_W-1:0] reg_payload_q;
+  reg own_rsp_q;
+  reg [CW_XLEN-1:0] own_rdata_q;
+  reg own_err_q;
+  reg timeout_owed_q;
+  reg timeout_fired_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+      split_last_q <= 1'b0;
+      commit_ok_q <= 1'b0;
+      mst_payload_q <= {PAYLOAD_W{1'b0}};
+      reg_payload_q <= {REG_PAYLOAD_W{1'b0}};
+      own_rsp_q <= 1'b0;
+      own_rdata_q <= {CW_XLEN{1'b0}};
+      own_err_q <= 1'b0;
+      timeout_owed_q <= 1'b0;
+      timeout_fired_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+      split_last_q <= cfg_split;
+      commit_ok_q <= compared || split;
+      mst_payload_q <= mst_payload;
+      reg_payload_q <= reg_payload;
+      own_rsp_q <= own_rsp;
+      own_rdata_q <= own_rdata;
+      own_err_q <= own_err;
+      timeout_owed_q <= timeout_due && dev_req_valid && !dev_rsp_valid;
+      timeout_fired_q <= mst_last && !mst_rsp_valid && !(gate_drop && mst_req_valid && !mst_req_ready);
+    end
+  end
+
   // bounds hold only while the register block, the checkpoint hook and the comparator keep up
   reg slow_q;
   reg [TIMER_W-1:0] timeout_max_q;
@@ -220,11 +268,14 @@ module cw_gate_formal_chk (
   wire [TIMER_W-1:0] timeout_max = (cfg_bus_timeout > timeout_max_q) ?
       cfg_bus_timeout : timeout_max_q;
   wire [AGE_W-1:0] timeout_wide = {{(AGE_W - TIMER_W) {1'b0}}, timeout_max};
-  wire [AGE_W-1:0] issue_limit = ((timeout_wide > COMPARE_AGE) ? timeout_wide : COMPARE_AGE) + 2;
-  wire [AGE_W-1:0] answer_limit = issue_limit + ((timeout_wide > 2) ? timeout_wide : 2) + 2;
+  // an earlier axi transaction can wait one cycle for the master before its timer starts
+  wire [AGE_W-1:0] bus_wait = timeout_wide + 1'b1;
+  wire [AGE_W-1:0] issue_limit = ((bus_wait > COMPARE_AGE) ? bus_wait : COMPARE_AGE) + 2;
+  wire [AGE_W-1:0] answer_limit = issue_limit + ((timeout_wide > 1) ? timeout_wide : 1) + 3;
   wire unresponsive = cfg_split || (live && !cmp_armed) ||
       (live && (age > CKPT_MAX) && !ckpt_valid && (CW_HAS_ROLLBACK != 0)) ||
-      (reg_hold_q && !reg_req_ready) || (reg_accepted_q && !reg_rsp_valid);
+      (reg_hold_q && !reg_req_ready) || (reg_accepted_q && !reg_rsp_valid) ||
+      (mst_hold_q && !mst_req_ready && !gate_drop);
   wire slow = slow_q || gate_replay_arm || unresponsive;
 
   // the record bound allows arms, and counts from an access presented while the record is armed
@@ -300,7 +351,7 @@ module cw_gate_formal_chk (
       mst_open_q <= mst_open && !mst_rsp_valid;
       mst_accepted_q <= (mst_accepted_q || (mst_req_valid && mst_req_ready)) && !mst_rsp_valid;
       mst_owned_q <= mst_owned;
-      mst_left_q <= (mst_left == {TIMER_W{1'b0}}) ? mst_left : mst_left - 1'b1;
+      mst_left_q <= ((mst_left == {TIMER_W{1'b0}}) || mst_held) ? mst_left : mst_left - 1'b1;
       mst_expired_q <= mst_open && (mst_expired || (mst_last && !mst_rsp_valid));
       reg_hold_q <= reg_req_valid && !reg_req_ready;
       reg_open_q <= (reg_open_q || reg_issue) && !reg_rsp_valid;
@@ -435,6 +486,34 @@ module cw_gate_formal_chk (
     end
   end
 
+  // history of the replay properties
+  wire replay_due = dev_req_valid && !dev_rsp_valid && view_done && !rec_uncorr;
+
+  reg replay_mismatch_q;
+  reg replay_commit_q;
+  reg replay_due_q;
+  reg replay_owed_q;
+  reg [CW_XLEN-1:0] view_rdata_q;
+  reg view_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_mismatch_q <= 1'b0;
+      replay_commit_q <= 1'b0;
+      replay_due_q <= 1'b0;
+      replay_owed_q <= 1'b0;
+      view_rdata_q <= {CW_XLEN{1'b0}};
+      view_err_q <= 1'b0;
+    end else begin
+      replay_mismatch_q <= replay_mismatch;
+      replay_commit_q <= replay_commit;
+      replay_due_q <= replay_due;
+      replay_owed_q <= replay_live && replay_due;
+      view_rdata_q <= view_rdata;
+      view_err_q <= view_err;
+    end
+  end
+
   // verilog_format: off
   // environment, checked as assumptions
   u_mst_rsp_open :
@@ -444,8 +523,9 @@ module cw_gate_formal_chk (
   assume property (@(posedge clk) disable iff (!rst_n) reg_rsp_valid |-> reg_accepted_q);
 
   u_split_fixed :
-  assume property (@(posedge clk) (rst_n && $past(rst_n) &&
-      (dev_req_valid || present_q || mst_open_q || reg_open_q)) |-> $stable(cfg_split));
+  assume property (@(posedge clk) disable iff (!rst_n)
+      (run_q && (dev_req_valid || present_q || mst_open_q || reg_open_q)) |->
+      (cfg_split == split_last_q));
 
   u_arm_halted :
   assume property (@(posedge clk) disable iff (!rst_n)
@@ -461,35 +541,35 @@ module cw_gate_formal_chk (
 
   // compare, checkpoint and drop before issue
   a_mst_compared :
-  assert property (@(posedge clk) disable iff (!rst_n) mst_issue |-> $past(compared || split));
+  assert property (@(posedge clk) disable iff (!rst_n) mst_issue |-> commit_ok_q);
 
   a_reg_compared :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_issue |-> $past(compared || split));
+  assert property (@(posedge clk) disable iff (!rst_n) reg_issue |-> commit_ok_q);
 
   a_issue_validated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mst_issue || reg_issue) |-> ($past(ckpt_valid) || (CW_HAS_ROLLBACK == 0)));
+      (mst_issue || reg_issue) |-> (ckpt_valid_q || (CW_HAS_ROLLBACK == 0)));
 
   a_dropped_not_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mst_issue || reg_issue) |-> !$past(alarm_early || alarm_compare));
+      (mst_issue || reg_issue) |-> !(alarm_early_q || alarm_compare_q));
 
   // issued request
   a_mst_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mst_issue |-> (!$past(in_regs) && (mst_payload == $past(first))));
+      mst_issue |-> (!issued_in_regs && (mst_payload == first_q)));
 
   a_reg_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_issue |-> ($past(in_regs && reg_ok) && (reg_payload == $past(first_reg))));
+      reg_issue |-> (issued_in_regs && issued_reg_ok && (reg_payload == issued_reg)));
 
   a_mst_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mst_req_valid && !mst_req_ready) |=> (mst_req_valid && $stable(mst_payload)));
+      mst_hold_q |-> (mst_req_valid && (mst_payload == mst_payload_q)));
 
   a_reg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_req_valid && !reg_req_ready) |=> (reg_req_valid && $stable(reg_payload)));
+      reg_hold_q |-> (reg_req_valid && (reg_payload == reg_payload_q)));
 
   // one access outstanding, beside a timed-out axi transaction at most
   a_mst_single :
@@ -508,28 +588,31 @@ module cw_gate_formal_chk (
 
   a_rsp_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (dev_rsp_valid && !replay && !$past(own_rsp)) |-> dev_rsp_err);
+      (dev_rsp_valid && !replay && !own_rsp_q) |-> dev_rsp_err);
 
   a_rsp_error_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (dev_rsp_valid && !replay && !$past(own_rsp)) |-> (dev_rsp_rdata == {CW_XLEN{1'b0}}));
+      (dev_rsp_valid && !replay && !own_rsp_q) |-> (dev_rsp_rdata == {CW_XLEN{1'b0}}));
 
   a_rsp_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      own_rsp |=> (!dev_rsp_valid || ((dev_rsp_rdata == $past(own_rdata)) &&
-      (dev_rsp_err == $past(own_err)))));
+      own_rsp_q |-> (!dev_rsp_valid || ((dev_rsp_rdata == own_rdata_q) &&
+      (dev_rsp_err == own_err_q))));
 
   a_rsp_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) own_rsp |=> dev_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) own_rsp_q |-> dev_rsp_valid);
 
   a_timeout_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (timeout_due && dev_req_valid && !dev_rsp_valid) |=> (dev_rsp_valid && dev_rsp_err));
+      timeout_owed_q |-> (dev_rsp_valid && dev_rsp_err));
+
+  a_timer_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst_open && !mst_expired) |-> ((bus_target_q == TARGET_MST) && (bus_timer_q == mst_left)));
 
   a_timeout_report :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gate_timeout == $past(mst_last && !mst_rsp_valid && !(gate_drop && mst_req_valid && !mst_req_ready))) &&
-      (!gate_timeout || (gate_timeout_addr == mst_addr_q)));
+      (gate_timeout == timeout_fired_q) && (!gate_timeout || (gate_timeout_addr == mst_addr_q)));
 
   // gate record and the first access after a resume
   // checked where the record is read, because tests rewrite its storage as an injected fault
@@ -551,21 +634,20 @@ module cw_gate_formal_chk (
 
   a_replay_mismatch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> (gate_replay_mismatch == $past(replay_mismatch)));
+      gate_replay_mismatch == replay_mismatch_q);
 
   a_replay_no_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_commit |=> !(mst_issue || reg_issue));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_commit_q |-> !(mst_issue || reg_issue));
 
   a_replay_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (dev_rsp_valid && replay_live) |-> ($past(dev_req_valid && !dev_rsp_valid && view_done &&
-      !rec_uncorr) &&
-      (dev_rsp_rdata == $past(view_rdata)) && (dev_rsp_err == $past(view_err))));
+      (dev_rsp_valid && replay_live) |-> (replay_due_q && (dev_rsp_rdata == view_rdata_q) &&
+      (dev_rsp_err == view_err_q)));
 
   a_replay_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (replay_live && dev_req_valid && !dev_rsp_valid && view_done && !rec_uncorr) |=>
-      dev_rsp_valid);
+      replay_owed_q |-> dev_rsp_valid);
 
   a_replay_silent :
   assert property (@(posedge clk) disable iff (!rst_n) !(dev_rsp_valid && mismatch_live));
@@ -664,5 +746,7 @@ bind cw_gate cw_gate_formal_chk #(
     .mst_rsp_rdata       (mst_rsp_rdata),
     .mst_rsp_err         (mst_rsp_err),
     .gate_timeout        (gate_timeout),
-    .gate_timeout_addr   (gate_timeout_addr)
+    .gate_timeout_addr   (gate_timeout_addr),
+    .bus_target_q        (bus_target_q),
+    .bus_timer_q         (bus_timer_q)
 );
