@@ -75,6 +75,15 @@ module cw_gate_chk (
   reg chk_mst_open_q;
   reg [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_held_q;
 
+  // Each history term is a register cleared by the reset, because a reset pulse that no clock
+  // edge samples would leave $past and |=> looking at the cycle before the clear.
+  reg [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_held_last_q;
+  reg chk_commit_ok_q;
+  reg chk_req_last_q;
+  reg chk_rsp_last_q;
+  reg [CW_REG_OFFSET_W+32:0] chk_reg_payload_q;
+  reg [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_mst_payload_q;
+
   wire chk_first = dev_req_valid && (chk_age_q == {AGE_W{1'b0}});
   wire chk_alarm_now = chk_alarm_q || cmp_alarm;
   wire chk_compared = (chk_age_q >= CW_ALARM_LATENCY) && cmp_armed && !chk_alarm_now;
@@ -86,8 +95,10 @@ module cw_gate_chk (
   wire [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_mst_payload = {
     mst_req_addr, mst_req_size, mst_req_write, mst_req_wdata, mst_req_priv
   };
-  wire [CW_REG_OFFSET_W+32:0] chk_held_reg = {
-    chk_held_q[CW_SIZE_W+CW_XLEN+2+:CW_REG_OFFSET_W], chk_held_q[CW_XLEN+1], chk_held_q[32:1]
+  wire [CW_REG_OFFSET_W+32:0] chk_held_reg_last = {
+    chk_held_last_q[CW_SIZE_W+CW_XLEN+2+:CW_REG_OFFSET_W],
+    chk_held_last_q[CW_XLEN+1],
+    chk_held_last_q[32:1]
   };
   wire chk_reg_issue = reg_req_valid && !chk_reg_hold_q;
   wire chk_mst_issue = mst_req_valid && !chk_mst_hold_q;
@@ -102,7 +113,19 @@ module cw_gate_chk (
       chk_reg_open_q <= 1'b0;
       chk_mst_open_q <= 1'b0;
       chk_held_q <= {(CW_ADDR_W + CW_SIZE_W + CW_XLEN + 2) {1'b0}};
+      chk_held_last_q <= {(CW_ADDR_W + CW_SIZE_W + CW_XLEN + 2) {1'b0}};
+      chk_commit_ok_q <= 1'b0;
+      chk_req_last_q <= 1'b0;
+      chk_rsp_last_q <= 1'b0;
+      chk_reg_payload_q <= {(CW_REG_OFFSET_W + 33) {1'b0}};
+      chk_mst_payload_q <= {(CW_ADDR_W + CW_SIZE_W + CW_XLEN + 2) {1'b0}};
     end else begin
+      chk_held_last_q <= chk_held_q;
+      chk_commit_ok_q <= dev_req_valid && (cfg_split || (chk_pass_now && !chk_alarm_now));
+      chk_req_last_q <= dev_req_valid;
+      chk_rsp_last_q <= dev_rsp_valid;
+      chk_reg_payload_q <= chk_reg_payload;
+      chk_mst_payload_q <= chk_mst_payload;
       if (chk_first) begin
         chk_held_q <= chk_dev_payload;
       end
@@ -136,20 +159,18 @@ module cw_gate_chk (
   // what leaves is the payload presented first, whatever the core drives later
   a_reg_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_reg_issue |-> (chk_reg_payload == $past(chk_held_reg)));
+      chk_reg_issue |-> (chk_reg_payload == chk_held_reg_last));
 
   a_mst_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_mst_issue |-> (chk_mst_payload == $past(chk_held_q)));
+      chk_mst_issue |-> (chk_mst_payload == chk_held_last_q));
 
   // nothing leaves before its compare passed
   a_reg_compared :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chk_reg_issue |-> $past(dev_req_valid && (cfg_split || (chk_pass_now && !chk_alarm_now))));
+  assert property (@(posedge clk) disable iff (!rst_n) chk_reg_issue |-> chk_commit_ok_q);
 
   a_mst_compared :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chk_mst_issue |-> $past(dev_req_valid && (cfg_split || (chk_pass_now && !chk_alarm_now))));
+  assert property (@(posedge clk) disable iff (!rst_n) chk_mst_issue |-> chk_commit_ok_q);
 
   // never during reset
   a_reset_quiet :
@@ -159,11 +180,11 @@ module cw_gate_chk (
   // valid held and payload stable until accepted
   a_reg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_req_valid && !reg_req_ready) |=> (reg_req_valid && $stable(chk_reg_payload)));
+      chk_reg_hold_q |-> (reg_req_valid && (chk_reg_payload == chk_reg_payload_q)));
 
   a_mst_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mst_req_valid && !mst_req_ready) |=> (mst_req_valid && $stable(chk_mst_payload)));
+      chk_mst_hold_q |-> (mst_req_valid && (chk_mst_payload == chk_mst_payload_q)));
 
   // one access outstanding, a timed-out axi access may still drain beside a register access
   a_one_reg :
@@ -176,10 +197,10 @@ module cw_gate_chk (
 
   // one response per presented request, a flush may withdraw the request in the response cycle
   a_rsp_presented :
-  assert property (@(posedge clk) disable iff (!rst_n) dev_rsp_valid |-> $past(dev_req_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) dev_rsp_valid |-> chk_req_last_q);
 
   a_rsp_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) dev_rsp_valid |=> !dev_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_rsp_last_q |-> !dev_rsp_valid);
 
   a_rsp_after_compare :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -63,15 +63,23 @@ module cw_gate_rec_code_chk (
   // presence as written, seen on rec_valid in the same cycle as the stored word
   reg present_q;
 
+  // the write of the cycle before, cleared by a reset pulse that no clock edge samples
+  reg commit_q;
+  reg retire_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stored_q  <= {STORED_W{1'b0}};
       written_q <= 1'b1;
       touched_q <= 1'b0;
       present_q <= 1'b0;
+      commit_q  <= 1'b0;
+      retire_q  <= 1'b0;
     end else begin
       stored_q  <= stored;
       written_q <= rec_commit || rec_retire;
+      commit_q  <= rec_commit;
+      retire_q  <= rec_retire && !rec_commit;
       touched_q <= touched;
       if (rec_commit) begin
         present_q <= 1'b1;
@@ -87,12 +95,11 @@ module cw_gate_rec_code_chk (
       ((rec_req_q == {REQ_W{1'b0}}) && (rec_req_check_q == empty_code)));
 
   a_req_commit_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_commit |=> rec_req_q[REQ_VALID_BIT]);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_q |-> rec_req_q[REQ_VALID_BIT]);
 
   a_req_retire_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rec_retire && !rec_commit) |=>
-      ((rec_req_q == {REQ_W{1'b0}}) && (rec_req_check_q == empty_code)));
+      retire_q |-> ((rec_req_q == {REQ_W{1'b0}}) && (rec_req_check_q == empty_code)));
 
   a_req_codeword :
   assert property (@(posedge clk) disable iff (!rst_n) !touched |-> (rec_req_check_q == req_code));

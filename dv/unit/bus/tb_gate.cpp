@@ -1202,6 +1202,62 @@ void test_reset_mid_access(TestLog& log, uint32_t seed) {
   log.end();
 }
 
+// A one-cycle functional reset at each cycle of an axi access that waits for the master and of a
+// register access: asserted and released between edges, asserted and released just after an edge
+// as the reset wrapper drives it, or a pulse between two edges that no edge samples. The bound
+// checkers must stay quiet, and an access presented in the first cycle after the reset completes.
+void test_reset_one_cycle(TestLog& log, uint32_t seed) {
+  log.begin("reset_one_cycle_in_traffic");
+  const char* shapes[] = {"between edges", "after edges", "pulse"};
+  for (int shape = 0; shape < 3; shape++) {
+    for (int to_regs = 0; to_regs < 2; to_regs++) {
+      for (int when = 0; when < 20; when++) {
+        Bench b(&log, seed);
+        b.reset();
+        b.in.timeout = 16;
+        b.axi_latency = 4;
+        b.in.req = to_regs ? axi_write(0x80020008, 0x77, 2) : axi_write(0x40000010, 0x55);
+        int waited = 0;
+        for (int i = 0; i < when && b.responses == 0; i++) {
+          if (b.dut->mst_req_valid) b.in.mst_req_ready = ++waited > 3;
+          b.tick();
+          b.in.mst_req_ready = true;
+        }
+        b.in.req.valid = false;
+        b.axi_replies.clear();
+        b.reg_reply_next = false;
+        if (shape == 2) {
+          b.dut->rst_n = 0;
+          b.dut->eval();
+          b.dut->rst_n = 1;
+          b.dut->eval();
+          b.model.reset();
+        } else {
+          b.in.rst_n = false;
+          if (shape == 1) {
+            b.dut->rst_n = 0;
+            b.dut->eval();
+          }
+          b.tick();
+          b.in.rst_n = true;
+          if (shape == 1) {
+            b.dut->rst_n = 1;
+            b.dut->eval();
+          }
+        }
+        log.check(!b.dut->mst_req_valid && !b.dut->reg_req_valid && !b.dut->dev_rsp_valid,
+                  "reset at %d (%s): port active after the reset", when, shapes[shape]);
+        int before = b.responses;
+        b.access(axi_read(to_regs ? 0x80020000 : 0x40000020, to_regs ? 2 : 3), 60);
+        log.check(b.responses == before + 1, "reset at %d (%s): first access answered %d times",
+                  when, shapes[shape], b.responses - before);
+        b.run(4);
+      }
+    }
+  }
+  log.end();
+}
+
 // random traffic against the model
 void test_random(TestLog& log, uint32_t seed, int cycles) {
   log.begin("random_seed_" + std::to_string(seed));
@@ -1311,6 +1367,7 @@ int main(int argc, char** argv) {
   test_split_mode(log, seed);
   test_disarmed_waits(log, seed);
   test_reset_mid_access(log, seed);
+  test_reset_one_cycle(log, seed);
   for (uint32_t s = 1; s <= 3; s++) test_random(log, seed * 100 + s, 20000);
   return log.finish("tb_gate");
 }
