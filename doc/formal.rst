@@ -114,14 +114,17 @@ that is the value its compare covers.
 
 The alarm, ``gate_drop`` (the safe-state halt), ``cmp_armed``, the arm tag,
 and every data and address field are free. The progress task keeps the
-record unarmed (``u_no_arm``) and adds four assumptions that make the
+record unarmed (``u_no_arm``) and adds five assumptions that make the
 environment responsive. The comparators are armed or the gate is in split
 mode (``u_armed``), the checkpoint is validated at most four cycles after the
 access is presented (``u_ckpt_bound``), the register block takes a request
 after at most one wait cycle (``u_reg_ready_bound``), and it answers in the
-cycle after it takes the request (``u_reg_rsp_next``). The AXI side stays
-free, because the bus timeout bounds it. The ``record_progress`` task takes
-the same four assumptions with the arm free.
+cycle after it takes the request (``u_reg_rsp_next``). The AXI master takes a
+request after at most one wait cycle, or ``gate_drop`` is high
+(``u_mst_ready_bound``), because the bus timer does not run while the
+request waits. The AXI response latency stays free, because the bus timeout
+bounds it. The ``record_progress`` task takes the same five assumptions with
+the arm free.
 
 Properties
 ----------
@@ -181,11 +184,13 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
        presented, the core gets the response in the next cycle, whatever the
        alarm does after commitment.
    * - ``a_timeout_answer``
-     - If the AXI transaction issued in cycle c+1 has no response by cycle
-       c+1+``BUS_TIMEOUT`` (the value in cycle c) and the access is still
-       presented, the core gets an error response in the next cycle. When
-       the AXI master accepts the request at once, this is the timing of the
-       specification's Bus timeout section.
+     - If the AXI master takes the request issued in cycle c+1 in cycle m,
+       has no response by cycle m+``BUS_TIMEOUT`` (the value in cycle c) and
+       the access is still presented, the core gets an error response in the
+       next cycle. The cycles in which the request waits for the master are
+       not counted, except while ``gate_drop`` is high. The master raises its
+       valid in cycle m+1, so this is the timing of the specification's Bus
+       timeout section.
    * - ``a_timeout_report``
      - ``gate_timeout`` is raised exactly in that cycle, for every timed-out
        transaction that the AXI master accepted or could still accept, with
@@ -197,10 +202,11 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
    * - ``a_issue_bound``
      - With a responsive environment, an access without an alarm is issued,
        or completed with an error where the gate must not issue it, within
-       max(T, 4) + 2 cycles of its presentation.
+       max(T + 1, 4) + 2 cycles of its presentation. The extra cycle is the
+       wait of an earlier AXI transaction for the master.
    * - ``a_answer_bound``
      - With a responsive environment, an access that was issued, or saw no
-       alarm, is answered within max(T, 4) + max(T, 2) + 3 cycles of its
+       alarm, is answered within max(T + 1, 4) + max(T, 1) + 4 cycles of its
        presentation.
    * - ``a_record_bound``
      - With a responsive environment, an access presented while the record
@@ -209,6 +215,10 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
        original transaction was issued before the presentation, so it has
        completed into the record by then, including a response that was
        still outstanding at the alarm.
+   * - ``a_timer_model``
+     - Helper of the safety properties. While an AXI transaction is open
+       and has not timed out, the gate's bus target is the AXI master and its
+       bus timer equals the model's.
    * - ``a_left_bound``, ``a_record_left``, ``a_record_open``,
        ``a_record_state``
      - Helpers of ``a_record_bound``. An open AXI transaction that has not
@@ -279,10 +289,11 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
 Cover statements show that each case is reachable: an AXI and a register
 issue, both also in split mode, data responses from both, an AXI error
 response, a register size error, an access dropped by an alarm, an alarm
-after commitment with the response still delivered, a timeout, a late
-response discarded, an AXI access refused while a timed-out transaction
-drains, a register access beside it, a request withdrawn after issue,
-back-to-back accesses and a reset in mid-transaction. The record task adds
+after commitment with the response still delivered, a timeout, a timeout
+of a request that waited for the master, a late response discarded, an AXI
+access refused while a timed-out transaction drains, a register access beside
+it, a request withdrawn after issue, back-to-back accesses and a reset in
+mid-transaction. The record task adds
 an answer from the record with data and with an error, an armed access
 waiting for its original transaction, a record mismatch, an arm that finds a
 different tag, an answer from a record corrected after a flip, an answer
@@ -448,7 +459,11 @@ with the default seed but had not finished after 128 s with another, and
 ``a_answer_bound`` alone took 35 s (``a_issue_bound`` alone 3 s to 4 s).
 Helper assertions that tie the gate's wait counter, checkpoint flag and bus
 timer to the bench model made the plain search stall at frame 7 for more than
-590 s, so they were not kept.
+590 s, so they were not kept. The safety tasks keep one helper on the bus
+timer alone, ``a_timer_model``. Once the timer held while the request waited for
+the master, ``prove`` had not finished after more than 400 s without it, and
+``pdr -a`` on its model proved every property but ``a_rsp_kept`` within
+78 s.
 
 Running
 -------
@@ -488,6 +503,12 @@ the same reason the arm decision of ``a_replay_armed`` and
 ``a_rec_view`` ties to the model in the arm cycle: a test rewrites the tag
 with valid check bits to reach a record that exists and is not armed.
 
+The gate checkers compare with no ``$past``, ``$stable`` or ``|=>``. Every
+value of an earlier cycle is held in a checker register that the functional
+reset clears, as in the formal bench. ``disable iff`` masks only the clock
+edges that sample the reset low, and a reset pulse between two edges clears
+the gate without either edge seeing it.
+
 The stored request word has a checker of its own,
 ``dv/sva/cw_gate_rec_code_chk.sv``, bound to every ``cw_gate_rec``. It checks
 that the reset and the retirement load the coded empty word, that a commit
@@ -506,6 +527,8 @@ Not covered
 * The rollback sequencing, which has its own bench (see `Rollback sequencing`_).
 * The cycle at which ``axi_arvalid`` or ``axi_awvalid`` rises, which belongs
   to the AXI master. The proofs stop at the gate's own ports.
+* Progress while the AXI master keeps a request waiting for more than one
+  cycle. The safety tasks leave the master's ready free.
 * ``BUS_TIMEOUT`` values above 5.
 
 Results
@@ -523,10 +546,10 @@ per task, because SymbiYosys starts the clock of a task while it still waits
 for a job slot. The proofs are unbounded, and a cover step is a cycle count
 from the start of the functional reset.
 
-The rows of ``cw_gate_record.sby`` were measured before the gate began to
-decode the record in the cycle that uses it. After that change every task of
-the three gate proofs and of the rollback sequencing proof passed again in one
-``make formal`` run, whose processor times were not taken.
+The rows below were measured again in the same way after the bus timer
+began to wait for the AXI master's take. That run had only the two gate
+proof files (``dv/formal/run.sh`` for each, under ``make -j2``), at a load
+average of about 8, and took 164 s and 256 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -537,53 +560,53 @@ the three gate proofs and of the rollback sequencing proof passed again in one
      - Result
      - Processor time
    * - ``prove``
-     - 18
+     - 19
      - All proved.
-     - 8 s
+     - 31 s
    * - ``no_rollback``
-     - 18
+     - 19
      - All proved.
-     - 6 s
+     - 16 s
    * - ``progress``
      - 3
      - All proved.
-     - 21 s
+     - 17 s
    * - ``report``
      - 2
      - Both proved.
-     - 7 s
+     - 8 s
    * - ``cover``
-     - 18
+     - 19
      - All reached, at steps 3 to 7.
-     - 4 s
+     - 10 s
    * - ``cover_progress``
-     - 18
+     - 19
      - All reached, at steps 3 to 7.
-     - 4 s
+     - 10 s
    * - ``record_stored``
      - 4
      - All proved.
-     - 10 s
+     - 13 s
    * - ``record_code``
      - 2
      - Both proved.
-     - 2 s
+     - 5 s
    * - ``record``
      - 12
      - All proved.
-     - 29 s
+     - 33 s
    * - ``record_progress``
      - 6
      - All proved.
-     - 36 s
+     - 80 s
    * - ``secded``
      - 2
      - Both proved.
-     - 3 s
+     - 7 s
    * - ``cover_record``
-     - 26
-     - All reached, at steps 3 to 19.
-     - 10 s
+     - 27
+     - All reached, at steps 2 to 13.
+     - 21 s
 
 Every proof task also proves ``a_reset_quiet``, which the counts include.
 
