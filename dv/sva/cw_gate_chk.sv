@@ -75,8 +75,8 @@ module cw_gate_chk (
   reg chk_mst_open_q;
   reg [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_held_q;
 
-  // Each history term is a register cleared by the reset, because a reset pulse that no clock
-  // edge samples would leave $past and |=> looking at the cycle before the clear.
+  // each history term is a register cleared by the reset, because a reset pulse that no clock
+  // edge samples would leave $past and |=> looking at the cycle before the clear
   reg [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_held_last_q;
   reg chk_commit_ok_q;
   reg chk_req_last_q;

@@ -222,8 +222,8 @@ module cw_gate_formal_chk (
   wire own_err = own_reg_rsp ? reg_rsp_err : mst_rsp_err;
   wire timeout_due = mst_owned && mst_last && !mst_rsp_valid;
 
-  // Every history term of a property is a register cleared by the reset, because a reset pulse
-  // that no clock edge samples would leave $past and |=> looking at the cycle before the clear.
+  // every history term of a property is a register cleared by the reset, because a reset pulse
+  // that no clock edge samples would leave $past and |=> looking at the cycle before the clear
   reg run_q;
   reg split_last_q;
   reg commit_ok_q;

@@ -482,8 +482,8 @@ void test_quiesced_no_timeout(TestLog& log, uint32_t seed) {
   log.end();
 }
 
-// The master takes a request in cycle m and raises its axi valid in cycle a = m + 1, and it
-// passes the response handshake of cycle h to the gate in cycle h + 1.
+// the master takes a request in cycle m and raises its axi valid in cycle a = m + 1, and it
+// passes the response handshake of cycle h to the gate in cycle h + 1
 void test_axi_wait_not_counted(TestLog& log, uint32_t seed) {
   log.begin("axi_wait_not_counted");
   const uint32_t timeout = 16;
