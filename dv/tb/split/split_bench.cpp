@@ -77,6 +77,15 @@ constexpr uint32_t kSplitRamBytes = 0x30000u;
 constexpr uint32_t kSharedAddr = 0x60020000u;
 constexpr int kMsipMinLatency = 3;
 
+// bus timer tests
+constexpr uint32_t kRegFaultIrqEn = 0x048;
+constexpr uint32_t kRegBusErrAddr = 0x068;
+constexpr uint32_t kTimerBase = 0x30000000u;
+constexpr uint32_t kTimerBytes = 0x1000u;
+constexpr uint32_t kTimerStride = 0x100u;
+constexpr uint32_t kTimerResultOffset = 8;
+constexpr uint64_t kTimerFaulted = 0xFA17EDull;
+
 // interrupt lines in their mip positions
 constexpr uint32_t kSoftLine = 1u << 3;
 constexpr uint32_t kTimerLine = 1u << 7;
@@ -91,6 +100,8 @@ constexpr uint64_t kLineWindow = 16;
 constexpr size_t kLineHistory = 32;
 
 uint64_t size_mask(int size) { return size >= 3 ? ~0ull : ((1ull << (8 << size)) - 1); }
+
+uint64_t timer_pattern(uint32_t addr) { return 0x0123456789ABCDEFull ^ (uint64_t(addr) << 24) ^ uint64_t(addr); }
 
 struct Settings {
   std::string elf[kHarts];
@@ -114,6 +125,12 @@ struct Settings {
   uint64_t mode_write_at = 0;
   std::string lockstep_elf;
   std::string lockstep_spike_log;
+  // scripted slave of the bus timer tests
+  bool timed = false;
+  uint32_t bus_timeout = 0;
+  uint32_t fault_irq_en = 0;
+  uint64_t hold = 0;
+  int late = -1;
 };
 
 // raise cycles relative to the run bit, "first-last/step"
@@ -144,16 +161,47 @@ struct Beat {
   uint64_t due;
 };
 
+// one access of the scripted slave, with its cycles on the bus
+struct Timed {
+  int id = 0;
+  bool write = false;
+  uint32_t addr = 0;
+  int size = 0;
+  uint64_t data = 0;
+  int resp = 0;
+  bool device = false;
+  bool late = false;
+  uint64_t rise = 0;
+  uint64_t accepted = 0;
+  uint64_t due = 0;
+  uint64_t answered = 0;
+  bool paired = false;
+  bool done = false;
+};
+
+// a valid that has risen and waits for its handshake
+struct Waiting {
+  bool active = false;
+  int id = 0;
+  uint32_t addr = 0;
+  uint64_t rise = 0;
+};
+
 // axi slave with two ids, random ready, random latency and responses of the two ids in either order
 class Slave {
  public:
   Slave(Vcw_dcls_top *top, const Settings &settings)
-      : top_(top), settings_(settings), random_(settings.seed * 7919 + 3), ram_(kSplitRamBytes, 0) {}
+      : top_(top), settings_(settings), random_(settings.seed * 7919 + 3), ram_(kSplitRamBytes, 0),
+        timer_ram_(kTimerBytes, 0) {}
 
   void drive() {
     top_->axi_awready = awready_;
     top_->axi_wready = wready_;
     top_->axi_arready = arready_;
+    if (settings_.timed) {
+      drive_timed();
+      return;
+    }
     top_->axi_bvalid = b_index_ >= 0;
     top_->axi_bid = b_index_ >= 0 ? beats_[b_index_].id : 0;
     top_->axi_bresp = b_index_ >= 0 ? beats_[b_index_].resp : 0;
@@ -162,6 +210,10 @@ class Slave {
     top_->axi_rresp = r_index_ >= 0 ? beats_[r_index_].resp : 0;
     top_->axi_rdata = r_index_ >= 0 ? beats_[r_index_].data : 0;
     top_->axi_rlast = r_index_ >= 0;
+    drive_lines();
+  }
+
+  void drive_lines() {
     for (int h = 0; h < kHarts; h++) lines_[h] = lines(h);
     top_->irq_soft = uint8_t((lines_[0] & kSoftLine ? 1 : 0) | (lines_[1] & kSoftLine ? 2 : 0));
     top_->irq_timer = uint8_t((lines_[0] & kTimerLine ? 1 : 0) | (lines_[1] & kTimerLine ? 2 : 0));
@@ -194,6 +246,16 @@ class Slave {
     b_index_ = r_index_ = -1;
     awready_ = wready_ = arready_ = false;
     for (int h = 0; h < kHarts; h++) open_[h] = 0;
+    if (settings_.timed) {
+      timed_.clear();
+      aw_order_.clear();
+      aw_waiting_ = ar_waiting_ = Waiting();
+      b_record_ = r_record_ = -1;
+      hold_seen_ = false;
+      hold_rise_ = 0;
+      for (int h = 0; h < kHarts; h++) device_seen_[h] = false;
+      awready_ = wready_ = arready_ = settings_.hold == 0;
+    }
   }
 
   void sample(uint64_t cycle, bool functional_reset) {
@@ -202,6 +264,10 @@ class Slave {
       if (t->axi_awvalid || t->axi_wvalid || t->axi_arvalid || t->axi_bready || t->axi_rready)
         fail("axi: valid or ready during the functional reset at cycle %lu", cycle);
       reset();
+      return;
+    }
+    if (settings_.timed) {
+      sample_timed(cycle);
       return;
     }
 
@@ -258,7 +324,17 @@ class Slave {
   }
   const std::vector<std::pair<int, uint64_t>> &shared_writes() const { return shared_; }
   void clear_shared() { shared_.clear(); }
-  void clear_memory() { std::fill(ram_.begin(), ram_.end(), 0); }
+  void clear_memory() {
+    std::fill(ram_.begin(), ram_.end(), 0);
+    for (uint32_t offset = 0; offset < kTimerBytes; offset += 8)
+      for (int i = 0; i < 8; i++) timer_ram_[offset + i] = uint8_t(timer_pattern(kTimerBase + offset) >> (8 * i));
+  }
+  uint64_t timer_word(uint32_t addr) const {
+    uint64_t word = 0;
+    for (int i = 0; i < 8; i++) word |= uint64_t(timer_ram_[(addr & (kTimerBytes - 8)) + i]) << (8 * i);
+    return word;
+  }
+  const std::vector<Timed> &timed() const { return timed_; }
   const std::vector<AxiAccess> &log(int hart) const { return log_[hart]; }
   void clear_log() {
     for (int h = 0; h < kHarts; h++) log_[h].clear();
@@ -282,6 +358,147 @@ class Slave {
         break;
       }
     beats_.erase(beats_.begin() + index);
+  }
+
+  void drive_timed() {
+    const Timed *b = b_record_ >= 0 ? &timed_[b_record_] : nullptr;
+    const Timed *r = r_record_ >= 0 ? &timed_[r_record_] : nullptr;
+    top_->axi_bvalid = b != nullptr;
+    top_->axi_bid = b ? b->id : 0;
+    top_->axi_bresp = b ? b->resp : 0;
+    top_->axi_rvalid = r != nullptr;
+    top_->axi_rid = r ? r->id : 0;
+    top_->axi_rresp = r ? r->resp : 0;
+    top_->axi_rdata = r ? r->data : 0;
+    top_->axi_rlast = r != nullptr;
+    drive_lines();
+  }
+
+  // Every address is accepted at once, except while the first valid of the run is held. A device
+  // access is answered in cycle a + BUS_TIMEOUT - 2 of its own valid, or one cycle later for the late
+  // core's first one, and every other access two cycles after its handshake.
+  void sample_timed(uint64_t cycle) {
+    Vcw_dcls_top *t = top_;
+
+    // responses of this edge
+    if (b_record_ >= 0) answer(timed_[b_record_], t->axi_bready, cycle);
+    if (r_record_ >= 0) answer(timed_[r_record_], t->axi_rready, cycle);
+
+    // valids that rise in this cycle
+    watch(aw_waiting_, t->axi_awvalid, int(t->axi_awid), t->axi_awaddr, cycle, "aw");
+    watch(ar_waiting_, t->axi_arvalid, int(t->axi_arid), t->axi_araddr, cycle, "ar");
+    if (t->axi_awvalid && aw_waiting_.rise == cycle && !t->axi_wvalid)
+      fail("axi: awvalid of id %d rose without wvalid in cycle %lu", aw_waiting_.id, cycle);
+
+    // address and data handshakes
+    if (t->axi_awvalid && awready_) {
+      accept(aw_waiting_, true, int(t->axi_awsize), cycle);
+      aw_order_.push_back(timed_.size() - 1);
+    }
+    if (t->axi_wvalid && wready_) w_.push_back({0, true, 0, t->axi_wdata, int(t->axi_wstrb), 0});
+    while (!aw_order_.empty() && !w_.empty()) {
+      Timed &access = timed_[aw_order_.front()];
+      aw_order_.pop_front();
+      uint64_t lanes = w_.front().data;
+      int strobe = w_.front().resp;
+      w_.pop_front();
+      access.data = (lanes >> (8 * (access.addr & 7))) & size_mask(access.size);
+      if (access.device) {
+        for (int i = 0; i < 8; i++)
+          if (strobe & (1 << i)) timer_ram_[(access.addr & (kTimerBytes - 8)) + i] = uint8_t(lanes >> (8 * i));
+      } else {
+        access.resp = write(access.id, access.addr, access.size, lanes, strobe, access.data, cycle);
+      }
+      schedule(access, cycle);
+    }
+    if (t->axi_arvalid && arready_) {
+      accept(ar_waiting_, false, int(t->axi_arsize), cycle);
+      Timed &access = timed_.back();
+      int resp = 0;
+      access.data = access.device ? timer_word(access.addr) : read(access.addr, resp);
+      access.resp = resp;
+      schedule(access, cycle);
+    }
+
+    // next cycle
+    b_record_ = pick_timed(true, cycle + 1);
+    r_record_ = pick_timed(false, cycle + 1);
+    bool ready = settings_.hold == 0 || (hold_seen_ && cycle + 1 >= hold_rise_ + settings_.hold);
+    awready_ = wready_ = arready_ = ready;
+  }
+
+  void watch(Waiting &waiting, bool valid, int id, uint32_t addr, uint64_t cycle, const char *channel) {
+    if (!valid) {
+      if (waiting.active) fail("axi: %svalid of id %d fell before its handshake in cycle %lu", channel, waiting.id, cycle);
+      waiting.active = false;
+      return;
+    }
+    if (waiting.active) {
+      if (id != waiting.id || addr != waiting.addr)
+        fail("axi: %sid or %saddr changed while %svalid was high in cycle %lu", channel, channel, channel, cycle);
+      return;
+    }
+    waiting = {true, id, addr, cycle};
+    if (!hold_seen_) {
+      hold_seen_ = true;
+      hold_rise_ = cycle;
+    }
+  }
+
+  void accept(Waiting &waiting, bool write, int size, uint64_t cycle) {
+    Timed access;
+    access.id = waiting.id;
+    access.write = write;
+    access.addr = waiting.addr;
+    access.size = size;
+    access.rise = waiting.rise;
+    access.accepted = cycle;
+    access.device = waiting.addr >= kTimerBase && waiting.addr < kTimerBase + kTimerBytes;
+    if (waiting.id > 1) fail("axi: id %d in cycle %lu", waiting.id, cycle);
+    timed_.push_back(access);
+    waiting.active = false;
+  }
+
+  // the log holds what the core must see, so a late response is an error there
+  void schedule(Timed &access, uint64_t cycle) {
+    int id = access.id & 1;
+    if (access.device) {
+      access.late = !device_seen_[id] && settings_.late == id;
+      device_seen_[id] = true;
+      access.due = access.rise + settings_.bus_timeout - 2 + (access.late ? 1 : 0);
+      if (access.due <= cycle)
+        fail("axi: device access of id %d accepted in cycle %lu, too late for its response in cycle %lu", id, cycle,
+             access.due);
+    } else {
+      access.due = cycle + 2;
+    }
+    access.paired = true;
+    uint64_t value = access.write ? access.data
+                                  : (access.data >> (8 * (access.addr & 7))) & size_mask(access.size);
+    log_[id].push_back({cycle, access.write, access.addr, access.size, value, access.late ? 2 : access.resp});
+    open(id, cycle);
+  }
+
+  void answer(Timed &access, bool ready, uint64_t cycle) {
+    if (!ready) {
+      fail("axi: %cready low with the response of id %d in cycle %lu", access.write ? 'b' : 'r', access.id, cycle);
+      return;
+    }
+    access.answered = cycle;
+    access.done = true;
+    open_[access.id & 1]--;
+    if (access.device && cycle != access.due)
+      fail("axi: response of id %d at 0x%08x in cycle %lu, placed for %lu", access.id, access.addr, cycle, access.due);
+  }
+
+  int pick_timed(bool write, uint64_t cycle) {
+    int choice = -1;
+    for (size_t i = 0; i < timed_.size(); i++) {
+      const Timed &access = timed_[i];
+      if (access.done || !access.paired || access.write != write || access.due > cycle) continue;
+      if (choice < 0 || access.due < timed_[choice].due) choice = int(i);
+    }
+    return choice;
   }
 
   int pick(bool write, uint64_t cycle) {
@@ -375,6 +592,14 @@ class Slave {
   bool end_seen_[kHarts] = {false, false};
   uint64_t end_code_[kHarts] = {0, 0};
   std::vector<std::pair<int, uint64_t>> shared_;
+  std::vector<uint8_t> timer_ram_;
+  std::vector<Timed> timed_;
+  std::deque<size_t> aw_order_;
+  Waiting aw_waiting_, ar_waiting_;
+  int b_record_ = -1, r_record_ = -1;
+  bool hold_seen_ = false;
+  uint64_t hold_rise_ = 0;
+  bool device_seen_[kHarts] = {false, false};
 };
 
 // apb master, one transfer at a time, each setup cycle at the earliest in the cycle it is posted for
@@ -605,6 +830,8 @@ class Bench {
   void check_contention();
   void check_interrupts();
   void check_lock();
+  void configure_bus_timer();
+  void check_bus_timer();
 
   const ElfImage &elf(int hart) { return split_ ? split_elf_[hart] : lockstep_elf_; }
   uint64_t end_pc(int hart) const { return split_ ? split_end_pc_[hart] : lockstep_end_pc_; }
@@ -652,6 +879,10 @@ class Bench {
   uint64_t same_rise_[12] = {};
   uint64_t one_sided_cycles_ = 0;
   uint32_t previous_lines_[kHarts] = {0, 0};
+
+  // first fault interrupt of the run
+  bool fault_irq_seen_ = false;
+  uint64_t fault_irq_cycle_ = 0;
 };
 
 void Bench::discover() {
@@ -715,6 +946,10 @@ void Bench::tick() {
     if ((slave_.driven(0) ^ slave_.driven(1)) & (kTimerLine | kExtLine)) one_sided_cycles_++;
   }
   for (int h = 0; h < kHarts; h++) previous_lines_[h] = slave_.driven(h);
+  if (running_ && top_->fault_irq && !fault_irq_seen_) {
+    fault_irq_seen_ = true;
+    fault_irq_cycle_ = cycle_;
+  }
   apb_.sample();
   slave_.sample(cycle_, functional_reset_);
   if (!functional_reset_) {
@@ -1067,7 +1302,11 @@ void Bench::check_status_after_run() {
     fail("STATUS 0x%08x after a %s run", status, split_ ? "split" : "lockstep");
   if ((status >> kStatusRollback) & 3) fail("STATUS 0x%08x shows rollback or replay", status);
   uint32_t faults = apb_read(kApbRegs + kRegFaultStatus);
-  if (faults) fail("FAULT_STATUS 0x%08x after a %s run", faults, split_ ? "split" : "lockstep");
+  uint32_t expected = 0;
+  for (const Timed &access : slave_.timed())
+    if (access.late) expected = 1u << kFaultBusTimeout;
+  if (faults != expected)
+    fail("FAULT_STATUS 0x%08x after a %s run, expected 0x%08x", faults, split_ ? "split" : "lockstep", expected);
   if (apb_read(kApbRegs + kRegAlarmCount)) fail("ALARM_COUNT not zero");
   uint32_t checkpoints = apb_read(kApbRegs + kRegCkptCount);
   if (split_ && checkpoints) fail("CKPT_COUNT not zero in split mode");
@@ -1138,11 +1377,107 @@ void Bench::check_lock() {
   note("lock: MODE refused after RUN and after the lock");
 }
 
+// BUS_TIMEOUT and FAULT_IRQ_EN of the bus timer tests, in boot hold
+void Bench::configure_bus_timer() {
+  if (!settings_.timed) return;
+  if (!apb_write(kApbRegs + kRegBusTimeout, settings_.bus_timeout) ||
+      apb_read(kApbRegs + kRegBusTimeout) != settings_.bus_timeout)
+    fail("BUS_TIMEOUT %u not taken", settings_.bus_timeout);
+  if (!apb_write(kApbRegs + kRegFaultIrqEn, settings_.fault_irq_en) ||
+      apb_read(kApbRegs + kRegFaultIrqEn) != settings_.fault_irq_en)
+    fail("FAULT_IRQ_EN %u not taken", settings_.fault_irq_en);
+}
+
+// Both harts run one program from the same offset and present their first device access in the same
+// cycle. The cycles below are those of the bus, with a the rise of an access's own valid.
+void Bench::check_bus_timer() {
+  if (!settings_.timed) return;
+  const Timed *first[kHarts] = {nullptr, nullptr};
+  const Timed *late = nullptr;
+  for (const Timed &access : slave_.timed()) {
+    if (access.device && !first[access.id & 1]) first[access.id & 1] = &access;
+    if (access.late && !late) late = &access;
+  }
+  for (int h = 0; h < kHarts; h++)
+    if (!first[h]) {
+      fail("hart %d made no device access", h);
+      return;
+    }
+  for (int h = 0; h < kHarts; h++)
+    note("bus timer: hart %d %s 0x%08x, valid in cycle %lu, address handshake a + %lu, response a + %lu%s", h,
+         first[h]->write ? "store" : "load", first[h]->addr, first[h]->rise, first[h]->accepted - first[h]->rise,
+         first[h]->answered - first[h]->rise, first[h]->late ? ", late" : "");
+
+  // same presentation: every earlier retirement in the same cycle on both harts
+  std::vector<const RetireEvent *> before[kHarts];
+  for (int h = 0; h < kHarts; h++)
+    for (const RetireEvent &event : events_[h])
+      if (event.cycle < first[0]->rise) before[h].push_back(&event);
+  if (before[0].empty() || before[0].size() != before[1].size()) {
+    fail("harts retired %zu and %zu events before cycle %lu, so they did not meet on the bus", before[0].size(),
+         before[1].size(), first[0]->rise);
+  } else {
+    for (size_t i = 0; i < before[0].size(); i++) {
+      const RetireEvent &zero = *before[0][i], &one = *before[1][i];
+      if (zero.cycle != one.cycle || (zero.pc & (kHalf - 1)) != (one.pc & (kHalf - 1)) || zero.insn != one.insn) {
+        fail("retirement %zu: hart 0 pc 0x%lx in cycle %lu, hart 1 pc 0x%lx in cycle %lu, so they did not meet on the "
+             "bus", i, zero.pc, zero.cycle, one.pc, one.cycle);
+        break;
+      }
+      if (i + 1 == before[0].size())
+        note("bus timer: %zu retirements in the same cycles on both harts, the last in cycle %lu", before[0].size(),
+             zero.cycle);
+    }
+  }
+  for (int h = 0; h < kHarts; h++)
+    if (first[h]->addr != kTimerBase + uint32_t(h) * kTimerStride)
+      fail("first device access of id %d is to 0x%08x, expected 0x%08x", h, first[h]->addr,
+           kTimerBase + uint32_t(h) * kTimerStride);
+  if (first[0]->write != first[1]->write) fail("the first device accesses of the two harts use different channels");
+  if (first[1]->rise <= first[0]->rise)
+    fail("hart 1's valid rose in cycle %lu, hart 0's in %lu; core 0 wins the first meeting", first[1]->rise,
+         first[0]->rise);
+  note("bus timer: hart 1's valid rose %lu cycles after hart 0's and %lu after hart 0's address handshake",
+       first[1]->rise - first[0]->rise, first[1]->rise - first[0]->accepted);
+
+  // timeout report: FAULT_STATUS.BUS_TIMEOUT and fault_irq in a + BUS_TIMEOUT + 1
+  uint32_t address = apb_read(kApbRegs + kRegBusErrAddr);
+  if (late) {
+    uint64_t expected = late->rise + settings_.bus_timeout + 1;
+    if (!fault_irq_seen_)
+      fail("no fault_irq for the timeout of hart %d, expected in cycle %lu (a + %u)", late->id, expected,
+           settings_.bus_timeout + 1);
+    else if (fault_irq_cycle_ != expected)
+      fail("fault_irq rose in cycle %lu (a + %ld of hart %d), expected %lu (a + %u)", fault_irq_cycle_,
+           int64_t(fault_irq_cycle_ - late->rise), late->id, expected, settings_.bus_timeout + 1);
+    if (address != late->addr) fail("BUS_ERR_ADDR 0x%08x, expected 0x%08x", address, late->addr);
+  } else {
+    for (int h = 0; h < kHarts && fault_irq_seen_; h++)
+      note("bus timer: fault_irq in a + %ld of hart %d", int64_t(fault_irq_cycle_ - first[h]->rise), h);
+    if (fault_irq_seen_) fail("fault_irq rose in cycle %lu with no access answered late", fault_irq_cycle_);
+    if (address) fail("BUS_ERR_ADDR 0x%08x with no access answered late", address);
+  }
+
+  // device words: the store's value, and the result word that each program leaves
+  for (int h = 0; h < kHarts; h++) {
+    const Timed &access = *first[h];
+    uint64_t stored = ~timer_pattern(access.addr);
+    uint64_t result = access.late ? kTimerFaulted : (access.write ? stored : timer_pattern(access.addr)) + 1;
+    if (access.write && slave_.timer_word(access.addr) != stored)
+      fail("device word 0x%08x is 0x%lx, expected hart %d's store 0x%lx", access.addr, slave_.timer_word(access.addr), h,
+           stored);
+    uint64_t seen = slave_.timer_word(access.addr + kTimerResultOffset);
+    if (seen != result)
+      fail("result word of hart %d is 0x%lx, expected 0x%lx", h, seen, result);
+  }
+}
+
 int Bench::run() {
   power_on();
   for (size_t phase = 0; phase < settings_.phases.size(); phase++) {
     if (phase) functional_reset(4);
     select_mode(settings_.phases[phase] == "split", int(phase) == settings_.lock_phase);
+    configure_bus_timer();
     load_programs();
     start();
     if (phase == 0 && settings_.reset_at) {
@@ -1166,6 +1501,7 @@ int Bench::run() {
     if (split_) {
       check_contention();
       check_interrupts();
+      check_bus_timer();
     }
   }
   if (settings_.lock) check_lock();
@@ -1214,9 +1550,18 @@ int main(int argc, char **argv) {
         begin = comma + 1;
       }
     }
+    if (const char *v = value("+bus_timeout=")) settings.bus_timeout = uint32_t(std::strtoul(v, nullptr, 0));
+    if (const char *v = value("+fault_irq_en=")) settings.fault_irq_en = uint32_t(std::strtoul(v, nullptr, 0));
+    if (const char *v = value("+hold=")) settings.hold = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("+late=")) settings.late = std::atoi(v);
+    if (arg == "+timed") settings.timed = true;
     if (arg == "+lock") settings.lock = true;
     if (arg == "+cosim") settings.cosim = true;
     if (arg == "+expect_same") settings.expect_same = true;
+  }
+  if (settings.timed && settings.bus_timeout < 16) {
+    std::printf("FAIL +timed needs +bus_timeout of 16 or more\nTEST FAILED\n");
+    return 1;
   }
   for (const std::string &phase : settings.phases)
     if (phase != "split" && phase != "lockstep") {
