@@ -80,6 +80,10 @@ spike_run() {
 # lines at times that a stand-alone spike run cannot know. The irq tests raise the timer and
 # external lines of both harts in the same cycles (same) and apart, and debug requests on both
 # harts, on hart 1 alone and on hart 0 alone.
+#
+# The bus_timer tests run one program on both harts, whose first device accesses meet on one AXI
+# channel. Each access is answered in cycle a + BUS_TIMEOUT - 2 of its own valid (a), with core 0's
+# address held for +hold cycles, and +late answers that core's first access one cycle later.
 tests=(
   "split_traffic hart0 hart1 - +seed=1 +ready=60 +lat=8 +contend=64 +reset_at=20000 +lock"
   "split_backpressure hart0 hart1 - +seed=2 +ready=25 +lat=24 +contend=64"
@@ -90,6 +94,16 @@ tests=(
   "mode_toggle_split hart0 hart1 - +seed=7 +contend=64 +toggle=7 +mode_write_at=3000"
   "mode_toggle_lockstep - - lockstep +seed=8 +phases=lockstep +toggle=6 +lock_phase=0 +mode_write_at=1500"
   "mode_split_lockstep store store lockstep +seed=9 +phases=split,lockstep,lockstep +toggle=5 +lock_phase=1 +mode_write_at=400"
+  "bus_timer_load bus_load bus_load - +cosim +timed +bus_timeout=60 +fault_irq_en=1"
+  "bus_timer_store bus_store bus_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1"
+  "bus_timer_load_hold bus_load bus_load - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +hold=30"
+  "bus_timer_store_hold bus_store bus_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +hold=30"
+  "bus_timer_load_hold_long bus_load bus_load - +cosim +timed +bus_timeout=100 +fault_irq_en=1 +hold=40"
+  "bus_timer_store_hold_long bus_store bus_store - +cosim +timed +bus_timeout=100 +fault_irq_en=1 +hold=40"
+  "bus_timer_load_late bus_load bus_load - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +late=1"
+  "bus_timer_store_late bus_store bus_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +late=1"
+  "bus_timer_load_hold_late bus_load bus_load - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +hold=30 +late=1"
+  "bus_timer_store_late0 bus_store bus_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +late=0"
 )
 
 # one test: programs, spike runs and the simulation, its verdict in the result file of its folder
