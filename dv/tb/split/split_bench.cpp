@@ -1451,10 +1451,13 @@ void Bench::check_bus_timer() {
       fail("fault_irq rose in cycle %lu (a + %ld of hart %d), expected %lu (a + %u)", fault_irq_cycle_,
            int64_t(fault_irq_cycle_ - late->rise), late->id, expected, settings_.bus_timeout + 1);
     if (address != late->addr) fail("BUS_ERR_ADDR 0x%08x, expected 0x%08x", address, late->addr);
+    if (fault_irq_seen_)
+      note("bus timer: timeout of hart %d reported in a + %ld, BUS_ERR_ADDR 0x%08x", late->id,
+           int64_t(fault_irq_cycle_ - late->rise), address);
   } else {
-    for (int h = 0; h < kHarts && fault_irq_seen_; h++)
-      note("bus timer: fault_irq in a + %ld of hart %d", int64_t(fault_irq_cycle_ - first[h]->rise), h);
-    if (fault_irq_seen_) fail("fault_irq rose in cycle %lu with no access answered late", fault_irq_cycle_);
+    if (fault_irq_seen_)
+      fail("fault_irq rose in cycle %lu (a + %ld of hart 0, a + %ld of hart 1), and no access was answered late",
+           fault_irq_cycle_, int64_t(fault_irq_cycle_ - first[0]->rise), int64_t(fault_irq_cycle_ - first[1]->rise));
     if (address) fail("BUS_ERR_ADDR 0x%08x with no access answered late", address);
   }
 
@@ -1491,6 +1494,7 @@ int Bench::run() {
     }
     run_to_end(0);
     running_ = false;
+    if (split_) check_bus_timer();
     if (!split_)
       compare_lockstep();
     else if (settings_.cosim)
@@ -1501,7 +1505,6 @@ int Bench::run() {
     if (split_) {
       check_contention();
       check_interrupts();
-      check_bus_timer();
     }
   }
   if (settings_.lock) check_lock();
