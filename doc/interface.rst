@@ -2459,9 +2459,8 @@ Whichever path raises it, the following holds with s the first cycle in which
   that the AXI master accepted from the gate in cycle s−1 can still raise its
   valid in cycle s.
 * An access committed before cycle s but not yet accepted by the AXI master is
-  never issued. It completes with an error response to the core in the cycle
-  in which a bus timeout would have completed it (see `Bus timeout`_), without
-  a ``FAULT_STATUS.BUS_TIMEOUT`` report and without changing
+  never issued. It completes with an error response to the core in cycle
+  s + ``BUS_TIMEOUT`` + 1, without a ``FAULT_STATUS.BUS_TIMEOUT`` report and without changing
   ``BUS_ERR_ADDR``. The request stays pending at the master, and every later
   AXI access completes at once with an error, as after a timeout.
 * ``err_pin`` is held low (see `Error pin`_).
