@@ -1302,7 +1302,8 @@ Writes to ``LOCK``, ``WDG_KICK``, ``FAULT_STATUS``, ``FAULT_ACK`` and
 of the write-only registers return zero without error.
 
 A new ``CKPT_INTERVAL`` applies from the next comparison of the interval
-counter, a new ``BUS_TIMEOUT`` to accesses issued after the write, and a new
+counter, a new ``BUS_TIMEOUT`` to accesses that a commit gate issues after
+the write takes effect (whenever the AXI master takes them), and a new
 ``REACT_TIMEOUT`` from the next start of the reaction timer. ``WDG_MIN``,
 ``WDG_MAX``, ``SCRUB_INTERVAL``, ``SELFTEST_PERIOD`` and ``ERRPIN_PERIOD`` are
 compared with their running counts in every cycle, so a new value applies to
@@ -2460,7 +2461,8 @@ Whichever path raises it, the following holds with s the first cycle in which
   valid in cycle s.
 * An access committed before cycle s but not yet accepted by the AXI master is
   never issued. It completes with an error response to the core in cycle
-  s + ``BUS_TIMEOUT`` + 1, without a ``FAULT_STATUS.BUS_TIMEOUT`` report and without changing
+  s + ``BUS_TIMEOUT`` + 1, with the value in effect when the gate issued it,
+  without a ``FAULT_STATUS.BUS_TIMEOUT`` report and without changing
   ``BUS_ERR_ADDR``. The request stays pending at the master, and every later
   AXI access completes at once with an error, as after a timeout.
 * ``err_pin`` is held low (see `Error pin`_).
