@@ -36,6 +36,27 @@ Reset values in the tables are those driven while ``por_n`` is asserted. What
 the ports do during a functional reset alone is given in `Ports during and
 after reset`_.
 
+The island's synchronous ports are timed against the rising edge of ``clk``
+at the island's clock pin, and the SoC must meet the budget below, whose
+values are those of the synthesis constraints. An input may change no earlier
+than 50 ps after the edge and must be stable 1,300 ps after it. An output is
+stable 1,300 ps after the edge and holds its value until 50 ps after the next
+one.
+
+.. list-table:: Port timing at 2,600 ps
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Ports
+     - Minimum delay after the edge
+     - Maximum delay after the edge
+   * - Inputs (arrival)
+     - 50 ps
+     - 1,300 ps
+   * - Outputs (change and settling)
+     - 50 ps
+     - 1,300 ps
+
 Each port group belongs to one reset domain (see `Clocks and resets`_).
 
 .. list-table:: Port domains
