@@ -36,12 +36,11 @@ Reset values in the tables are those driven while ``por_n`` is asserted. What
 the ports do during a functional reset alone is given in `Ports during and
 after reset`_.
 
-The island's synchronous ports are timed against the rising edge of ``clk``
-at the island's clock pin, and the SoC must meet the budget below, whose
-values are those of the synthesis constraints. An input may change no earlier
-than 50 ps after the edge and must be stable 1,300 ps after it. An output is
-stable 1,300 ps after the edge and holds its value until 50 ps after the next
-one.
+The synchronous ports are timed against the rising edge of ``clk`` at the
+island's clock pin, with the budget below, which the synthesis constraints
+use. An input must not change before its minimum delay after an edge and must
+be stable from its maximum delay. An output does not change before its
+minimum delay and is stable from its maximum delay.
 
 .. list-table:: Port timing at 2,600 ps
    :header-rows: 1
