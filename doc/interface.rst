@@ -2634,6 +2634,24 @@ The two gates share the register block and the AXI master:
   lockstep. When several are reported in the same cycle, ``BUS_ERR_ADDR``
   takes the address of a timeout before that of an error response, and core
   0's before core 1's of the same kind.
+* While an AXI access of one core that has timed out still holds its channel,
+  an AXI access of the other core that needs the same channel completes with
+  an error response, without being issued and without a fault report, as the
+  later accesses of the core that timed out do. A read holds the read address
+  channel until ``axi_arvalid`` is accepted, and a write holds the write
+  channels until both ``axi_awvalid`` and ``axi_wvalid`` are accepted. The
+  other channel stays free for the other core. The access that timed out holds
+  its channel in every cycle from a + ``BUS_TIMEOUT``, the cycle of its own
+  error response, in which that valid is still high, the cycle of the
+  handshake included. An access of the other core that already waits for the
+  channel in cycle a + ``BUS_TIMEOUT`` gets its error response in cycle
+  a + ``BUS_TIMEOUT`` + 1, the cycle in which ``FAULT_STATUS.BUS_TIMEOUT`` is
+  set. An access presented in cycle t, while the gate of its core has nothing
+  outstanding, gets it in cycle t+3 when the channel is held in cycle t+2.
+  From the cycle after the handshake the channel is free and the other core's
+  accesses are issued normally. The late response of the access that timed
+  out is still discarded. In the safe state this rule gives way to that of
+  `Safe state`_.
 
 The comparators see core 0's outputs on both sides, so no alarm is raised and
 ``ALARM_COUNT`` stays zero. The boot self-test still runs after every
@@ -2868,6 +2886,11 @@ the outcome is as follows.
    * - An AXI response handshake and a bus timeout
      - A handshake up to cycle a + ``BUS_TIMEOUT`` − 2 completes the access.
        A later one is discarded (see `Bus timeout`_).
+   * - In split mode, an AXI access of one core and the other core's timed
+       out access that still holds the same channel
+     - The access completes with an error response, without being issued
+       and without a fault report. It is issued normally from the cycle after
+       the held address or data is accepted (see `Split mode`_).
    * - An alarm and the commit decision of a device access
      - The access is dropped and not issued.
    * - An alarm and the validation of a checkpoint
