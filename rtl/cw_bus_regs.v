@@ -346,6 +346,8 @@ module cw_bus_regs (
   wire gate_mst_req_write;
   wire [CW_XLEN-1:0] gate_mst_req_wdata;
   wire gate_mst_req_priv;
+  wire gate_mst_req_blocked;
+  wire gate_mst_stale;
   wire gate_mst_rsp_valid;
   wire [CW_XLEN-1:0] gate_mst_rsp_rdata;
   wire gate_mst_rsp_err;
@@ -368,6 +370,8 @@ module cw_bus_regs (
   wire gate1_mst_req_write;
   wire [CW_XLEN-1:0] gate1_mst_req_wdata;
   wire gate1_mst_req_priv;
+  wire gate1_mst_req_blocked;
+  wire gate1_mst_stale;
   wire gate1_mst_rsp_valid;
   wire [CW_XLEN-1:0] gate1_mst_rsp_rdata;
   wire gate1_mst_rsp_err;
@@ -477,6 +481,8 @@ module cw_bus_regs (
       .mst_req_write       (gate_mst_req_write),
       .mst_req_wdata       (gate_mst_req_wdata),
       .mst_req_priv        (gate_mst_req_priv),
+      .mst_req_blocked     (gate_mst_req_blocked),
+      .mst_stale           (gate_mst_stale),
       .mst_rsp_valid       (gate_mst_rsp_valid),
       .mst_rsp_rdata       (gate_mst_rsp_rdata),
       .mst_rsp_err         (gate_mst_rsp_err),
@@ -567,6 +573,8 @@ module cw_bus_regs (
           .mst_req_write       (gate1_mst_req_write),
           .mst_req_wdata       (gate1_mst_req_wdata),
           .mst_req_priv        (gate1_mst_req_priv),
+          .mst_req_blocked     (gate1_mst_req_blocked),
+          .mst_stale           (gate1_mst_stale),
           .mst_rsp_valid       (gate1_mst_rsp_valid),
           .mst_rsp_rdata       (gate1_mst_rsp_rdata),
           .mst_rsp_err         (gate1_mst_rsp_err),
@@ -590,6 +598,7 @@ module cw_bus_regs (
         gate1_reg_rsp_rdata,
         gate1_reg_rsp_err,
         gate1_mst_req_ready,
+        gate1_mst_req_blocked,
         gate1_mst_rsp_valid,
         gate1_mst_rsp_rdata,
         gate1_mst_rsp_err
@@ -609,74 +618,79 @@ module cw_bus_regs (
       assign gate1_mst_req_write = 1'b0;
       assign gate1_mst_req_wdata = {CW_XLEN{1'b0}};
       assign gate1_mst_req_priv = 1'b0;
+      assign gate1_mst_stale = 1'b0;
       assign gate1_timeout = 1'b0;
       assign gate1_timeout_addr = {CW_ADDR_W{1'b0}};
     end
   endgenerate
 
   cw_axi_master u_axi (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mst_quiesce   (safe_state),
-      .mst0_req_valid(gate_mst_req_valid),
-      .mst0_req_ready(gate_mst_req_ready),
-      .mst0_req_addr (gate_mst_req_addr),
-      .mst0_req_size (gate_mst_req_size),
-      .mst0_req_write(gate_mst_req_write),
-      .mst0_req_wdata(gate_mst_req_wdata),
-      .mst0_req_priv (gate_mst_req_priv),
-      .mst0_rsp_valid(gate_mst_rsp_valid),
-      .mst0_rsp_rdata(gate_mst_rsp_rdata),
-      .mst0_rsp_err  (gate_mst_rsp_err),
-      .mst1_req_valid(gate1_mst_req_valid),
-      .mst1_req_ready(gate1_mst_req_ready),
-      .mst1_req_addr (gate1_mst_req_addr),
-      .mst1_req_size (gate1_mst_req_size),
-      .mst1_req_write(gate1_mst_req_write),
-      .mst1_req_wdata(gate1_mst_req_wdata),
-      .mst1_req_priv (gate1_mst_req_priv),
-      .mst1_rsp_valid(gate1_mst_rsp_valid),
-      .mst1_rsp_rdata(gate1_mst_rsp_rdata),
-      .mst1_rsp_err  (gate1_mst_rsp_err),
-      .mst_fault_err (mst_fault_err),
-      .mst_fault_addr(mst_fault_addr),
-      .axi_awid      (axi_awid),
-      .axi_awaddr    (axi_awaddr),
-      .axi_awlen     (axi_awlen),
-      .axi_awsize    (axi_awsize),
-      .axi_awburst   (axi_awburst),
-      .axi_awlock    (axi_awlock),
-      .axi_awcache   (axi_awcache),
-      .axi_awprot    (axi_awprot),
-      .axi_awqos     (axi_awqos),
-      .axi_awvalid   (axi_awvalid),
-      .axi_awready   (axi_awready),
-      .axi_wdata     (axi_wdata),
-      .axi_wstrb     (axi_wstrb),
-      .axi_wlast     (axi_wlast),
-      .axi_wvalid    (axi_wvalid),
-      .axi_wready    (axi_wready),
-      .axi_bid       (axi_bid),
-      .axi_bresp     (axi_bresp),
-      .axi_bvalid    (axi_bvalid),
-      .axi_bready    (axi_bready),
-      .axi_arid      (axi_arid),
-      .axi_araddr    (axi_araddr),
-      .axi_arlen     (axi_arlen),
-      .axi_arsize    (axi_arsize),
-      .axi_arburst   (axi_arburst),
-      .axi_arlock    (axi_arlock),
-      .axi_arcache   (axi_arcache),
-      .axi_arprot    (axi_arprot),
-      .axi_arqos     (axi_arqos),
-      .axi_arvalid   (axi_arvalid),
-      .axi_arready   (axi_arready),
-      .axi_rid       (axi_rid),
-      .axi_rdata     (axi_rdata),
-      .axi_rresp     (axi_rresp),
-      .axi_rlast     (axi_rlast),
-      .axi_rvalid    (axi_rvalid),
-      .axi_rready    (axi_rready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mst_quiesce     (safe_state),
+      .mst0_req_valid  (gate_mst_req_valid),
+      .mst0_req_ready  (gate_mst_req_ready),
+      .mst0_req_addr   (gate_mst_req_addr),
+      .mst0_req_size   (gate_mst_req_size),
+      .mst0_req_write  (gate_mst_req_write),
+      .mst0_req_wdata  (gate_mst_req_wdata),
+      .mst0_req_priv   (gate_mst_req_priv),
+      .mst0_req_blocked(gate_mst_req_blocked),
+      .mst0_stale      (gate_mst_stale),
+      .mst0_rsp_valid  (gate_mst_rsp_valid),
+      .mst0_rsp_rdata  (gate_mst_rsp_rdata),
+      .mst0_rsp_err    (gate_mst_rsp_err),
+      .mst1_req_valid  (gate1_mst_req_valid),
+      .mst1_req_ready  (gate1_mst_req_ready),
+      .mst1_req_addr   (gate1_mst_req_addr),
+      .mst1_req_size   (gate1_mst_req_size),
+      .mst1_req_write  (gate1_mst_req_write),
+      .mst1_req_wdata  (gate1_mst_req_wdata),
+      .mst1_req_priv   (gate1_mst_req_priv),
+      .mst1_req_blocked(gate1_mst_req_blocked),
+      .mst1_stale      (gate1_mst_stale),
+      .mst1_rsp_valid  (gate1_mst_rsp_valid),
+      .mst1_rsp_rdata  (gate1_mst_rsp_rdata),
+      .mst1_rsp_err    (gate1_mst_rsp_err),
+      .mst_fault_err   (mst_fault_err),
+      .mst_fault_addr  (mst_fault_addr),
+      .axi_awid        (axi_awid),
+      .axi_awaddr      (axi_awaddr),
+      .axi_awlen       (axi_awlen),
+      .axi_awsize      (axi_awsize),
+      .axi_awburst     (axi_awburst),
+      .axi_awlock      (axi_awlock),
+      .axi_awcache     (axi_awcache),
+      .axi_awprot      (axi_awprot),
+      .axi_awqos       (axi_awqos),
+      .axi_awvalid     (axi_awvalid),
+      .axi_awready     (axi_awready),
+      .axi_wdata       (axi_wdata),
+      .axi_wstrb       (axi_wstrb),
+      .axi_wlast       (axi_wlast),
+      .axi_wvalid      (axi_wvalid),
+      .axi_wready      (axi_wready),
+      .axi_bid         (axi_bid),
+      .axi_bresp       (axi_bresp),
+      .axi_bvalid      (axi_bvalid),
+      .axi_bready      (axi_bready),
+      .axi_arid        (axi_arid),
+      .axi_araddr      (axi_araddr),
+      .axi_arlen       (axi_arlen),
+      .axi_arsize      (axi_arsize),
+      .axi_arburst     (axi_arburst),
+      .axi_arlock      (axi_arlock),
+      .axi_arcache     (axi_arcache),
+      .axi_arprot      (axi_arprot),
+      .axi_arqos       (axi_arqos),
+      .axi_arvalid     (axi_arvalid),
+      .axi_arready     (axi_arready),
+      .axi_rid         (axi_rid),
+      .axi_rdata       (axi_rdata),
+      .axi_rresp       (axi_rresp),
+      .axi_rlast       (axi_rlast),
+      .axi_rvalid      (axi_rvalid),
+      .axi_rready      (axi_rready)
   );
 
   cw_apb_slave u_apb (

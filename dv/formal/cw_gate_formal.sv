@@ -23,6 +23,7 @@ module cw_gate_formal (
     reg_rsp_rdata,
     reg_rsp_err,
     mst_req_ready,
+    mst_req_blocked,
     mst_rsp_valid,
     mst_rsp_rdata,
     mst_rsp_err
@@ -90,6 +91,7 @@ module cw_gate_formal (
   input wire [REG_DATA_W-1:0] reg_rsp_rdata;
   input wire reg_rsp_err;
   input wire mst_req_ready;
+  input wire mst_req_blocked;
   input wire mst_rsp_valid;
   input wire [CW_XLEN-1:0] mst_rsp_rdata;
   input wire mst_rsp_err;
@@ -108,6 +110,7 @@ module cw_gate_formal (
   wire mst_req_write;
   wire [CW_XLEN-1:0] mst_req_wdata;
   wire mst_req_priv;
+  wire mst_stale;
   wire gate_timeout;
   wire [CW_ADDR_W-1:0] gate_timeout_addr;
   wire gate_replay_armed;
@@ -182,6 +185,8 @@ module cw_gate_formal (
       .mst_req_write       (mst_req_write),
       .mst_req_wdata       (mst_req_wdata),
       .mst_req_priv        (mst_req_priv),
+      .mst_req_blocked     (mst_req_blocked),
+      .mst_stale           (mst_stale),
       .mst_rsp_valid       (mst_rsp_valid),
       .mst_rsp_rdata       (mst_rsp_rdata),
       .mst_rsp_err         (mst_rsp_err),
@@ -281,6 +286,8 @@ module cw_gate_formal (
   wire mst_expired = mst_open_q && mst_expired_q;
   wire mst_on_time = !mst_expired;
   wire mst_last = mst_open && !mst_expired && !mst_held && (mst_left == {LEFT_W{1'b0}});
+  // refused by the master behind the other core's timed-out transfer, so never taken
+  wire mst_blocked = mst_open && !mst_expired && mst_held && mst_req_blocked;
   wire mst_owned = live && (mst_owned_q || mst_issue);
   wire reg_owned = live && (reg_owned_q || reg_issue);
   wire own_mst_rsp = mst_rsp_valid && mst_owned && mst_on_time;
@@ -299,6 +306,9 @@ module cw_gate_formal (
   reg expect_err_q;
   reg timeout_due_q;
   reg timeout_fired_q;
+  reg blocked_q;
+  reg blocked_due_q;
+  reg blocked_seen_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,8 +370,8 @@ module cw_gate_formal (
       reg_upper_q <= 1'b0;
       reg_payload_q <= {REG_PAYLOAD_W{1'b0}};
     end else begin
-      mst_hold_q <= mst_req_valid && !mst_req_ready;
-      mst_open_q <= mst_open && !mst_rsp_valid;
+      mst_hold_q <= mst_req_valid && !mst_req_ready && !mst_blocked;
+      mst_open_q <= mst_open && !mst_rsp_valid && !mst_blocked;
       mst_accepted_q <= (mst_accepted_q || (mst_req_valid && mst_req_ready)) && !mst_rsp_valid;
       mst_owned_q <= mst_owned;
       mst_left_q <= ((mst_left == {LEFT_W{1'b0}}) || mst_held) ? mst_left : mst_left - 1'b1;
@@ -390,6 +400,9 @@ module cw_gate_formal (
       expect_err_q <= 1'b0;
       timeout_due_q <= 1'b0;
       timeout_fired_q <= 1'b0;
+      blocked_q <= 1'b0;
+      blocked_due_q <= 1'b0;
+      blocked_seen_q <= 1'b0;
     end else begin
       expect_q <= own_mst_rsp || own_reg_rsp;
       expect_reg_q <= own_reg_rsp;
@@ -399,6 +412,9 @@ module cw_gate_formal (
       expect_err_q <= own_reg_rsp ? reg_rsp_err : mst_rsp_err;
       timeout_due_q <= mst_owned && mst_last && !mst_rsp_valid;
       timeout_fired_q <= mst_last && !mst_rsp_valid && !(gate_drop && mst_req_valid && !mst_req_ready);
+      blocked_q <= mst_blocked;
+      blocked_due_q <= mst_owned && mst_blocked;
+      blocked_seen_q <= blocked_seen_q || mst_blocked;
     end
   end
 
@@ -434,9 +450,11 @@ module cw_gate_formal (
   wire ref_mst = ref_mst_q || (ref_issue_q && mst_issue);
   wire ref_mst_rsp = ref_mst && mst_rsp_valid && !mst_expired;
   wire ref_mst_expire = ref_mst && mst_last && !mst_rsp_valid;
+  wire ref_mst_blocked = ref_mst && mst_blocked;
   wire ref_reg_rsp = ref_reg_q && reg_rsp_valid;
   wire ref_err_target = ref_issue_q && !mst_issue && !reg_issue;
-  wire ref_complete = ref_mst_rsp || ref_mst_expire || ref_reg_rsp || ref_err_target;
+  wire ref_complete = ref_mst_rsp || ref_mst_expire || ref_mst_blocked || ref_reg_rsp ||
+      ref_err_target;
   wire [CW_XLEN-1:0] ref_reg_lanes = ref_upper_q ? {reg_rsp_rdata, {REG_DATA_W{1'b0}}} :
       {{REG_DATA_W{1'b0}}, reg_rsp_rdata};
 
@@ -476,7 +494,7 @@ module cw_gate_formal (
           ref_err_q <= ref_reg_rsp ? reg_rsp_err : (ref_mst_rsp ? mst_rsp_err : 1'b1);
         end
       end
-      ref_mst_q <= ref_mst && !ref_mst_rsp && !ref_mst_expire;
+      ref_mst_q <= ref_mst && !ref_mst_rsp && !ref_mst_expire && !ref_mst_blocked;
       ref_reg_q <= (ref_reg_q && !reg_rsp_valid) || (ref_issue_q && reg_issue);
       if (ref_issue_q && reg_issue) begin
         ref_upper_q <= reg_req_addr[2];
@@ -637,6 +655,10 @@ module cw_gate_formal (
       u_ckpt_answers : assume (!gate_ckpt_done || ckpt_pending);
       u_mst_rsp_open : assume (!mst_rsp_valid || mst_accepted_q);
       u_reg_rsp_open : assume (!reg_rsp_valid || reg_accepted_q);
+      // the master refuses only a waiting request, and only in split mode, where the other
+      // core's gate can time out
+      u_blocked_waiting :
+      assume (!mst_req_blocked || (mst_req_valid && !mst_req_ready && cfg_split));
       u_split_fixed :
       assume (!run_last_q || (cfg_split == split_last_q) ||
           (!dev_req_valid && !present_q && !mst_open_q && !reg_open_q));
@@ -713,6 +735,9 @@ module cw_gate_formal (
           ((dev_rsp_rdata == expect_rdata_q) && (dev_rsp_err == expect_err_q)));
       a_rsp_kept : assert (!expect_q || dev_rsp_valid);
       a_timeout_answer : assert (!(timeout_due_q && present_q) || (dev_rsp_valid && dev_rsp_err));
+      a_blocked_answer : assert (!(blocked_due_q && present_q) || (dev_rsp_valid && dev_rsp_err));
+      a_blocked_withdrawn : assert (!blocked_q || !mst_req_valid);
+      a_stale_model : assert (mst_stale == mst_expired);
       // helper: the gate's bus timer follows the model's while the transaction runs
       a_timer_model :
       assert (!(mst_open && !mst_expired) || ((u_gate.bus_target_q == TARGET_MST) &&
@@ -837,6 +862,9 @@ module cw_gate_formal (
       c_late_discarded : cover (mst_rsp_valid && mst_expired && !present_q);
       c_stale_error : cover (dev_rsp_valid && !expect_q && mst_expired && !first_in_regs);
       c_reg_beside_stale : cover (reg_issue && mst_expired);
+      c_blocked : cover (blocked_due_q && dev_rsp_valid);
+      c_blocked_at_issue : cover (mst_blocked && mst_issue && mst_owned);
+      c_issue_after_blocked : cover (mst_issue && blocked_seen_q);
       c_withdrawn : cover (mst_open_q && !mst_owned && dev_req_valid && !present_q);
       c_back_to_back : cover (dev_req_valid && answered_q);
       c_second_issue : cover ((mst_issue || reg_issue) && second_q);
@@ -844,6 +872,10 @@ module cw_gate_formal (
       c_split_reg_issue : cover (reg_issue && cfg_split && !compared_q);
     end
     c_reset_in_traffic : cover (!rst_n && traffic_q);
+    // the progress bound has the master take a waiting request in the next cycle
+    if (rst_n && (PROOF != PROOF_PROGRESS)) begin
+      c_blocked_waiting : cover (mst_blocked && !mst_issue && mst_owned);
+    end
     if (rst_n && (PROOF == PROOF_RECORD)) begin
       c_replay_data : cover (dev_rsp_valid && replay && !dev_rsp_err);
       c_replay_error : cover (dev_rsp_valid && replay && dev_rsp_err);

@@ -110,10 +110,14 @@ module cw_axi_arb_chk (
     mst0_req_valid,
     mst0_req_ready,
     mst0_req_write,
+    mst0_req_blocked,
+    mst0_stale,
     mst0_rsp_valid,
     mst1_req_valid,
     mst1_req_ready,
     mst1_req_write,
+    mst1_req_blocked,
+    mst1_stale,
     mst1_rsp_valid,
     axi_awid,
     axi_awvalid,
@@ -140,10 +144,14 @@ module cw_axi_arb_chk (
   input wire mst0_req_valid;
   input wire mst0_req_ready;
   input wire mst0_req_write;
+  input wire mst0_req_blocked;
+  input wire mst0_stale;
   input wire mst0_rsp_valid;
   input wire mst1_req_valid;
   input wire mst1_req_ready;
   input wire mst1_req_write;
+  input wire mst1_req_blocked;
+  input wire mst1_stale;
   input wire mst1_rsp_valid;
   input wire [CW_AXI_ID_W-1:0] axi_awid;
   input wire axi_awvalid;
@@ -167,6 +175,14 @@ module cw_axi_arb_chk (
   wire chk_read_conflict = chk_want0 && chk_want1 && !mst0_req_write && !mst1_req_write;
   wire chk_write_conflict = chk_want0 && chk_want1 && mst0_req_write && mst1_req_write;
   wire chk_both_open = slot_busy_q[0] && slot_busy_q[1];
+
+  // channel still held by the other port's timed-out transfer
+  wire chk_read_held0 = axi_arvalid && (axi_arid == CW_AXI_ID_CORE0) && mst0_stale;
+  wire chk_read_held1 = axi_arvalid && (axi_arid == CW_AXI_ID_CORE1) && mst1_stale;
+  wire chk_write_held0 = (axi_awvalid || axi_wvalid) && (axi_awid == CW_AXI_ID_CORE0) && mst0_stale;
+  wire chk_write_held1 = (axi_awvalid || axi_wvalid) && (axi_awid == CW_AXI_ID_CORE1) && mst1_stale;
+  wire chk_stuck0 = mst0_req_valid && (mst0_req_write ? chk_write_held1 : chk_read_held1);
+  wire chk_stuck1 = mst1_req_valid && (mst1_req_write ? chk_write_held0 : chk_read_held0);
 
   // winner of the last conflict on each channel, port 1 before the first so that port 0 wins it
   reg chk_read_last_q;
@@ -215,6 +231,15 @@ module cw_axi_arb_chk (
   a_ready_wanted1 :
   assert property (@(posedge clk) disable iff (!rst_n) mst1_req_ready |-> chk_want1);
 
+  // refusal behind a timed-out transfer, never beside a grant
+  a_blocked0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst0_req_blocked == chk_stuck0) && !(mst0_req_blocked && mst0_req_ready));
+
+  a_blocked1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mst1_req_blocked == chk_stuck1) && !(mst1_req_blocked && mst1_req_ready));
+
   // ids of the issued transactions
   a_arid0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -253,10 +278,14 @@ bind cw_axi_master cw_axi_arb_chk u_axi_arb_chk (
     .mst0_req_valid(mst0_req_valid),
     .mst0_req_ready(mst0_req_ready),
     .mst0_req_write(mst0_req_write),
+    .mst0_req_blocked(mst0_req_blocked),
+    .mst0_stale(mst0_stale),
     .mst0_rsp_valid(mst0_rsp_valid),
     .mst1_req_valid(mst1_req_valid && (CW_HAS_SPLIT != 0)),
     .mst1_req_ready(mst1_req_ready),
     .mst1_req_write(mst1_req_write),
+    .mst1_req_blocked(mst1_req_blocked),
+    .mst1_stale(mst1_stale),
     .mst1_rsp_valid(mst1_rsp_valid),
     .axi_awid(axi_awid),
     .axi_awvalid(axi_awvalid),

@@ -4,6 +4,7 @@ module cw_gate_chk (
     cfg_split,
     cmp_armed,
     cmp_alarm,
+    gate_drop,
     dev_req_valid,
     dev_req_addr,
     dev_req_size,
@@ -20,6 +21,7 @@ module cw_gate_chk (
     reg_rsp_valid,
     mst_req_valid,
     mst_req_ready,
+    mst_req_blocked,
     mst_req_addr,
     mst_req_size,
     mst_req_write,
@@ -41,6 +43,7 @@ module cw_gate_chk (
   input wire cfg_split;
   input wire cmp_armed;
   input wire cmp_alarm;
+  input wire gate_drop;
   input wire dev_req_valid;
   input wire [CW_ADDR_W-1:0] dev_req_addr;
   input wire [CW_SIZE_W-1:0] dev_req_size;
@@ -57,6 +60,7 @@ module cw_gate_chk (
   input wire reg_rsp_valid;
   input wire mst_req_valid;
   input wire mst_req_ready;
+  input wire mst_req_blocked;
   input wire [CW_ADDR_W-1:0] mst_req_addr;
   input wire [CW_SIZE_W-1:0] mst_req_size;
   input wire mst_req_write;
@@ -71,6 +75,7 @@ module cw_gate_chk (
   reg chk_alarm_q;
   reg chk_reg_hold_q;
   reg chk_mst_hold_q;
+  reg chk_mst_refused_q;
   reg chk_reg_open_q;
   reg chk_mst_open_q;
   reg [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_held_q;
@@ -102,6 +107,8 @@ module cw_gate_chk (
   };
   wire chk_reg_issue = reg_req_valid && !chk_reg_hold_q;
   wire chk_mst_issue = mst_req_valid && !chk_mst_hold_q;
+  // a request that the master refuses is withdrawn, outside the safe state
+  wire chk_mst_refused = mst_req_valid && !mst_req_ready && mst_req_blocked && !gate_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,6 +117,7 @@ module cw_gate_chk (
       chk_alarm_q <= 1'b0;
       chk_reg_hold_q <= 1'b0;
       chk_mst_hold_q <= 1'b0;
+      chk_mst_refused_q <= 1'b0;
       chk_reg_open_q <= 1'b0;
       chk_mst_open_q <= 1'b0;
       chk_held_q <= {(CW_ADDR_W + CW_SIZE_W + CW_XLEN + 2) {1'b0}};
@@ -141,15 +149,16 @@ module cw_gate_chk (
         chk_pass_q <= chk_pass_now;
       end
       chk_reg_hold_q <= reg_req_valid && !reg_req_ready;
-      chk_mst_hold_q <= mst_req_valid && !mst_req_ready;
+      chk_mst_hold_q <= mst_req_valid && !mst_req_ready && !chk_mst_refused;
+      chk_mst_refused_q <= chk_mst_refused;
       if (chk_reg_issue) begin
         chk_reg_open_q <= 1'b1;
       end else if (reg_rsp_valid) begin
         chk_reg_open_q <= 1'b0;
       end
-      if (chk_mst_issue) begin
+      if (chk_mst_issue && !chk_mst_refused) begin
         chk_mst_open_q <= 1'b1;
-      end else if (mst_rsp_valid) begin
+      end else if (mst_rsp_valid || chk_mst_refused) begin
         chk_mst_open_q <= 1'b0;
       end
     end
@@ -185,6 +194,9 @@ module cw_gate_chk (
   a_mst_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_mst_hold_q |-> (mst_req_valid && (chk_mst_payload == chk_mst_payload_q)));
+
+  a_mst_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_mst_refused_q |-> !mst_req_valid);
 
   // one access outstanding, a timed-out axi access may still drain beside a register access
   a_one_reg :

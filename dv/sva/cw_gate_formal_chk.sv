@@ -45,6 +45,7 @@ module cw_gate_formal_chk (
     reg_rsp_err,
     mst_req_valid,
     mst_req_ready,
+    mst_req_blocked,
     mst_req_addr,
     mst_req_size,
     mst_req_write,
@@ -124,6 +125,7 @@ module cw_gate_formal_chk (
   input wire reg_rsp_err;
   input wire mst_req_valid;
   input wire mst_req_ready;
+  input wire mst_req_blocked;
   input wire [CW_ADDR_W-1:0] mst_req_addr;
   input wire [CW_SIZE_W-1:0] mst_req_size;
   input wire mst_req_write;
@@ -211,6 +213,8 @@ module cw_gate_formal_chk (
   wire [TIMER_W-1:0] mst_left = mst_issue ? timeout_q : mst_left_q;
   wire mst_expired = mst_open_q && mst_expired_q;
   wire mst_last = mst_open && !mst_expired && !mst_held && (mst_left == {TIMER_W{1'b0}});
+  // refused by the master behind the other core's timed-out transfer, so never taken
+  wire mst_blocked = mst_open && !mst_expired && mst_held && mst_req_blocked;
   wire mst_owned = live && (mst_owned_q || mst_issue);
   wire reg_owned = live && (reg_owned_q || reg_issue);
   wire own_mst_rsp = mst_rsp_valid && mst_owned && !mst_expired;
@@ -234,6 +238,8 @@ module cw_gate_formal_chk (
   reg own_err_q;
   reg timeout_owed_q;
   reg timeout_fired_q;
+  reg blocked_q;
+  reg blocked_owed_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,6 +253,8 @@ module cw_gate_formal_chk (
       own_err_q <= 1'b0;
       timeout_owed_q <= 1'b0;
       timeout_fired_q <= 1'b0;
+      blocked_q <= 1'b0;
+      blocked_owed_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
       split_last_q <= cfg_split;
@@ -258,6 +266,8 @@ module cw_gate_formal_chk (
       own_err_q <= own_err;
       timeout_owed_q <= timeout_due && dev_req_valid && !dev_rsp_valid;
       timeout_fired_q <= mst_last && !mst_rsp_valid && !(gate_drop && mst_req_valid && !mst_req_ready);
+      blocked_q <= mst_blocked;
+      blocked_owed_q <= mst_owned && mst_blocked && dev_req_valid && !dev_rsp_valid;
     end
   end
 
@@ -347,8 +357,8 @@ module cw_gate_formal_chk (
       armed_seen_q <= 1'b0;
       refused_q <= 1'b0;
     end else begin
-      mst_hold_q <= mst_req_valid && !mst_req_ready;
-      mst_open_q <= mst_open && !mst_rsp_valid;
+      mst_hold_q <= mst_req_valid && !mst_req_ready && !mst_blocked;
+      mst_open_q <= mst_open && !mst_rsp_valid && !mst_blocked;
       mst_accepted_q <= (mst_accepted_q || (mst_req_valid && mst_req_ready)) && !mst_rsp_valid;
       mst_owned_q <= mst_owned;
       mst_left_q <= ((mst_left == {TIMER_W{1'b0}}) || mst_held) ? mst_left : mst_left - 1'b1;
@@ -395,9 +405,11 @@ module cw_gate_formal_chk (
   wire ref_mst = ref_mst_q || (ref_issue_q && mst_issue);
   wire ref_mst_rsp = ref_mst && mst_rsp_valid && !mst_expired;
   wire ref_mst_expire = ref_mst && mst_last && !mst_rsp_valid;
+  wire ref_mst_blocked = ref_mst && mst_blocked;
   wire ref_reg_rsp = ref_reg_q && reg_rsp_valid;
   wire ref_err_target = ref_issue_q && !mst_issue && !reg_issue;
-  wire ref_complete = ref_mst_rsp || ref_mst_expire || ref_reg_rsp || ref_err_target;
+  wire ref_complete = ref_mst_rsp || ref_mst_expire || ref_mst_blocked || ref_reg_rsp ||
+      ref_err_target;
   wire [CW_XLEN-1:0] ref_reg_lanes = ref_upper_q ? {reg_rsp_rdata, {REG_DATA_W{1'b0}}} :
       {{REG_DATA_W{1'b0}}, reg_rsp_rdata};
 
@@ -437,7 +449,7 @@ module cw_gate_formal_chk (
           ref_err_q <= ref_reg_rsp ? reg_rsp_err : (ref_mst_rsp ? mst_rsp_err : 1'b1);
         end
       end
-      ref_mst_q <= ref_mst && !ref_mst_rsp && !ref_mst_expire;
+      ref_mst_q <= ref_mst && !ref_mst_rsp && !ref_mst_expire && !ref_mst_blocked;
       ref_reg_q <= (ref_reg_q && !reg_rsp_valid) || (ref_issue_q && reg_issue);
       if (ref_issue_q && reg_issue) begin
         ref_upper_q <= reg_req_addr[2];
@@ -522,6 +534,10 @@ module cw_gate_formal_chk (
   u_reg_rsp_open :
   assume property (@(posedge clk) disable iff (!rst_n) reg_rsp_valid |-> reg_accepted_q);
 
+  u_blocked_waiting :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      mst_req_blocked |-> (mst_req_valid && !mst_req_ready && cfg_split));
+
   u_split_fixed :
   assume property (@(posedge clk) disable iff (!rst_n)
       (run_q && (dev_req_valid || present_q || mst_open_q || reg_open_q)) |->
@@ -605,6 +621,13 @@ module cw_gate_formal_chk (
   a_timeout_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       timeout_owed_q |-> (dev_rsp_valid && dev_rsp_err));
+
+  a_blocked_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blocked_owed_q |-> (dev_rsp_valid && dev_rsp_err));
+
+  a_blocked_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n) blocked_q |-> !mst_req_valid);
 
   a_timer_model :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -737,6 +760,7 @@ bind cw_gate cw_gate_formal_chk #(
     .reg_rsp_err         (reg_rsp_err),
     .mst_req_valid       (mst_req_valid),
     .mst_req_ready       (mst_req_ready),
+    .mst_req_blocked     (mst_req_blocked),
     .mst_req_addr        (mst_req_addr),
     .mst_req_size        (mst_req_size),
     .mst_req_write       (mst_req_write),

@@ -9,6 +9,8 @@ module cw_axi_master (
     mst0_req_write,
     mst0_req_wdata,
     mst0_req_priv,
+    mst0_req_blocked,
+    mst0_stale,
     mst0_rsp_valid,
     mst0_rsp_rdata,
     mst0_rsp_err,
@@ -19,6 +21,8 @@ module cw_axi_master (
     mst1_req_write,
     mst1_req_wdata,
     mst1_req_priv,
+    mst1_req_blocked,
+    mst1_stale,
     mst1_rsp_valid,
     mst1_rsp_rdata,
     mst1_rsp_err,
@@ -80,6 +84,8 @@ module cw_axi_master (
   input wire mst0_req_write;
   input wire [CW_XLEN-1:0] mst0_req_wdata;
   input wire mst0_req_priv;
+  output wire mst0_req_blocked;
+  input wire mst0_stale;
   output reg mst0_rsp_valid;
   output reg [CW_XLEN-1:0] mst0_rsp_rdata;
   output reg mst0_rsp_err;
@@ -92,6 +98,8 @@ module cw_axi_master (
   input wire mst1_req_write;
   input wire [CW_XLEN-1:0] mst1_req_wdata;
   input wire mst1_req_priv;
+  output wire mst1_req_blocked;
+  input wire mst1_stale;
   output reg mst1_rsp_valid;
   output reg [CW_XLEN-1:0] mst1_rsp_rdata;
   output reg mst1_rsp_err;
@@ -167,6 +175,11 @@ module cw_axi_master (
   wire write_conflict;
   wire read_free;
   wire write_free;
+  wire [PORTS-1:0] port_stale;
+  wire read_owner;
+  wire write_owner;
+  wire read_stuck;
+  wire write_stuck;
 
   wire [CW_ADDR_W-1:0] rd_addr;
   wire [CW_SIZE_W-1:0] rd_size;
@@ -222,6 +235,17 @@ module cw_axi_master (
 
   assign mst0_req_ready = port_grant[0];
   assign mst1_req_ready = port_grant[1];
+
+  // channel held by a timed-out transfer
+  assign port_stale = {mst1_stale, mst0_stale};
+  assign read_owner = (axi_arid == CW_AXI_ID_CORE1);
+  assign write_owner = (axi_awid == CW_AXI_ID_CORE1);
+  assign read_stuck = axi_arvalid && port_stale[read_owner];
+  assign write_stuck = !write_free && port_stale[write_owner];
+  assign mst0_req_blocked = port_valid[0] &&
+      (port_write[0] ? (write_stuck && write_owner) : (read_stuck && read_owner));
+  assign mst1_req_blocked = port_valid[1] &&
+      (port_write[1] ? (write_stuck && !write_owner) : (read_stuck && !read_owner));
 
   // channel payloads, at most one grant per channel
   assign rd_port = port_grant[1] && !port_write[1];

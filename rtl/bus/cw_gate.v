@@ -53,6 +53,8 @@ module cw_gate (
     mst_req_write,
     mst_req_wdata,
     mst_req_priv,
+    mst_req_blocked,
+    mst_stale,
     mst_rsp_valid,
     mst_rsp_rdata,
     mst_rsp_err,
@@ -155,6 +157,8 @@ module cw_gate (
   output reg mst_req_write;
   output reg [CW_XLEN-1:0] mst_req_wdata;
   output reg mst_req_priv;
+  input wire mst_req_blocked;
+  output wire mst_stale;
   input wire mst_rsp_valid;
   input wire [CW_XLEN-1:0] mst_rsp_rdata;
   input wire mst_rsp_err;
@@ -202,6 +206,7 @@ module cw_gate (
   wire bus_mst_done;
   wire bus_err_done;
   wire bus_held;
+  wire bus_refused;
   wire bus_expire;
   wire bus_unsent;
   wire bus_done;
@@ -355,10 +360,13 @@ module cw_gate (
   // other core's use of the channel must not count. A quiesced master never takes the request, so
   // in the safe state the timer runs on.
   assign bus_held = mst_req_valid && !mst_req_ready && !gate_drop;
+  // In split mode a channel held by the other core's timed-out transfer would hold this request,
+  // and its timer, without end. The request is withdrawn untaken and answered with an error.
+  assign bus_refused = (bus_target_q == TGT_MST) && bus_held && mst_req_blocked;
   assign bus_expire = (bus_target_q == TGT_MST) && !mst_rsp_valid && !bus_held &&
       (bus_timer_q == {TIMER_W{1'b0}});
   assign bus_unsent = gate_drop && mst_req_valid && !mst_req_ready;
-  assign bus_done = bus_reg_done || bus_mst_done || bus_err_done || bus_expire;
+  assign bus_done = bus_reg_done || bus_mst_done || bus_err_done || bus_refused || bus_expire;
   assign bus_rdata = bus_reg_done ? bus_reg_lanes :
       (bus_mst_done ? mst_rsp_rdata : {CW_XLEN{1'b0}});
   assign bus_err = bus_reg_done ? reg_rsp_err : (bus_mst_done ? mst_rsp_err : 1'b1);
@@ -387,7 +395,7 @@ module cw_gate (
       if (reg_req_valid && reg_req_ready) begin
         reg_req_valid <= 1'b0;
       end
-      if (mst_req_valid && mst_req_ready) begin
+      if ((mst_req_valid && mst_req_ready) || bus_refused) begin
         mst_req_valid <= 1'b0;
       end
 
@@ -429,6 +437,8 @@ module cw_gate (
       end
     end
   end
+
+  assign mst_stale = bus_stale_q;
 
   // gate record and replay, where the arm, the match and the answer read the words of their cycle
   assign gate_rec_uncorr = |rec_double_now;

@@ -63,6 +63,11 @@ class Bench {
   // every write in the order the slave took its address, as port numbers
   std::vector<int> write_order;
   uint64_t memory = 0;
+  // a port whose gate has timed out, and a slave that never accepts a channel
+  bool stale[kPorts] = {false, false};
+  bool hold_read = false;
+  bool hold_write_data = false;
+  int refused[kPorts] = {0, 0};
 
   template <typename... Args>
   void fail(const char* format, Args... args) {
@@ -81,6 +86,7 @@ class Bench {
     for (int p = 0; p < kPorts; ++p) {
       presenting_[p] = false;
       waiting_[p] = false;
+      address_open_[p] = false;
     }
     slave_.clear();
     aw_pending_.clear();
@@ -158,13 +164,15 @@ class Bench {
     dut_->mst1_req_write = current_[1].write;
     dut_->mst1_req_wdata = current_[1].wdata;
     dut_->mst1_req_priv = current_[1].priv;
+    dut_->mst0_stale = stale[0];
+    dut_->mst1_stale = stale[1];
   }
 
   // responses may leave in any order between the two ids, in order within one id
   void drive_slave() {
     dut_->axi_awready = chance(ready_percent);
-    dut_->axi_wready = chance(ready_percent);
-    dut_->axi_arready = chance(ready_percent);
+    dut_->axi_wready = !hold_write_data && chance(ready_percent);
+    dut_->axi_arready = !hold_read && chance(ready_percent);
     dut_->axi_bvalid = 0;
     dut_->axi_rvalid = 0;
     dut_->axi_bid = 0;
@@ -222,6 +230,21 @@ class Bench {
         if (want[p] && !ready[p]) fail("port %d not granted a free channel", p);
     }
 
+    // a request behind the other port's timed-out transfer on its channel is refused, and its
+    // gate withdraws it
+    const bool blocked[kPorts] = {bool(dut_->mst0_req_blocked), bool(dut_->mst1_req_blocked)};
+    for (int p = 0; p < kPorts; ++p) {
+      const int q = 1 - p;
+      const bool stuck = presenting_[p] && (split_ || p == 0) && stale[q] && address_open_[q] &&
+                         current_[q].write == current_[p].write;
+      if (blocked[p] != stuck) fail("port %d blocked %d, expected %d", p, blocked[p], stuck);
+      if (blocked[p] && ready[p]) fail("port %d granted and blocked", p);
+      if (blocked[p]) {
+        presenting_[p] = false;
+        ++refused[p];
+      }
+    }
+
     // responses of the previous cycle reach the ports now
     const bool rsp_valid[kPorts] = {bool(dut_->mst0_rsp_valid), bool(dut_->mst1_rsp_valid)};
     const uint64_t rsp_rdata[kPorts] = {dut_->mst0_rsp_rdata, dut_->mst1_rsp_rdata};
@@ -244,6 +267,9 @@ class Bench {
       if (presenting_[p] && ready[p]) {
         presenting_[p] = false;
         waiting_[p] = true;
+        address_open_[p] = true;
+        address_done_[p] = false;
+        data_done_[p] = false;
       }
     }
 
@@ -254,6 +280,7 @@ class Bench {
       if (split_ ? id > 1 : id != 0) fail("arid %d", id);
       if (!waiting_[p] || current_[p].write || dut_->axi_araddr != current_[p].addr)
         fail("read address %08x with id %d does not match port %d", dut_->axi_araddr, id, p);
+      address_open_[p] = false;
       Transaction t;
       t.id = id;
       t.addr = dut_->axi_araddr;
@@ -271,6 +298,11 @@ class Bench {
       aw_pending_.back().addr = dut_->axi_awaddr;
       write_order.push_back(port_of_id(id));
     }
+    // one write at a time holds the write channels, so the data belong to the last write address
+    if (dut_->axi_awvalid && dut_->axi_awready) address_done_[port_of_id(dut_->axi_awid)] = true;
+    if (dut_->axi_wvalid && dut_->axi_wready) data_done_[port_of_id(dut_->axi_awid)] = true;
+    for (int p = 0; p < kPorts; ++p)
+      if (current_[p].write && address_done_[p] && data_done_[p]) address_open_[p] = false;
     if (dut_->axi_wvalid && dut_->axi_wready) {
       Transaction t;
       t.wdata = dut_->axi_wdata;
@@ -330,6 +362,9 @@ class Bench {
   bool presenting_[kPorts] = {false, false};
   bool waiting_[kPorts] = {false, false};
   bool expect_rsp_[kPorts] = {false, false};
+  bool address_open_[kPorts] = {false, false};
+  bool address_done_[kPorts] = {false, false};
+  bool data_done_[kPorts] = {false, false};
   Transaction expect_[kPorts];
   std::deque<Transaction> slave_;
   std::deque<Transaction> aw_pending_;
@@ -414,6 +449,58 @@ int test_reverse(uint64_t seed) {
   return report("responses_by_id", bench, bench.out_of_order > 100);
 }
 
+// A slave that never accepts core 0's read address leaves it on the channel after core 0's gate
+// has timed out. Core 1's reads are refused, whether already waiting or presented later, and its
+// writes go out. Once the address is accepted, core 1's reads go out again. Then the same with
+// core 1's write data left on the write channel.
+int test_stuck_channel(uint64_t seed) {
+  Bench bench(seed, true);
+  bench.reset();
+  bench.ready_percent = 100;
+  bench.max_latency = 3;
+  bool ok = true;
+
+  bench.hold_read = true;
+  bench.push(0, make(0x30000000u, false, 0));
+  bench.run(3);
+  bench.push(1, make(0x30000008u, false, 0));
+  bench.run(10);
+  ok = ok && bench.refused[1] == 0 && bench.completed[1] == 0;
+  bench.stale[0] = true;
+  bench.run(2);
+  ok = ok && bench.refused[1] == 1;
+  bench.push(1, make(0x30000010u, false, 0));
+  bench.run(2);
+  ok = ok && bench.refused[1] == 2;
+  bench.push(1, make(0x30000018u, true, 0x55));
+  bench.run(10);
+  ok = ok && bench.refused[1] == 2 && bench.completed[1] == 1;
+
+  // accepted, the channel is free again, and the late response reaches port 0
+  bench.hold_read = false;
+  bench.run(1);
+  bench.push(1, make(0x30000020u, false, 0));
+  bench.run(10);
+  ok = ok && bench.refused[1] == 2 && bench.completed[1] == 2 && bench.completed[0] == 1;
+  bench.stale[0] = false;
+
+  bench.hold_write_data = true;
+  bench.push(1, make(0x30000028u, true, 0x66));
+  bench.run(3);
+  bench.stale[1] = true;
+  bench.push(0, make(0x30000030u, true, 0x77));
+  bench.push(0, make(0x30000038u, false, 0));
+  bench.run(10);
+  ok = ok && bench.refused[0] == 1 && bench.completed[0] == 2;
+  bench.hold_write_data = false;
+  bench.run(1);
+  bench.push(0, make(0x30000040u, true, 0x88));
+  bench.run_until_idle(100);
+  ok = ok && bench.refused[0] == 1 && bench.completed[0] == 3 && bench.completed[1] == 3;
+  std::printf("  refused %d and %d\n", bench.refused[0], bench.refused[1]);
+  return report("stuck_channel", bench, ok);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -425,6 +512,7 @@ int main(int argc, char** argv) {
   failures += test_same_write(seed * 10 + 2);
   failures += test_same_mixed(seed * 10 + 3);
   failures += test_reverse(seed * 10 + 4);
+  failures += test_stuck_channel(seed * 10 + 5);
   std::printf("axi arbitration seed %llu: %s\n", static_cast<unsigned long long>(seed), failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }

@@ -44,6 +44,7 @@ struct Inputs {
   uint32_t reg_rsp_rdata = 0;
   bool reg_rsp_err = false;
   bool mst_req_ready = true;
+  bool mst_req_blocked = false;
   bool mst_rsp_valid = false;
   uint64_t mst_rsp_rdata = 0;
   bool mst_rsp_err = false;
@@ -158,6 +159,11 @@ class Model {
       done = true;
       done_rdata = in.mst_rsp_rdata;
       done_err = in.mst_rsp_err;
+    } else if (held && in.mst_req_blocked) {
+      // the other core's timed-out transfer holds the channel: withdrawn, answered with an error
+      done = true;
+      done_err = true;
+      next.mst_valid = false;
     } else if (bus_ == Target::kAxi && !held && left_ == 0) {
       done = true;
       done_err = true;

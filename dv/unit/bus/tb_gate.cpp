@@ -42,6 +42,8 @@ class Bench {
   int timeouts = 0;
   int mismatches = 0;
   bool random_ready = false;
+  // the other core's timed-out transfer holds the channel at the master
+  bool channel_stuck = false;
 
   // per-cycle view before the edge, for the wait tests
   std::vector<uint64_t> wait_cycles;
@@ -90,6 +92,7 @@ class Bench {
     dut->reg_rsp_rdata = in.reg_rsp_rdata;
     dut->reg_rsp_err = in.reg_rsp_err;
     dut->mst_req_ready = in.mst_req_ready;
+    dut->mst_req_blocked = in.mst_req_blocked;
     dut->mst_rsp_valid = in.mst_rsp_valid;
     dut->mst_rsp_rdata = in.mst_rsp_rdata;
     dut->mst_rsp_err = in.mst_rsp_err;
@@ -207,6 +210,8 @@ class Bench {
       in.reg_req_ready = rand(4) != 0;
       in.mst_req_ready = rand(3) != 0;
     }
+    if (channel_stuck) in.mst_req_ready = false;
+    in.mst_req_blocked = channel_stuck && dut->mst_req_valid;
   }
 
   void environment_after() {
@@ -563,6 +568,103 @@ void test_axi_wait_not_counted(TestLog& log, uint32_t seed) {
             b.rsp_cycle, quiesced);
   log.check(b.timeouts == 0 && b.axi_issued == 0, "held then quiesced: %d timeouts, %d issues",
             b.timeouts, b.axi_issued);
+  log.end();
+}
+
+// split mode, the channel held by the other core's timed-out transfer
+void test_split_stuck_presented(TestLog& log, uint32_t seed) {
+  log.begin("split_stuck_presented");
+  Bench b(&log, seed);
+  b.reset();
+  b.in.timeout = 16;
+  b.in.split = true;
+  b.channel_stuck = true;
+  for (int write = 0; write < 2; write++) {
+    uint64_t t = b.cycle;
+    uint32_t addr = 0x30000400u + 8 * write;
+    int before = b.responses;
+    b.access(write ? axi_write(addr, 0x0102030405060708ull) : axi_read(addr), 40);
+    const char* kind = write ? "store" : "load";
+    log.check(b.responses == before + 1 && b.rsp_cycle == t + 3 && b.rsp_err && b.rsp_rdata == 0,
+              "%s: %d responses, in cycle %lu, expected %lu, error %d", kind,
+              b.responses - before, b.rsp_cycle, t + 3, b.rsp_err);
+    log.check(!b.dut->mst_req_valid, "%s: request not withdrawn", kind);
+    b.run(2);
+  }
+  log.check(b.timeouts == 0 && b.axi_issued == 0, "%d timeouts, %d issues", b.timeouts,
+            b.axi_issued);
+
+  // the held transfer is accepted, so the channel is free again
+  b.channel_stuck = false;
+  b.in.mst_req_ready = true;
+  b.axi_latency = 2;
+  int before = b.responses;
+  b.access(axi_read(0x30000480));
+  log.check(b.responses == before + 1 && !b.rsp_err && b.axi_issued == 1,
+            "after release: %d responses, error %d, %d issues", b.responses - before, b.rsp_err,
+            b.axi_issued);
+  log.end();
+}
+
+void test_split_stuck_waiting(TestLog& log, uint32_t seed) {
+  log.begin("split_stuck_waiting");
+  const uint32_t timeout = 16;
+  for (int write = 0; write < 2; write++) {
+    Bench b(&log, seed);
+    b.reset();
+    b.in.timeout = timeout;
+    b.in.split = true;
+    b.in.mst_req_ready = false;
+    uint32_t addr = 0x30000500u + 8 * write;
+    b.in.req = write ? axi_write(addr, 0x1111222233334444ull) : axi_read(addr);
+    // waits behind the other core's transfer, longer than its own timeout, until that one
+    // times out and the master refuses this request
+    int waited = 0;
+    uint64_t stuck = 0;
+    for (int i = 0; i < 80 && b.responses == 0; i++) {
+      if (b.dut->mst_req_valid && ++waited == 24) {
+        b.channel_stuck = true;
+        stuck = b.cycle;
+      }
+      b.tick();
+      if (!b.channel_stuck) b.in.mst_req_ready = false;
+    }
+    b.in.req.valid = false;
+    const char* kind = write ? "store" : "load";
+    log.check(stuck != 0 && b.responses == 1 && b.rsp_cycle == stuck + 1 && b.rsp_err,
+              "%s: refused in %lu, %d responses, in cycle %lu, error %d", kind, stuck,
+              b.responses, b.rsp_cycle, b.rsp_err);
+    log.check(!b.dut->mst_req_valid, "%s: request not withdrawn", kind);
+    b.run(timeout + 4);
+    log.check(b.timeouts == 0 && b.axi_issued == 0 && b.responses == 1,
+              "%s: %d timeouts, %d issues, %d responses", kind, b.timeouts, b.axi_issued,
+              b.responses);
+
+    // freed, the next access of this core goes out and gets its data
+    b.channel_stuck = false;
+    b.in.mst_req_ready = true;
+    b.axi_latency = 2;
+    b.access(axi_read(0x30000580));
+    log.check(b.responses == 2 && !b.rsp_err && b.axi_issued == 1,
+              "%s, then freed: %d responses, error %d, %d issues", kind, b.responses, b.rsp_err,
+              b.axi_issued);
+  }
+
+  // in the safe state the refusal gives way to the quiesced master's timer
+  Bench b(&log, seed);
+  b.reset();
+  b.in.timeout = timeout;
+  b.in.split = true;
+  b.in.mst_req_ready = false;
+  b.in.req = axi_read(0x30000600);
+  for (int i = 0; i < 20 && !b.dut->mst_req_valid; i++) b.tick();
+  uint64_t quiesced = b.cycle;
+  b.in.drop = true;
+  b.channel_stuck = true;
+  for (int i = 0; i < 40 && b.responses == 0; i++) b.tick();
+  log.check(b.responses == 1 && b.rsp_cycle == quiesced + timeout + 1 && b.timeouts == 0,
+            "quiesced: %d responses, in cycle %lu, expected %lu, %d timeouts", b.responses,
+            b.rsp_cycle, quiesced + timeout + 1, b.timeouts);
   log.end();
 }
 
@@ -1354,6 +1456,8 @@ int main(int argc, char** argv) {
   test_timeout_and_late_response(log, seed);
   test_quiesced_no_timeout(log, seed);
   test_axi_wait_not_counted(log, seed);
+  test_split_stuck_presented(log, seed);
+  test_split_stuck_waiting(log, seed);
   test_register_routing(log, seed);
   test_checkpoint_hook(log, seed);
   test_record_secded(log, seed);
