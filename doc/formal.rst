@@ -48,7 +48,9 @@ The gate is proved at its full datapath widths (64-bit data, 32-bit address,
        answered in the request cycle and its rollback inputs tied low,
        which is one setting of the free inputs, so the proofs cover it
        too. The sharing of the register block and the AXI master by the two
-       gates is not part of ``cw_gate``.
+       gates is not part of ``cw_gate``. The other gate's timed-out transfer
+       reaches the proof only as the master's refusal
+       (``mst_req_blocked``), free within ``u_blocked_waiting``.
    * - ``gate_replay_arm``, ``gate_replay_tag``, ``gate_rec_retire``
      - Free within ``u_arm_halted`` and ``u_retire_after``
      - The rollback controller and the checkpoint engine are left out.
@@ -90,6 +92,11 @@ that is the value its compare covers.
    * - ``u_reg_rsp_open``
      - The register block returns a response only for a request it has
        accepted and not yet answered.
+   * - ``u_blocked_waiting``
+     - ``mst_req_blocked`` is raised only in split mode and only while the
+       gate's AXI request is valid and the master does not take it in that
+       cycle. The master raises it while the other core's timed-out transfer
+       holds the channel that the request needs.
    * - ``u_timeout_small``
      - ``BUS_TIMEOUT`` is at most 5.
    * - ``u_split_fixed``
@@ -157,7 +164,16 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
        block exactly when it is a naturally aligned word in the register
        space.
    * - ``a_mst_hold``, ``a_reg_hold``
-     - A request that is not accepted stays valid and unchanged.
+     - A request that is not accepted stays valid and unchanged, unless the
+       master refuses it outside the safe state.
+   * - ``a_blocked_withdrawn``, ``a_blocked_answer``
+     - An AXI request that the master refuses in a cycle without
+       ``gate_drop`` is withdrawn in the next cycle, and if the access is
+       still presented the core gets an error response with zero data in
+       that cycle. No timeout is reported for it (``a_timeout_report``).
+   * - ``a_stale_model``
+     - The gate's stale output (``mst_stale``) is high exactly while a
+       timed-out AXI transaction of the gate is open.
    * - ``a_mst_single``
      - No AXI transaction is issued while another AXI transaction or a
        register request is open. This includes a transaction that timed out
@@ -234,8 +250,8 @@ T is the largest ``BUS_TIMEOUT`` value since the reset.
        words in the cycle that uses them: the request as first presented, the
        tag of the checkpoint validated for that access, and the response of
        its own transaction once it has completed (data, or an error with
-       zero data for a timeout, a size error or an AXI access refused while
-       a timed-out transaction drains). A retired record is not valid, and
+       zero data for a timeout, a size error, an AXI access refused while
+       a timed-out transaction drains or one refused by the master). A retired record is not valid, and
        the record shows a response only while it is valid.
    * - ``a_rec_double``, ``a_rec_single``
      - Without a flip no record word is flagged uncorrectable or corrected,
@@ -292,7 +308,8 @@ response, a register size error, an access dropped by an alarm, an alarm
 after commitment with the response still delivered, a timeout, a timeout
 of a request that waited for the master, a late response discarded, an AXI
 access refused while a timed-out transaction drains, a register access beside
-it, a request withdrawn after issue, back-to-back accesses and a reset in
+it, an AXI request refused by the master in its first cycle and after waiting,
+an issue after such a refusal, a request withdrawn after issue, back-to-back accesses and a reset in
 mid-transaction. The record task adds
 an answer from the record with data and with an error, an armed access
 waiting for its original transaction, a record mismatch, an arm that finds a
@@ -336,7 +353,9 @@ Tasks
      - 24 cycles.
    * - ``cover_progress``
      - Cover statements with the responsive environment, which shows that
-       its assumptions leave every case reachable.
+       its assumptions leave every case reachable. A refusal of a request
+       that has waited is left out, because ``u_mst_ready_bound`` has the
+       master take it after one wait cycle.
      - ``smtbmc yices``
      - 24 cycles.
    * - ``record_stored``
@@ -549,7 +568,10 @@ from the start of the functional reset.
 The rows below were measured again in the same way after the bus timer
 began to wait for the AXI master's take. That run had only the two gate
 proof files (``dv/formal/run.sh`` for each, under ``make -j2``), at a load
-average of about 8, and took 164 s and 256 s of processor time.
+average of about 8, and took 164 s and 256 s of processor time. The property
+counts and cover steps are those of a later run, one task at a time, after
+the AXI master's refusal was added, in which every task passed. Its processor
+times were not measured.
 
 .. list-table::
    :header-rows: 1
@@ -560,11 +582,11 @@ average of about 8, and took 164 s and 256 s of processor time.
      - Result
      - Processor time
    * - ``prove``
-     - 19
+     - 22
      - All proved.
      - 31 s
    * - ``no_rollback``
-     - 19
+     - 22
      - All proved.
      - 16 s
    * - ``progress``
@@ -576,11 +598,11 @@ average of about 8, and took 164 s and 256 s of processor time.
      - Both proved.
      - 8 s
    * - ``cover``
-     - 19
+     - 23
      - All reached, at steps 3 to 7.
      - 10 s
    * - ``cover_progress``
-     - 19
+     - 22
      - All reached, at steps 3 to 7.
      - 10 s
    * - ``record_stored``
@@ -604,7 +626,7 @@ average of about 8, and took 164 s and 256 s of processor time.
      - Both proved.
      - 7 s
    * - ``cover_record``
-     - 27
+     - 31
      - All reached, at steps 2 to 13.
      - 21 s
 
