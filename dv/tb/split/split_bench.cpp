@@ -86,6 +86,11 @@ constexpr uint32_t kTimerStride = 0x100u;
 constexpr uint32_t kTimerResultOffset = 8;
 constexpr uint64_t kTimerFaulted = 0xFA17EDull;
 
+// held channel tests
+constexpr uint32_t kStuckRelease = 0x5A5u;
+constexpr uint32_t kStuckNextOffset = 0x10;
+constexpr uint32_t kStuckNextResultOffset = 0x18;
+
 // interrupt lines in their mip positions
 constexpr uint32_t kSoftLine = 1u << 3;
 constexpr uint32_t kTimerLine = 1u << 7;
@@ -131,6 +136,9 @@ struct Settings {
   uint32_t fault_irq_en = 0;
   uint64_t hold = 0;
   int late = -1;
+  // channel held from core 0's first valid for release cycles: ar, aw or w
+  std::string stuck;
+  uint64_t release = 0;
 };
 
 // raise cycles relative to the run bit, "first-last/step"
@@ -175,8 +183,18 @@ struct Timed {
   uint64_t accepted = 0;
   uint64_t due = 0;
   uint64_t answered = 0;
+  uint64_t handshake = 0;
   bool paired = false;
   bool done = false;
+};
+
+// a device access at a core's port, with the cycle of its response
+struct Presented {
+  uint64_t cycle = 0;
+  uint32_t addr = 0;
+  bool write = false;
+  bool answered = false;
+  uint64_t response = 0;
 };
 
 // a valid that has risen and waits for its handshake
@@ -255,6 +273,7 @@ class Slave {
       hold_rise_ = 0;
       for (int h = 0; h < kHarts; h++) device_seen_[h] = false;
       awready_ = wready_ = arready_ = settings_.hold == 0;
+      hold_ready(false);
     }
   }
 
@@ -335,6 +354,12 @@ class Slave {
     return word;
   }
   const std::vector<Timed> &timed() const { return timed_; }
+  // core 0's held access, once the slave has answered it
+  const Timed *held_answered() const {
+    for (const Timed &access : timed_)
+      if (access.id == 0 && access.device) return access.done ? &access : nullptr;
+    return nullptr;
+  }
   const std::vector<AxiAccess> &log(int hart) const { return log_[hart]; }
   void clear_log() {
     for (int h = 0; h < kHarts; h++) log_[h].clear();
@@ -425,6 +450,13 @@ class Slave {
     r_record_ = pick_timed(false, cycle + 1);
     bool ready = settings_.hold == 0 || (hold_seen_ && cycle + 1 >= hold_rise_ + settings_.hold);
     awready_ = wready_ = arready_ = ready;
+    hold_ready(hold_seen_ && cycle + 1 >= hold_rise_ + settings_.release);
+  }
+
+  void hold_ready(bool released) {
+    if (settings_.stuck == "ar") arready_ = released;
+    if (settings_.stuck == "aw") awready_ = released;
+    if (settings_.stuck == "w") wready_ = released;
   }
 
   void watch(Waiting &waiting, bool valid, int id, uint32_t addr, uint64_t cycle, const char *channel) {
@@ -462,7 +494,13 @@ class Slave {
   // the log holds what the core must see, so a late response is an error there
   void schedule(Timed &access, uint64_t cycle) {
     int id = access.id & 1;
-    if (access.device) {
+    access.handshake = cycle;
+    if (access.device && !settings_.stuck.empty() && id == 0 && !device_seen_[0]) {
+      // core 0's held access, answered late
+      access.late = true;
+      device_seen_[0] = true;
+      access.due = cycle + 2;
+    } else if (access.device) {
       access.late = !device_seen_[id] && settings_.late == id;
       device_seen_[id] = true;
       access.due = access.rise + settings_.bus_timeout - 2 + (access.late ? 1 : 0);
@@ -832,6 +870,9 @@ class Bench {
   void check_lock();
   void configure_bus_timer();
   void check_bus_timer();
+  void sample_devices();
+  const Presented *presentation(int hart, uint32_t addr) const;
+  void check_stuck();
 
   const ElfImage &elf(int hart) { return split_ ? split_elf_[hart] : lockstep_elf_; }
   uint64_t end_pc(int hart) const { return split_ ? split_end_pc_[hart] : lockstep_end_pc_; }
@@ -883,6 +924,13 @@ class Bench {
   // first fault interrupt of the run
   bool fault_irq_seen_ = false;
   uint64_t fault_irq_cycle_ = 0;
+
+  // device ports of the cores and the release of the held channel
+  vpiHandle dev_valid_[kHarts] = {}, dev_addr_[kHarts] = {}, dev_write_[kHarts] = {}, dev_rsp_[kHarts] = {};
+  bool dev_last_[kHarts] = {false, false};
+  std::vector<Presented> presented_[kHarts];
+  bool release_posted_ = false;
+  uint64_t release_cycle_ = 0;
 };
 
 void Bench::discover() {
@@ -912,6 +960,12 @@ void Bench::discover() {
     port.trap_tval = net(cores[h], "ret_trap_tval");
     port.step = net(cores[h], "ret_step");
     port.input_read = net(cores[h], "ret_input_read");
+    if (!settings_.stuck.empty()) {
+      dev_valid_[h] = net(cores[h], "dev_req_valid");
+      dev_addr_[h] = net(cores[h], "dev_req_addr");
+      dev_write_[h] = net(cores[h], "dev_req_write");
+      dev_rsp_[h] = net(cores[h], "dev_rsp_valid");
+    }
     note("hart %d observed at %s", h, cores[h].c_str());
   }
   static const char *kRegPorts[] = {"apb_reg_valid", "reg0_req_valid", "reg0_req_ready", "reg1_req_valid",
@@ -954,6 +1008,7 @@ void Bench::tick() {
   slave_.sample(cycle_, functional_reset_);
   if (!functional_reset_) {
     sample_retire();
+    if (running_ && split_) sample_devices();
     if (split_) check_register_arbiter();
   }
 
@@ -1055,6 +1110,32 @@ void Bench::check_register_arbiter() {
   int winner = ready1 ? 1 : 0;
   if (winner == register_last_winner_) fail("regs: hart %d served twice in a row at cycle %lu", winner, cycle_);
   register_last_winner_ = winner;
+}
+
+// presentation on the rise of the request, response in the pulse that follows it
+void Bench::sample_devices() {
+  if (!dev_valid_[0] || !dev_valid_[1]) return;
+  for (int h = 0; h < kHarts; h++) {
+    bool valid = vpi_read(dev_valid_[h]);
+    if (vpi_read(dev_rsp_[h]) && !presented_[h].empty() && !presented_[h].back().answered) {
+      presented_[h].back().answered = true;
+      presented_[h].back().response = cycle_;
+    }
+    if (valid && !dev_last_[h]) {
+      Presented access;
+      access.cycle = cycle_;
+      access.addr = uint32_t(vpi_read(dev_addr_[h]));
+      access.write = vpi_read(dev_write_[h]) != 0;
+      presented_[h].push_back(access);
+    }
+    dev_last_[h] = valid;
+  }
+}
+
+const Presented *Bench::presentation(int hart, uint32_t addr) const {
+  for (const Presented &access : presented_[hart])
+    if (access.addr == addr) return &access;
+  return nullptr;
 }
 
 void Bench::wait_apb() {
@@ -1184,7 +1265,10 @@ void Bench::start() {
     trace_[h].clear();
     events_[h].clear();
     trace_done_[h] = false;
+    presented_[h].clear();
+    dev_last_[h] = false;
   }
+  release_posted_ = false;
   slave_.clear_end();
   slave_.clear_shared();
   slave_.clear_log();
@@ -1213,6 +1297,12 @@ bool Bench::run_to_end(uint64_t reset_at) {
     // a MODE write in mid-run is refused and changes nothing
     if (settings_.mode_write_at && run_cycle_ == settings_.mode_write_at)
       late_mode_write_ = apb_.post(true, kApbRegs + kRegMode, mode_ ^ 1);
+    // the programs wait for this write once the held transfer is over
+    if (!settings_.stuck.empty() && !release_posted_ && slave_.held_answered()) {
+      apb_.post(true, kApbRegs + kRegScrubInterval, kStuckRelease);
+      release_posted_ = true;
+      release_cycle_ = run_cycle_;
+    }
     bool done = trace_done_[0] && trace_done_[1];
     for (int h = 0; h < harts; h++) done = done && slave_.ended(h);
     if (done) break;
@@ -1391,7 +1481,7 @@ void Bench::configure_bus_timer() {
 // Both harts run one program from the same offset and present their first device access in the same
 // cycle. The cycles below are those of the bus, with a the rise of an access's own valid.
 void Bench::check_bus_timer() {
-  if (!settings_.timed) return;
+  if (!settings_.timed || !settings_.stuck.empty()) return;
   const Timed *first[kHarts] = {nullptr, nullptr};
   const Timed *late = nullptr;
   for (const Timed &access : slave_.timed()) {
@@ -1475,6 +1565,125 @@ void Bench::check_bus_timer() {
   }
 }
 
+// Core 0's first device access holds its channel past its timeout in cycle a + BUS_TIMEOUT, with a the
+// rise of its valid. Core 1's access to that channel completes with an error without being issued,
+// either in a + BUS_TIMEOUT + 1 when it already waits for the channel, or in t + 3 when presented in
+// cycle t with the channel held in t + 2. An access to the other channel is issued as usual.
+void Bench::check_stuck() {
+  if (settings_.stuck.empty()) return;
+  uint32_t held_addr = kTimerBase, other_addr = kTimerBase + kTimerStride;
+  uint32_t next_addr = other_addr + kStuckNextOffset;
+  bool held_write = settings_.stuck != "ar";
+  uint64_t timeout = settings_.bus_timeout;
+  const Timed *held = nullptr, *first = nullptr, *next = nullptr;
+  for (const Timed &access : slave_.timed()) {
+    if (access.id == 0 && access.addr == held_addr && !held) held = &access;
+    if (access.id == 1 && access.addr == other_addr && !first) first = &access;
+    if (access.id == 1 && access.addr == next_addr && !next) next = &access;
+  }
+  if (!held) {
+    fail("stuck: hart 0's access to 0x%08x never completed on the bus", held_addr);
+    return;
+  }
+  uint64_t a = held->rise;
+  note("stuck: hart 0 %s 0x%08x, valid in cycle %lu, %s handshake a + %lu, late response a + %lu, release write in "
+       "run cycle %lu", held->write ? "store" : "load", held_addr, a, settings_.stuck.c_str(), held->handshake - a,
+       held->answered - a, release_cycle_);
+  if (held->write != held_write) fail("stuck: hart 0's first device access is a %s", held->write ? "store" : "load");
+  const Presented *own = presentation(0, held_addr);
+  if (own)
+    note("stuck: hart 0 presented 0x%08x in cycle %lu (a %+ld)", held_addr, own->cycle, int64_t(own->cycle - a));
+  if (held->handshake <= a + timeout) {
+    fail("stuck: held transfer accepted in cycle %lu, not after the timeout in cycle %lu", held->handshake,
+         a + timeout);
+    return;
+  }
+
+  // core 0: error response in a + BUS_TIMEOUT, report in the cycle after
+  if (!own || !own->answered)
+    fail("stuck: no response to hart 0's access to 0x%08x at its port, expected in cycle %lu (a + %lu)", held_addr,
+         a + timeout, timeout);
+  else if (own->response != a + timeout)
+    fail("stuck: hart 0's response in cycle %lu (a + %ld), expected %lu (a + %lu)", own->response,
+         int64_t(own->response - a), a + timeout, timeout);
+  if (!fault_irq_seen_)
+    fail("stuck: no fault_irq, expected in cycle %lu (a + %lu)", a + timeout + 1, timeout + 1);
+  else if (fault_irq_cycle_ != a + timeout + 1)
+    fail("stuck: fault_irq rose in cycle %lu (a + %ld), expected %lu (a + %lu)", fault_irq_cycle_,
+         int64_t(fault_irq_cycle_ - a), a + timeout + 1, timeout + 1);
+  uint32_t address = apb_read(kApbRegs + kRegBusErrAddr);
+  if (address != held_addr) fail("stuck: BUS_ERR_ADDR 0x%08x, expected hart 0's 0x%08x", address, held_addr);
+
+  // core 1's first access
+  const Presented *other = presentation(1, other_addr);
+  bool same = other && other->write == held_write;
+  if (!other) {
+    fail("stuck: hart 1 never presented its access to 0x%08x", other_addr);
+  } else if (same) {
+    uint64_t expected = 0;
+    const char *rule = "";
+    if (other->cycle + 6 <= a + timeout) {
+      expected = a + timeout + 1;
+      rule = "waiting in the timeout cycle, a + BUS_TIMEOUT + 1";
+    } else if (other->cycle + 2 >= a + timeout && other->cycle + 2 <= held->handshake) {
+      expected = other->cycle + 3;
+      rule = "presented in cycle t with the channel held, t + 3";
+    } else {
+      fail("stuck: hart 1 presented in cycle %lu, too close to the timeout in cycle %lu for a stated response cycle",
+           other->cycle, a + timeout);
+    }
+    if (first)
+      fail("stuck: hart 1's %s to 0x%08x was issued, valid in cycle %lu, handshake in %lu",
+           held_write ? "store" : "load", other_addr, first->rise, first->handshake);
+    if (expected && !other->answered)
+      fail("stuck: hart 1 presented 0x%08x in cycle %lu and got no response, expected in cycle %lu (%s)", other_addr,
+           other->cycle, expected, rule);
+    else if (expected && other->response != expected)
+      fail("stuck: hart 1 presented 0x%08x in cycle %lu, response in cycle %lu, expected %lu (%s)", other_addr,
+           other->cycle, other->response, expected, rule);
+    if (other->answered && !first)
+      note("stuck: hart 1 presented 0x%08x in cycle %lu (a %+ld), response in cycle %lu (a %+ld), not issued",
+           other_addr, other->cycle, int64_t(other->cycle - a), other->response, int64_t(other->response - a));
+  } else if (!first || !first->done) {
+    fail("stuck: hart 1's %s to 0x%08x on the other channel was not issued and answered",
+         other->write ? "store" : "load", other_addr);
+  } else {
+    if (first->handshake > held->handshake)
+      fail("stuck: hart 1's access on the other channel waited for the held one, handshake in cycle %lu after %lu",
+           first->handshake, held->handshake);
+    note("stuck: hart 1 %s 0x%08x on the other channel, valid in cycle %lu (a %+ld), response in a %+ld",
+         first->write ? "store" : "load", other_addr, first->rise, int64_t(first->rise - a),
+         int64_t(first->answered - a));
+  }
+
+  // nothing of core 1 on the held channel until the cycle after the handshake
+  for (const Timed &access : slave_.timed())
+    if (access.id == 1 && access.write == held_write && access.rise <= held->handshake)
+      fail("stuck: hart 1's access to 0x%08x rose in cycle %lu, with the channel held until cycle %lu", access.addr,
+           access.rise, held->handshake);
+  if (!next || !next->done || next->late)
+    fail("stuck: hart 1's access to 0x%08x after the release was not issued and answered", next_addr);
+  else
+    note("stuck: hart 1's next access issued in cycle %lu, %lu cycles after the held handshake", next->rise,
+         next->rise - held->handshake);
+
+  // device words and the result words of the programs
+  auto expect_word = [&](uint32_t addr, uint64_t value, const char *what) {
+    uint64_t seen = slave_.timer_word(addr);
+    if (seen != value) fail("stuck: %s at 0x%08x is 0x%lx, expected 0x%lx", what, addr, seen, value);
+  };
+  auto final_word = [](bool stored, uint32_t addr) { return stored ? ~timer_pattern(addr) : timer_pattern(addr); };
+  expect_word(held_addr, final_word(held_write, held_addr), "device word");
+  expect_word(held_addr + kTimerResultOffset, kTimerFaulted, "hart 0's result word");
+  if (other) {
+    expect_word(other_addr, final_word(other->write && !same, other_addr), "device word");
+    expect_word(other_addr + kTimerResultOffset, same ? kTimerFaulted : final_word(other->write, other_addr) + 1,
+                "hart 1's result word");
+  }
+  expect_word(next_addr, final_word(held_write, next_addr), "device word");
+  expect_word(other_addr + kStuckNextResultOffset, final_word(held_write, next_addr) + 1, "hart 1's next result word");
+}
+
 int Bench::run() {
   power_on();
   for (size_t phase = 0; phase < settings_.phases.size(); phase++) {
@@ -1494,7 +1703,10 @@ int Bench::run() {
     }
     run_to_end(0);
     running_ = false;
-    if (split_) check_bus_timer();
+    if (split_) {
+      check_bus_timer();
+      check_stuck();
+    }
     if (!split_)
       compare_lockstep();
     else if (settings_.cosim)
@@ -1557,6 +1769,8 @@ int main(int argc, char **argv) {
     if (const char *v = value("+fault_irq_en=")) settings.fault_irq_en = uint32_t(std::strtoul(v, nullptr, 0));
     if (const char *v = value("+hold=")) settings.hold = std::strtoull(v, nullptr, 0);
     if (const char *v = value("+late=")) settings.late = std::atoi(v);
+    if (const char *v = value("+stuck=")) settings.stuck = v;
+    if (const char *v = value("+release=")) settings.release = std::strtoull(v, nullptr, 0);
     if (arg == "+timed") settings.timed = true;
     if (arg == "+lock") settings.lock = true;
     if (arg == "+cosim") settings.cosim = true;
@@ -1564,6 +1778,13 @@ int main(int argc, char **argv) {
   }
   if (settings.timed && settings.bus_timeout < 16) {
     std::printf("FAIL +timed needs +bus_timeout of 16 or more\nTEST FAILED\n");
+    return 1;
+  }
+  if (!settings.stuck.empty() &&
+      (!settings.timed || (settings.stuck != "ar" && settings.stuck != "aw" && settings.stuck != "w") ||
+       settings.release <= settings.bus_timeout + 16)) {
+    std::printf("FAIL +stuck needs +timed, a channel of ar, aw or w, and +release above +bus_timeout + 16\n"
+                "TEST FAILED\n");
     return 1;
   }
   for (const std::string &phase : settings.phases)
