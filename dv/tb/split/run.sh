@@ -84,6 +84,12 @@ spike_run() {
 # The bus_timer tests run one program on both harts, whose first device accesses meet on one AXI
 # channel. Each access is answered in cycle a + BUS_TIMEOUT - 2 of its own valid (a), with core 0's
 # address held for +hold cycles, and +late answers that core's first access one cycle later.
+#
+# The bus_stuck tests keep one channel (+stuck) not ready from core 0's first valid for +release
+# cycles, so that core 0's first device access times out and still holds the channel. Core 1 presents
+# its access together with core 0's, so it waits for the channel, or after reading the timeout in
+# FAULT_STATUS (_after). In the other_ tests it uses the other channel. Once the late response is
+# over, the testbench writes SCRUB_INTERVAL, which both programs wait for.
 tests=(
   "split_traffic hart0 hart1 - +seed=1 +ready=60 +lat=8 +contend=64 +reset_at=20000 +lock"
   "split_backpressure hart0 hart1 - +seed=2 +ready=25 +lat=24 +contend=64"
@@ -104,6 +110,14 @@ tests=(
   "bus_timer_store_late bus_store bus_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +late=1"
   "bus_timer_load_hold_late bus_load bus_load - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +hold=30 +late=1"
   "bus_timer_store_late0 bus_store bus_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +late=0"
+  "bus_stuck_load bus_stuck_load bus_stuck_load - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=ar"
+  "bus_stuck_load_after bus_stuck_load_after bus_stuck_load_after - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=ar"
+  "bus_stuck_store bus_stuck_store bus_stuck_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=aw"
+  "bus_stuck_store_after bus_stuck_store_after bus_stuck_store_after - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=aw"
+  "bus_stuck_data bus_stuck_store bus_stuck_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=w"
+  "bus_stuck_data_after bus_stuck_store_after bus_stuck_store_after - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=w"
+  "bus_stuck_other_store bus_stuck_other_store bus_stuck_other_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=ar"
+  "bus_stuck_other_load bus_stuck_other_load bus_stuck_other_load - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=aw"
 )
 
 # one test: programs, spike runs and the simulation, its verdict in the result file of its folder
