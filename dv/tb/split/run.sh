@@ -88,8 +88,10 @@ spike_run() {
 # The bus_stuck tests keep one channel (+stuck) not ready from core 0's first valid for +release
 # cycles, so that core 0's first device access times out and still holds the channel. Core 1 presents
 # its access together with core 0's, so it waits for the channel, or after reading the timeout in
-# FAULT_STATUS (_after). In the other_ tests it uses the other channel. Once the late response is
-# over, the testbench writes SCRUB_INTERVAL, which both programs wait for.
+# FAULT_STATUS (_after). In the other_ tests it uses the other channel. The _edge and _free tests
+# accept the held address or data +release_after cycles after core 1 presents its access, so the
+# channel is still held two cycles after the presentation, or already free. Once the late response
+# is over, the testbench writes SCRUB_INTERVAL, which both programs wait for.
 tests=(
   "split_traffic hart0 hart1 - +seed=1 +ready=60 +lat=8 +contend=64 +reset_at=20000 +lock"
   "split_backpressure hart0 hart1 - +seed=2 +ready=25 +lat=24 +contend=64"
@@ -118,6 +120,10 @@ tests=(
   "bus_stuck_data_after bus_stuck_store_after bus_stuck_store_after - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=w"
   "bus_stuck_other_store bus_stuck_other_store bus_stuck_other_store - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=ar"
   "bus_stuck_other_load bus_stuck_other_load bus_stuck_other_load - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=aw"
+  "bus_stuck_load_edge bus_stuck_load_after bus_stuck_load_after - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=ar +release_after=2"
+  "bus_stuck_load_free bus_stuck_load_free bus_stuck_load_free - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=ar +release_after=1"
+  "bus_stuck_data_edge bus_stuck_store_after bus_stuck_store_after - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=w +release_after=2"
+  "bus_stuck_data_free bus_stuck_store_free bus_stuck_store_free - +cosim +timed +bus_timeout=60 +fault_irq_en=1 +release=200 +timeout=100000 +stuck=w +release_after=1"
 )
 
 # one test: programs, spike runs and the simulation, its verdict in the result file of its folder

@@ -139,6 +139,8 @@ struct Settings {
   // channel held from core 0's first valid for release cycles: ar, aw or w
   std::string stuck;
   uint64_t release = 0;
+  // or that many cycles after core 1 presents its first access, if earlier
+  uint64_t release_after = 0;
 };
 
 // raise cycles relative to the run bit, "first-last/step"
@@ -271,6 +273,7 @@ class Slave {
       b_record_ = r_record_ = -1;
       hold_seen_ = false;
       hold_rise_ = 0;
+      release_at_ = ~0ull;
       for (int h = 0; h < kHarts; h++) device_seen_[h] = false;
       awready_ = wready_ = arready_ = settings_.hold == 0;
       hold_ready(false);
@@ -354,6 +357,7 @@ class Slave {
     return word;
   }
   const std::vector<Timed> &timed() const { return timed_; }
+  void release_at(uint64_t cycle) { release_at_ = std::min(release_at_, cycle); }
   // core 0's held access, once the slave has answered it
   const Timed *held_answered() const {
     for (const Timed &access : timed_)
@@ -450,7 +454,7 @@ class Slave {
     r_record_ = pick_timed(false, cycle + 1);
     bool ready = settings_.hold == 0 || (hold_seen_ && cycle + 1 >= hold_rise_ + settings_.hold);
     awready_ = wready_ = arready_ = ready;
-    hold_ready(hold_seen_ && cycle + 1 >= hold_rise_ + settings_.release);
+    hold_ready(hold_seen_ && (cycle + 1 >= hold_rise_ + settings_.release || cycle + 1 >= release_at_));
   }
 
   void hold_ready(bool released) {
@@ -637,6 +641,7 @@ class Slave {
   int b_record_ = -1, r_record_ = -1;
   bool hold_seen_ = false;
   uint64_t hold_rise_ = 0;
+  uint64_t release_at_ = ~0ull;
   bool device_seen_[kHarts] = {false, false};
 };
 
@@ -1005,10 +1010,10 @@ void Bench::tick() {
     fault_irq_cycle_ = cycle_;
   }
   apb_.sample();
+  if (!functional_reset_ && running_ && split_) sample_devices();
   slave_.sample(cycle_, functional_reset_);
   if (!functional_reset_) {
     sample_retire();
-    if (running_ && split_) sample_devices();
     if (split_) check_register_arbiter();
   }
 
@@ -1127,6 +1132,8 @@ void Bench::sample_devices() {
       access.addr = uint32_t(vpi_read(dev_addr_[h]));
       access.write = vpi_read(dev_write_[h]) != 0;
       presented_[h].push_back(access);
+      if (h == 1 && settings_.release_after && access.addr == kTimerBase + kTimerStride)
+        slave_.release_at(cycle_ + settings_.release_after);
     }
     dev_last_[h] = valid;
   }
@@ -1617,15 +1624,26 @@ void Bench::check_stuck() {
   // core 1's first access
   const Presented *other = presentation(1, other_addr);
   bool same = other && other->write == held_write;
+  bool refused = false;
   if (!other) {
     fail("stuck: hart 1 never presented its access to 0x%08x", other_addr);
+  } else if (same && other->cycle + 2 > held->handshake) {
+    // the channel is free again in t + 2
+    if (!first || !first->done || first->late)
+      fail("stuck: hart 1 presented 0x%08x in cycle %lu, after the held handshake in %lu, and it was not issued and "
+           "answered", other_addr, other->cycle, held->handshake);
+    else
+      note("stuck: hart 1 presented 0x%08x in cycle %lu (a %+ld) with the channel free from a %+ld, valid in a %+ld",
+           other_addr, other->cycle, int64_t(other->cycle - a), int64_t(held->handshake + 1 - a),
+           int64_t(first->rise - a));
   } else if (same) {
+    refused = true;
     uint64_t expected = 0;
     const char *rule = "";
     if (other->cycle + 6 <= a + timeout) {
       expected = a + timeout + 1;
       rule = "waiting in the timeout cycle, a + BUS_TIMEOUT + 1";
-    } else if (other->cycle + 2 >= a + timeout && other->cycle + 2 <= held->handshake) {
+    } else if (other->cycle + 2 >= a + timeout) {
       expected = other->cycle + 3;
       rule = "presented in cycle t with the channel held, t + 3";
     } else {
@@ -1676,8 +1694,8 @@ void Bench::check_stuck() {
   expect_word(held_addr, final_word(held_write, held_addr), "device word");
   expect_word(held_addr + kTimerResultOffset, kTimerFaulted, "hart 0's result word");
   if (other) {
-    expect_word(other_addr, final_word(other->write && !same, other_addr), "device word");
-    expect_word(other_addr + kTimerResultOffset, same ? kTimerFaulted : final_word(other->write, other_addr) + 1,
+    expect_word(other_addr, final_word(other->write && !refused, other_addr), "device word");
+    expect_word(other_addr + kTimerResultOffset, refused ? kTimerFaulted : final_word(other->write, other_addr) + 1,
                 "hart 1's result word");
   }
   expect_word(next_addr, final_word(held_write, next_addr), "device word");
@@ -1771,6 +1789,7 @@ int main(int argc, char **argv) {
     if (const char *v = value("+late=")) settings.late = std::atoi(v);
     if (const char *v = value("+stuck=")) settings.stuck = v;
     if (const char *v = value("+release=")) settings.release = std::strtoull(v, nullptr, 0);
+    if (const char *v = value("+release_after=")) settings.release_after = std::strtoull(v, nullptr, 0);
     if (arg == "+timed") settings.timed = true;
     if (arg == "+lock") settings.lock = true;
     if (arg == "+cosim") settings.cosim = true;

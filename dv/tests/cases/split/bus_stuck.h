@@ -26,8 +26,9 @@ static inline uint32_t bus_stuck_register(uint32_t offset) { return MMIO32(CW_RE
 
 /* Core 0's first access holds its channel past its bus timeout. Core 1 presents its first access
    either together with core 0's, so that it waits for the channel, or once FAULT_STATUS shows the
-   timeout. After the release core 1 makes one more access of core 0's type. */
-static inline int bus_stuck(int held_store, int other_store, int after_timeout) {
+   timeout. Its access to the held channel is refused unless the testbench frees the channel in
+   time (issued). After the release core 1 makes one more access of core 0's type. */
+static inline int bus_stuck(int held_store, int other_store, int after_timeout, int issued) {
   uint64_t hart = split_hart();
   uint32_t addr = bus_timer_addr();
   int store = held_store;
@@ -41,7 +42,7 @@ static inline int bus_stuck(int held_store, int other_store, int after_timeout) 
   }
   value = bus_stuck_access(store, addr);
 
-  refused = hart == 0 || store == held_store;
+  refused = hart == 0 || (store == held_store && !issued);
   if (refused) {
     CHECK(split_fault_count == 1 && split_fault_cause == (store ? 7u : 5u) && split_fault_tval == addr, 0x70);
     first_result = BUS_TIMER_FAULTED;

@@ -1,3 +1,3 @@
 #include "bus_stuck.h"
 
-int main(void) { return bus_stuck(1, 1, 0); }
+int main(void) { return bus_stuck(1, 1, 0, 0); }

@@ -1,0 +1,3 @@
+#include "bus_stuck.h"
+
+int main(void) { return bus_stuck(1, 1, 1, 1); }
