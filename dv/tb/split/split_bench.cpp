@@ -1010,6 +1010,7 @@ void Bench::tick() {
     fault_irq_cycle_ = cycle_;
   }
   apb_.sample();
+  // ahead of the slave, which can then accept a held address in the next cycle
   if (!functional_reset_ && running_ && split_) sample_devices();
   slave_.sample(cycle_, functional_reset_);
   if (!functional_reset_) {
