@@ -25,6 +25,8 @@ module tb_axi_master;
   reg mst1_req_write;
   reg [CW_XLEN-1:0] mst1_req_wdata;
   reg mst1_req_priv;
+  reg mst0_stale;
+  reg mst1_stale;
   reg axi_awready;
   reg axi_wready;
   reg [CW_AXI_ID_W-1:0] axi_bid;
@@ -39,6 +41,8 @@ module tb_axi_master;
 
   // outputs
   wire mst0_req_ready;
+  wire mst0_req_blocked;
+  wire mst1_req_blocked;
   wire mst0_rsp_valid;
   wire [CW_XLEN-1:0] mst0_rsp_rdata;
   wire mst0_rsp_err;
@@ -85,12 +89,14 @@ module tb_axi_master;
       .mst0_req_write(mst0_req_write),
       .mst0_req_wdata(mst0_req_wdata),
       .mst0_req_priv(mst0_req_priv),
+      .mst0_stale(mst0_stale),
       .mst1_req_valid(mst1_req_valid),
       .mst1_req_addr(mst1_req_addr),
       .mst1_req_size(mst1_req_size),
       .mst1_req_write(mst1_req_write),
       .mst1_req_wdata(mst1_req_wdata),
       .mst1_req_priv(mst1_req_priv),
+      .mst1_stale(mst1_stale),
       .axi_awready(axi_awready),
       .axi_wready(axi_wready),
       .axi_bid(axi_bid),
@@ -103,10 +109,12 @@ module tb_axi_master;
       .axi_rlast(axi_rlast),
       .axi_rvalid(axi_rvalid),
       .mst0_req_ready(mst0_req_ready),
+      .mst0_req_blocked(mst0_req_blocked),
       .mst0_rsp_valid(mst0_rsp_valid),
       .mst0_rsp_rdata(mst0_rsp_rdata),
       .mst0_rsp_err(mst0_rsp_err),
       .mst1_req_ready(mst1_req_ready),
+      .mst1_req_blocked(mst1_req_blocked),
       .mst1_rsp_valid(mst1_rsp_valid),
       .mst1_rsp_rdata(mst1_rsp_rdata),
       .mst1_rsp_err(mst1_rsp_err),
@@ -141,11 +149,13 @@ module tb_axi_master;
   );
 
   // handshakes, response flags and the constant burst fields
-  wire [8+2+4+4+8+2+4+4+15-1:0] control = {
+  wire [8+2+4+4+8+2+4+4+17-1:0] control = {
     mst0_req_ready,
+    mst0_req_blocked,
     mst0_rsp_valid,
     mst0_rsp_err,
     mst1_req_ready,
+    mst1_req_blocked,
     mst1_rsp_valid,
     mst1_rsp_err,
     mst_fault_err,
@@ -197,6 +207,8 @@ module tb_axi_master;
       mst1_req_write = value;
       mst1_req_wdata = {CW_XLEN{value}};
       mst1_req_priv = value;
+      mst0_stale = value;
+      mst1_stale = value;
       axi_awready = value;
       axi_wready = value;
       axi_bid = {CW_AXI_ID_W{value}};

@@ -37,17 +37,19 @@ module tb_gate;
   reg [REG_DATA_W-1:0] reg_rsp_rdata;
   reg reg_rsp_err;
   reg mst_req_ready;
+  reg mst_req_blocked;
   reg mst_rsp_valid;
   reg [CW_XLEN-1:0] mst_rsp_rdata;
   reg mst_rsp_err;
 
   // outputs
+  wire mst_stale;
   wire dev_rsp_valid;
   wire [CW_XLEN-1:0] dev_rsp_rdata;
   wire dev_rsp_err;
   wire gate_ckpt_req;
   wire gate_replay_armed;
-  wire gate_replay_wait;
+  wire gate_rsp_wait;
   wire gate_replay_mismatch;
   wire gate_ckpt_wait;
   wire gate_dev_parked;
@@ -99,7 +101,7 @@ module tb_gate;
       .gate_replay_arm(gate_replay_arm),
       .gate_replay_tag(gate_replay_tag),
       .gate_replay_armed(gate_replay_armed),
-      .gate_replay_wait(gate_replay_wait),
+      .gate_rsp_wait(gate_rsp_wait),
       .gate_replay_mismatch(gate_replay_mismatch),
       .gate_ckpt_wait(gate_ckpt_wait),
       .gate_dev_parked(gate_dev_parked),
@@ -126,6 +128,7 @@ module tb_gate;
       .reg_rsp_err(reg_rsp_err),
       .mst_req_valid(mst_req_valid),
       .mst_req_ready(mst_req_ready),
+      .mst_req_blocked(mst_req_blocked),
       .mst_req_addr(mst_req_addr),
       .mst_req_size(mst_req_size),
       .mst_req_write(mst_req_write),
@@ -135,16 +138,17 @@ module tb_gate;
       .mst_rsp_rdata(mst_rsp_rdata),
       .mst_rsp_err(mst_rsp_err),
       .gate_timeout(gate_timeout),
+      .mst_stale(mst_stale),
       .gate_timeout_addr(gate_timeout_addr)
   );
 
   // control outputs
-  wire [21:0] control = {
+  wire [22:0] control = {
     dev_rsp_valid,
     dev_rsp_err,
     gate_ckpt_req,
     gate_replay_armed,
-    gate_replay_wait,
+    gate_rsp_wait,
     gate_replay_mismatch,
     gate_ckpt_wait,
     gate_dev_parked,
@@ -155,6 +159,7 @@ module tb_gate;
     reg_req_valid,
     mst_req_valid,
     gate_timeout,
+    mst_stale,
     rec_err
   };
 
@@ -193,6 +198,7 @@ module tb_gate;
       reg_rsp_rdata = {REG_DATA_W{value}};
       reg_rsp_err = value;
       mst_req_ready = value;
+      mst_req_blocked = value;
       mst_rsp_valid = value;
       mst_rsp_rdata = {CW_XLEN{value}};
       mst_rsp_err = value;
