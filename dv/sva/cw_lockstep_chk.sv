@@ -107,11 +107,19 @@ module cw_lockstep_chk (
   wire [LANES-1:0] chk_lane_diff;
   wire chk_diff;
 
+  // Bit n is set once the sample n cycles back lies in the last reset or after it. Each $past
+  // deeper than one cycle is and-ed with its bit, so a sample from before a one-cycle reset
+  // reads as zero, as it would after a longer reset.
+  reg [CMP_STAGES:1] chk_history_q;
+  wire chk_past_valid = chk_history_q[CMP_STAGES];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_fill_q <= '0;
+      chk_history_q <= {{(CMP_STAGES - 1) {1'b0}}, 1'b1};
     end else begin
       chk_fill_q <= cmp_mask ? '0 : {chk_fill_q[CW_SKEW_CYCLES-2:0], 1'b1};
+      chk_history_q <= {chk_history_q[CMP_STAGES-1:1], 1'b1};
     end
   end
 
@@ -134,21 +142,21 @@ module cw_lockstep_chk (
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       a_lane_alarm :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!rst_n) chk_past_valid && $past(
           chk_armed && chk_lane_diff[lane], CMP_STAGES
       ) && !$past(
           cmp_mask
       ) |-> cmp_alarm);
 
       a_lane_rail_a :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!rst_n) chk_past_valid && $past(
           chk_armed && chk_lane_diff[lane], CMP_STAGES
       ) && !$past(
           cmp_mask
       ) && !cmp_window_a |-> cmp_rail_a);
 
       a_lane_rail_b :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!rst_n) chk_past_valid && $past(
           chk_armed && chk_lane_diff[lane], CMP_STAGES
       ) && !$past(
           cmp_mask
@@ -158,17 +166,19 @@ module cw_lockstep_chk (
 
   // no alarm without an armed difference two cycles earlier
   a_alarm_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_alarm |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_alarm |-> chk_past_valid && $past(
       chk_armed && chk_diff, CMP_STAGES
   ));
 
   a_rail_a_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_rail_a && !cmp_window_a |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_rail_a && !cmp_window_a |-> chk_past_valid && $past(
       chk_armed && chk_diff, CMP_STAGES
   ));
 
   a_rail_b_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) !cmp_rail_b_n && !cmp_window_b |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cmp_rail_b_n && !cmp_window_b |-> chk_past_valid && $past(
       chk_armed && chk_diff, CMP_STAGES
   ));
 
@@ -197,7 +207,8 @@ module cw_lockstep_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({cmp_inject_a, cmp_inject_b}));
 
   a_window_follows_inject :
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_window_a || cmp_window_b |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_window_a || cmp_window_b |-> chk_past_valid && $past(
       |{cmp_inject_a, cmp_inject_b}, CMP_STAGES
   ));
 
@@ -259,34 +270,38 @@ module cw_lockstep_chk (
 
       // third-core alarm exactly two cycles after the third core drives a divergent value
       a_third_alarm :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!rst_n) chk_past_valid && $past(
           chk_vote_armed && (chk_diff_check || chk_diff_main), CMP_STAGES
       ) && !$past(
           cmp_third_mask
       ) |-> cmp_third_alarm);
 
       a_third_alarm_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) cmp_third_alarm |-> $past(
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cmp_third_alarm |-> chk_past_valid && $past(
           chk_vote_armed && (chk_diff_check || chk_diff_main), CMP_STAGES
       ));
 
       // vote results of the same compare, and none while disarmed or masked
       a_vote_main :
-      assert property (@(posedge clk) disable iff (!rst_n) cmp_vote_main == ($past(
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cmp_vote_main == (chk_past_valid && $past(
           chk_vote_armed && !chk_diff_main, CMP_STAGES
       ) && !$past(
           cmp_third_mask
       )));
 
       a_vote_check :
-      assert property (@(posedge clk) disable iff (!rst_n) cmp_vote_check == ($past(
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cmp_vote_check == (chk_past_valid && $past(
           chk_vote_armed && !chk_diff_check, CMP_STAGES
       ) && !$past(
           cmp_third_mask
       )));
 
       a_vote_split :
-      assert property (@(posedge clk) disable iff (!rst_n) cmp_vote_split == ($past(
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cmp_vote_split == (chk_past_valid && $past(
           chk_vote_armed && chk_split, CMP_STAGES
       ) && !$past(
           cmp_third_mask
@@ -308,7 +323,7 @@ module cw_lockstep_chk (
 
       a_third_window_follows_inject :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cmp_third_window_a || cmp_third_window_b |-> $past(
+          cmp_third_window_a || cmp_third_window_b |-> chk_past_valid && $past(
           |{cmp_inject_a[SIDE_LANES-1:LANES], cmp_inject_b[SIDE_LANES-1:LANES]}, CMP_STAGES
       ));
     end else begin : g_no_vote
