@@ -69,6 +69,20 @@ module cw_core_chk (
   endclocking
   default disable iff (!rst_n || ctl_flush);
 
+  // Bit n is set once the sample n edges back lies in the last reset or after it. Every $past
+  // deeper than one edge is qualified by its bit, so that a sample from before a one-cycle reset
+  // reads as zero, as it would after a longer reset.
+  localparam HISTORY = 3;
+  logic [HISTORY:1] history_q;
+
+  always_ff @(posedge core_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= HISTORY'(1);
+    end else begin
+      history_q <= {history_q[HISTORY-1:1], 1'b1};
+    end
+  end
+
   // request handshakes
   imem_stable_a :
   assert property (imem_req_valid && !imem_req_ready |=> imem_req_valid && $stable(imem_req_addr));
@@ -134,7 +148,7 @@ module cw_core_chk (
 
   input_hold_trap_a :
   assert property (ret_valid && (ret_trap_kind == KIND_INTERRUPT || ret_trap_kind == KIND_DEBUG) &&
-      !$past(
+      history_q[2] && !$past(
       replay_active, 2
   ) |-> !$past(
       ctl_input_hold, 2
@@ -150,7 +164,13 @@ module cw_core_chk (
   assign ret_event = ret_trap || (ret_valid && ret_input_read && ret_trap_kind == KIND_NONE);
 
   trap_refill_a :
-  assert property (ret_event |-> !$past(ret_trap, 1) && !$past(ret_trap, 2) && !$past(ret_trap, 3));
+  assert property (ret_event |-> !$past(
+      ret_trap, 1
+  ) && !(history_q[2] && $past(
+      ret_trap, 2
+  )) && !(history_q[3] && $past(
+      ret_trap, 3
+  )));
 
   tap_quiet_a :
   assert property (ckpt_tap_valid && !ctl_tap |-> !ret_valid);
@@ -158,7 +178,7 @@ module cw_core_chk (
   // a trap is entered in memory only outside a request and a freeze, tap cycle included, and
   // shows two cycles later
   trap_outside_freeze_a :
-  assert property (ret_trap |-> !$past(ckpt_req, 2) && !$past(ckpt_hold, 2));
+  assert property (ret_trap && history_q[2] |-> !$past(ckpt_req, 2) && !$past(ckpt_hold, 2));
 
   // input reads, live or replayed, at most one in three cycles
   logic ret_read;
@@ -166,7 +186,7 @@ module cw_core_chk (
   assign ret_read = ret_valid && ret_input_read && ret_trap_kind == KIND_NONE;
 
   read_spacing_a :
-  assert property (ret_read |-> !$past(ret_read, 1) && !$past(ret_read, 2));
+  assert property (ret_read |-> !$past(ret_read, 1) && !(history_q[2] && $past(ret_read, 2)));
 
   // freeze limit, from the first held cycle to the tap, so at most seven held cycles come before
   // the tap. a request in the tap cycle starts a new freeze in the next cycle.
@@ -190,7 +210,7 @@ module cw_core_chk (
 
   // closest legal spacing
   c_read_spacing_least :
-  cover property (ret_read && $past(ret_read, 3));
+  cover property (ret_read && history_q[3] && $past(ret_read, 3));
 
   // freeze: the outputs of the frozen cycle stay, and a tap request is served in any cycle
   freeze_outputs_a :
@@ -248,7 +268,7 @@ module cw_core_chk (
 
   // earliest trap entry after a tap, in the release cycle
   c_trap_after_tap :
-  cover property (ret_trap && $past(ckpt_tap_valid, 3) && !$past(ckpt_hold, 2));
+  cover property (ret_trap && history_q[3] && $past(ckpt_tap_valid, 3) && !$past(ckpt_hold, 2));
 
 endmodule
 

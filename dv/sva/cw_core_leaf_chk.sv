@@ -32,22 +32,41 @@ module cw_core_leaf_chk (
   input wire div_done;
   input wire [CW_XLEN-1:0] div_result;
 
+  // Bit n is set once the sample n cycles back lies in the last reset or after it. Every $past
+  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle reset
+  // reads as zero, as it would after a longer reset.
+  reg [MUL_LATENCY:1] history_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= {{(MUL_LATENCY - 1) {1'b0}}, 1'b1};
+    end else begin
+      history_q <= {history_q[MUL_LATENCY-1:1], 1'b1};
+    end
+  end
+
   // multiplier latency
   a_mul_done_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       (mul_start && !mul_flush) ##1 !mul_flush ##1 !mul_flush |=> mul_done);
 
   a_mul_done_has_start :
-  assert property (@(posedge clk) disable iff (!rst_n) mul_done |-> $past(mul_start, MUL_LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) mul_done |-> history_q[MUL_LATENCY] && $past(
+      mul_start, MUL_LATENCY
+  ));
 
   a_mul_done_flush_1 :
   assert property (@(posedge clk) disable iff (!rst_n) mul_done |-> !$past(mul_flush, 1));
 
   a_mul_done_flush_2 :
-  assert property (@(posedge clk) disable iff (!rst_n) mul_done |-> !$past(mul_flush, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) mul_done |-> !(history_q[2] && $past(
+      mul_flush, 2
+  )));
 
   a_mul_done_flush_3 :
-  assert property (@(posedge clk) disable iff (!rst_n) mul_done |-> !$past(mul_flush, MUL_LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) mul_done |-> !(history_q[MUL_LATENCY] && $past(
+      mul_flush, MUL_LATENCY
+  )));
 
   a_mul_result_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -53,6 +53,20 @@ module cw_rb_ctl_chk #(
   `include "cw_params.vh"
   `include "cw_recovery.vh"
 
+  // Bit n is set once the sample n cycles back lies in the last reset or after it. Every $past
+  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle reset
+  // reads as zero, as it would after a longer reset.
+  localparam HISTORY = 3;
+  reg [HISTORY:1] history_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= {{(HISTORY - 1) {1'b0}}, 1'b1};
+    end else begin
+      history_q <= {history_q[HISTORY-1:1], 1'b1};
+    end
+  end
+
   // start and split mode
   a_start_on_alarm :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,7 +181,7 @@ module cw_rb_ctl_chk #(
   ) |-> rb_start ##1 rb_freeze_check ##1 rb_freeze_check ##1 rb_freeze_check ##1 !rb_freeze_check);
   a_tap_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rb_tap_donor |-> (rb_freeze_third || rb_freeze_check) && $past(
+      rb_tap_donor |-> (rb_freeze_third || rb_freeze_check) && history_q[3] && $past(
       rb_start, 3
   ));
   a_extend_checker_donor :

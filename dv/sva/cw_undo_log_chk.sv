@@ -80,6 +80,20 @@ module cw_undo_log_chk (
 
   reg marked_q;
 
+  // Bit n is set once the sample n cycles back lies in the last reset or after it. Every $past
+  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle reset
+  // reads as zero, as it would after a longer reset.
+  localparam HISTORY = 2;
+  reg [HISTORY:1] history_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= {{(HISTORY - 1) {1'b0}}, 1'b1};
+    end else begin
+      history_q <= {history_q[HISTORY-1:1], 1'b1};
+    end
+  end
+
   // from a forward mark until the next unwind starts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +123,7 @@ module cw_undo_log_chk (
 
   // the tap appends two cycles after the tcm accepted the store
   a_append_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_active && app_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_active && app_valid |-> history_q[2] && $past(
       app_ready, 2
   ));
   a_no_append_while_unwinding :
