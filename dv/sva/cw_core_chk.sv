@@ -69,9 +69,9 @@ module cw_core_chk (
   endclocking
   default disable iff (!rst_n || ctl_flush);
 
-  // Bit n is set once the sample n edges back lies in the last reset or after it. Every $past
-  // deeper than one edge is qualified by its bit, so that a sample from before a one-cycle reset
-  // reads as zero, as it would after a longer reset.
+  // bit n is set once the sample n edges back lies in the last reset or after it. a $past
+  // deeper than one edge is qualified by its bit, so that a sample from before a one-cycle
+  // reset reads as zero, as after a longer reset.
   localparam HISTORY = 3;
   logic [HISTORY:1] history_q;
 

@@ -32,9 +32,9 @@ module cw_core_leaf_chk (
   input wire div_done;
   input wire [CW_XLEN-1:0] div_result;
 
-  // Bit n is set once the sample n cycles back lies in the last reset or after it. Every $past
-  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle reset
-  // reads as zero, as it would after a longer reset.
+  // bit n is set once the sample n cycles back lies in the last reset or after it. a $past
+  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle
+  // reset reads as zero, as after a longer reset.
   reg [MUL_LATENCY:1] history_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -107,9 +107,9 @@ module cw_lockstep_chk (
   wire [LANES-1:0] chk_lane_diff;
   wire chk_diff;
 
-  // Bit n is set once the sample n cycles back lies in the last reset or after it. Every $past
-  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle reset
-  // reads as zero, as it would after a longer reset.
+  // bit n is set once the sample n cycles back lies in the last reset or after it. a $past
+  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle
+  // reset reads as zero, as after a longer reset.
   reg [CMP_STAGES:1] chk_history_q;
   wire chk_past_valid = chk_history_q[CMP_STAGES];
 

@@ -53,9 +53,9 @@ module cw_rb_ctl_chk #(
   `include "cw_params.vh"
   `include "cw_recovery.vh"
 
-  // Bit n is set once the sample n cycles back lies in the last reset or after it. Every $past
-  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle reset
-  // reads as zero, as it would after a longer reset.
+  // bit n is set once the sample n cycles back lies in the last reset or after it. a $past
+  // deeper than one cycle is qualified by its bit, so that a sample from before a one-cycle
+  // reset reads as zero, as after a longer reset.
   localparam HISTORY = 3;
   reg [HISTORY:1] history_q;
 
