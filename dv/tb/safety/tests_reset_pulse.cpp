@@ -21,16 +21,41 @@ const char *mode_name(Mode mode) { return mode == kSplit ? "split" : mode == kTr
 
 uint32_t bit(int source) { return 1u << source; }
 
-// core 1 of split mode counts in its own DTCM half
+// The safety program keeps its stack at the top of the DTCM, in core 1's half, so in split mode
+// each core runs a loop of its own in its own halves. Core 0 stores 200 counts to its DTCM and to AXI
+// memory, reads each back from AXI and ends the test. Core 1 counts in its DTCM until the reset.
+constexpr uint32_t kSplitBoot0 = 0x80004000u;
+constexpr uint32_t kSplitCounter0 = 0x80017000u;
+constexpr uint32_t kSplitCount0 = 200;
+const uint32_t kSplitLoop0[] = {
+    0x00013297u,  // auipc t0, 0x13
+    0x400003b7u,  // lui t2, 0x40000
+    0x60000eb7u,  // lui t4, 0x60000
+    0x00000313u,  // li t1, 0
+    0x0c800e13u,  // li t3, 200
+    0x00130313u,  // addi t1, t1, 1
+    0x0062b023u,  // sd t1, 0(t0)
+    0x006eb023u,  // sd t1, 0(t4)
+    0x000ebf03u,  // ld t5, 0(t4)
+    0xffc318e3u,  // bne t1, t3, -16
+    0x0003a023u,  // sw zero, 0(t2)
+    0x0000006fu,  // j 0
+};
 constexpr uint32_t kSplitBoot1 = 0x80008000u;
 constexpr uint32_t kSplitCounter1 = 0x80018000u;
-const uint32_t kSplitLoop[] = {
+const uint32_t kSplitLoop1[] = {
     0x00010297u,  // auipc t0, 0x10
     0x00130313u,  // addi t1, t1, 1
     0x0062b023u,  // sd t1, 0(t0)
     0xff9ff06fu,  // j -8
 };
 
+std::string vpi_text(vpiHandle handle, int property) {
+  const char *value = vpi_get_str(property, handle);
+  return value ? value : "";
+}
+
+// full names come without the root scope that the lookup needs
 vpiHandle functional_reset_net() {
   static vpiHandle handle = nullptr;
   static bool searched = false;
@@ -38,15 +63,10 @@ vpiHandle functional_reset_net() {
   searched = true;
   vpiHandle roots = vpi_iterate(vpiModule, nullptr);
   while (vpiHandle root = roots ? vpi_scan(roots) : nullptr) {
-    std::string name = vpi_get_str(vpiFullName, root);
-    std::string net = name + ".func_rst_n";
-    if (std::string(vpi_get_str(vpiDefName, root)) == "cw_dcls_top")
-      handle = vpi_handle_by_name(const_cast<char *>(net.c_str()), nullptr);
-    vpiHandle inner = vpi_iterate(vpiModule, root);
-    while (vpiHandle module = inner ? vpi_scan(inner) : nullptr) {
-      if (std::string(vpi_get_str(vpiDefName, module)) != "cw_dcls_top") continue;
-      net = std::string(vpi_get_str(vpiFullName, module)) + ".func_rst_n";
-      handle = vpi_handle_by_name(const_cast<char *>(net.c_str()), nullptr);
+    if (vpi_text(root, vpiDefName) != "cw_dcls_top") continue;
+    for (std::string prefix : {"", "TOP."}) {
+      std::string name = prefix + vpi_text(root, vpiFullName) + ".func_rst_n";
+      if (!handle) handle = vpi_handle_by_name(const_cast<char *>(name.c_str()), nullptr);
     }
   }
   if (!handle) fail("vpi: func_rst_n of cw_dcls_top not found");
@@ -166,6 +186,7 @@ bool power_up(Bench &bench, Mode mode) {
   }
   if (mode == kSplit) {
     bench.check_write(reg(kMode), 1, "MODE.SPLIT");
+    bench.check_write(reg(kBootAddr), kSplitBoot0, "BOOT_ADDR");
     bench.check_write(reg(kBootAddr1), kSplitBoot1, "BOOT_ADDR1");
   }
   if (mode == kTriple) {
@@ -180,12 +201,19 @@ bool power_up(Bench &bench, Mode mode) {
 
 bool load_program(Bench &bench, Mode mode, ProgramMode program_mode, uint32_t iterations) {
   if (!bench.wait_init() || !bench.load(program())) return false;
-  if (mode == kSplit)
-    for (uint32_t i = 0; i < 4; i++)
-      if (!bench.write(kApbItcm + (kSplitBoot1 - kItcmBase) + 4 * i, kSplitLoop[i])) {
-        fail("boot: window write of the core 1 loop answered PSLVERR");
-        return false;
-      }
+  if (mode == kSplit) {
+    bool ok = true;
+    for (uint32_t i = 0; i < sizeof kSplitLoop0 / 4; i++)
+      ok = ok && bench.write(kApbItcm + (kSplitBoot0 - kItcmBase) + 4 * i, kSplitLoop0[i]);
+    for (uint32_t i = 0; i < sizeof kSplitLoop1 / 4; i++)
+      ok = ok && bench.write(kApbItcm + (kSplitBoot1 - kItcmBase) + 4 * i, kSplitLoop1[i]);
+    for (uint32_t counter : {kSplitCounter0, kSplitCounter1})
+      ok = ok && bench.write(kApbDtcm + (counter - kDtcmBase), 0) && bench.write(kApbDtcm + (counter - kDtcmBase) + 4, 0);
+    if (!ok) {
+      fail("boot: window write of the split-mode loops answered PSLVERR");
+      return false;
+    }
+  }
   return bench.set_word(program(), "mode", program_mode) && bench.set_word(program(), "iterations", iterations);
 }
 
@@ -218,6 +246,29 @@ void expect_program_results(Bench &bench, uint32_t iterations, const char *what)
          stored);
 }
 
+// DTCM counters of both split-mode loops, and core 0's AXI accesses
+void expect_split_results(Bench &bench, const char *what) {
+  auto word = [&](uint32_t address) {
+    bool error = false;
+    uint64_t low = bench.read(kApbDtcm + (address - kDtcmBase), &error);
+    uint64_t high = bench.read(kApbDtcm + (address - kDtcmBase) + 4, &error);
+    if (error) fail("%s: window read of 0x%08x answered PSLVERR", what, address);
+    return low | high << 32;
+  };
+  if (word(kSplitCounter0) != kSplitCount0)
+    fail("%s: core 0 counted to %lu, expected %u", what, word(kSplitCounter0), kSplitCount0);
+  if (word(kSplitCounter1) < 100) fail("%s: core 1 counted to %lu only", what, word(kSplitCounter1));
+  uint64_t writes = 0, reads = 0, next = 1;
+  for (const AxiAccess &access : bench.axi().log()) {
+    if (access.addr != kRamBase) continue;
+    if (access.write && access.data == next) writes++;
+    if (!access.write && access.data == next) reads++, next++;
+  }
+  if (writes != kSplitCount0 || reads != kSplitCount0)
+    fail("%s: %lu AXI writes and %lu reads of the counts in order, expected %u each", what, writes, reads,
+         kSplitCount0);
+}
+
 // retirements of each core, to show that the checker and the third core run the program too
 struct RetireCount {
   const Probe *valid[3] = {};
@@ -240,6 +291,7 @@ std::shared_ptr<RetireCount> count_retirements(Bench &bench, Mode mode) {
 void run_to_end(Bench &bench, Mode mode, const char *what) {
   auto counts = count_retirements(bench, mode);
   bench.axi().clear_end();
+  bench.axi().clear_log();
   if (!load_program(bench, mode, kModeRecover, kIterations)) return;
   bench.clear_divergence();
   bench.track_divergence(mode != kSplit);
@@ -260,15 +312,18 @@ void run_to_end(Bench &bench, Mode mode, const char *what) {
   for (uint32_t offset : {kFaultStatus, kFaultFirst, kAlarmCount, kRollbackCount, kForwardStatus, kForwardCountMain,
                           kForwardCountCheck, kForwardCountThird})
     bench.check_read(reg(offset), what);
-  expect_program_results(bench, kIterations, what);
+  if (mode == kSplit) {
+    expect_split_results(bench, what);
+  } else {
+    int failures = failure_count();
+    expect_program_results(bench, kIterations, what);
+    if (failure_count() != failures)
+      note("%s: %u traps, the last with cause %u and mtval 0x%08x", what, read_dtcm(bench, "trap_count", 0),
+           read_dtcm(bench, "trap_cause", 0), read_dtcm(bench, "trap_value", 0));
+  }
   if (mode == kTriple && (counts->count[2] < 1000 || counts->count[1] < 1000))
     fail("%s: %lu, %lu and %lu retirements of the main core, checker and third core", what, counts->count[0],
          counts->count[1], counts->count[2]);
-  if (mode == kSplit) {
-    bool error = false;
-    uint64_t counted = bench.read(kApbDtcm + (kSplitCounter1 - kDtcmBase), &error);
-    if (error || counted < 100) fail("%s: core 1 counted to %lu%s", what, counted, error ? " (PSLVERR)" : "");
-  }
   note("%s: program ended in cycle %lu, %lu retirements on the main core", what, bench.cycle(), counts->count[0]);
 }
 
@@ -283,20 +338,19 @@ void selftest_pulses(Bench &bench, Mode mode) {
   uint32_t round = mode == kTriple ? 170 : 58;
   const uint32_t offsets[] = {0, 1, 3, 4, 20, round / 2, round - 4, round - 1, round};
 
-  uint64_t fall = bench.cycle() + 4;
-  schedule(bench, pulses, fall, "pulse after the boot round");
+  std::vector<uint64_t> falls = {bench.cycle() + 4};
+  std::vector<std::string> labels = {"pulse after the boot round"};
   for (uint32_t offset : offsets) {
-    char label[96];
-    snprintf(label, sizeof label, "pulse with edge 1 in self-test cycle %u", offset);
-    uint64_t next = fall + 5 + offset;
-    schedule(bench, pulses, next, label);
-    Bench::Result status = first_access(bench, fall, label);
-    if (((status.data & kStatusTripleBit) != 0) != (mode == kTriple)) fail("%s: STATUS 0x%08x", label, status.data);
-    check_pulse(bench, pulses, fall, label);
-    fall = next;
+    falls.push_back(falls.back() + 5 + offset);
+    labels.push_back("pulse with edge 1 in self-test cycle " + std::to_string(offset));
   }
-  first_access(bench, fall, "last pulse");
-  check_pulse(bench, pulses, fall, "last pulse");
+  for (size_t i = 0; i < falls.size(); i++) schedule(bench, pulses, falls[i], labels[i].c_str());
+  for (size_t i = 0; i < falls.size(); i++) {
+    Bench::Result status = first_access(bench, falls[i], labels[i].c_str());
+    if (((status.data & kStatusTripleBit) != 0) != (mode == kTriple))
+      fail("%s: STATUS 0x%08x", labels[i].c_str(), status.data);
+    check_pulse(bench, pulses, falls[i], labels[i].c_str());
+  }
   bench.run(round + 20);
   check_registers(bench, "after the last pulse");
   run_to_end(bench, mode, "program after the pulses");
@@ -361,7 +415,7 @@ void device_pulses(Bench &bench, Mode mode) {
       fail("AXI valid or ready high in cycle %lu during the functional reset", bench.cycle());
     }
   });
-  const int offsets[] = {0, 2, 60, 395, 398, 401, -12, -6, -3};
+  const int offsets[] = {2, 3, 60, 395, 398, 401, -12, -6, -3, -1, 0, 1};
   uint64_t from_run = 0;
   for (int offset : offsets) {
     if (!load_program(bench, mode, kModeSlowLoads, 1)) return;
@@ -371,7 +425,7 @@ void device_pulses(Bench &bench, Mode mode) {
     char label[96];
     snprintf(label, sizeof label, "pulse with edge 1 %d cycles from the slow load's AR", offset);
     uint64_t fall;
-    if (offset >= 0) {
+    if (offset >= 2) {
       if (!bench.run_until([&] { return *rise != 0; }, 5000, "the slow load")) return;
       if (!from_run) from_run = *rise - bench.run_cycle();
       fall = *rise + offset;
@@ -379,9 +433,11 @@ void device_pulses(Bench &bench, Mode mode) {
       fall = bench.run_cycle() + from_run + offset;
     }
     while (bench.cycle() + 1 < fall) bench.tick();
-    if (offset < 0 && *rise) fail("%s: the slow load's AR came in cycle %lu, before the pulse", label, *rise);
     apply_pulse(bench, pulses, fall, label);
     bench.run(100);
+    if (*rise && *rise != bench.run_cycle() + from_run)
+      fail("%s: the slow load's AR came in cycle %lu, %lu cycles after RUN, not %lu as in the first run", label, *rise,
+           *rise - bench.run_cycle(), from_run);
     for (const AxiAccess &access : bench.axi().log())
       if ((access.addr & ~0xFFFu) == kSlowBase && access.cycle > fall + 3)
         fail("%s: a slow load completed in cycle %lu, after edge 4", label, access.cycle);
@@ -403,8 +459,8 @@ struct RecoveryStep {
 };
 
 const RecoveryStep kRollbackSteps[] = {
-    {"T+4", false, 4}, {"flush+2", true, 2}, {"flush+40", true, 40}, {"flush+200", true, 200}};
-const RecoveryStep kForwardSteps[] = {{"T+4", false, 4}, {"flush+2", true, 2}, {"flush+40", true, 40}};
+    {"T+4", false, 4}, {"flush+6", true, 6}, {"flush+40", true, 40}, {"flush+66", true, 66}};
+const RecoveryStep kForwardSteps[] = {{"T+4", false, 4}, {"flush+6", true, 6}, {"flush+40", true, 40}};
 
 // A flip of one register of the main core, then a pulse whose edge 4 falls in the recovery. The
 // reset interrupts it, so RB_INTERRUPTED and the safe state follow, and the cores stay halted. A
@@ -504,6 +560,86 @@ void tri_forward(Bench &bench) {
   run_to_end(bench, kTriple, "program after the power-on reset");
 }
 
+bool flip_register(Bench &bench, int core, int index, int position) {
+  std::string name = bench.probes().scope[core] + ".u_regfile.rf_gpr[" + std::to_string(index) + "]";
+  std::vector<Probe> &probes = bench.probes().state[core];
+  for (size_t i = 0; i < probes.size(); i++) {
+    if (probes[i].name != name) continue;
+    bench.set_flipped();
+    bench.probes().flip(core, i, position);
+    bench.top()->eval();
+    return true;
+  }
+  fail("vpi: no register file word %s", name.c_str());
+  return false;
+}
+
+// A flip of one register of one core, and a pulse whose one reset cycle falls between the cycle in
+// which that core drives the divergent output and the alarm. The divergence is then still in the
+// comparator pipeline when the reset ends, but the comparators and the cores are reset before the
+// alarm and its report falls in or after the quiesce cycle, so nothing is recorded and the program
+// runs again. A first run without a pulse places the divergence, and every later run flips after the
+// same number of retirements.
+void divergence_pulses(Bench &bench, Mode mode, int core) {
+  compare_safety_outputs(bench);
+  const uint64_t flip_at = 6000;
+  uint64_t divergence = 0, retired_at_flip = 0;
+  for (int step = -1; step <= 4; step++) {
+    if (!power_up(bench, mode)) return;
+    auto pulses = std::make_shared<Pulses>();
+    drive_pulses(bench, pulses);
+    auto counts = count_retirements(bench, mode);
+    if (!load_program(bench, mode, kModeRecover, 1000000)) return;
+    bench.clear_divergence();
+    bench.track_divergence(true);
+    if (!bench.start()) return;
+    bench.run(flip_at);
+    if (step < 0) {
+      retired_at_flip = counts->count[0];
+    } else if (counts->count[0] != retired_at_flip) {
+      fail("run %d: %lu retirements at the flip, %lu in the first run", step, counts->count[0], retired_at_flip);
+      return;
+    }
+    if (!flip_register(bench, core, 26, 3)) return;
+    char label[96];
+    if (step < 0) {
+      if (!bench.run_until([&] { return bench.diverged(); }, 400, "a divergent output after the flip")) return;
+      divergence = bench.divergence_cycle() - bench.run_cycle();
+      note("the main core drives the divergent output %lu cycles after RUN", divergence);
+      bench.run(40);
+      uint32_t status = bench.read(reg(kFaultStatus));
+      if (!(status & bit(cw_tlm::kFaultAlarm))) fail("run without a pulse: FAULT_STATUS 0x%06x without ALARM", status);
+      continue;
+    }
+
+    // the reset cycle falls in cycle d + step + 1 for a divergent output in cycle d
+    uint64_t driven = bench.run_cycle() + divergence;
+    uint64_t fall = driven + step + 1 - 4;
+    snprintf(label, sizeof label, "%s pulse with its reset %d cycles after the divergent output", mode_name(mode),
+             step + 1);
+    if (fall <= bench.cycle()) {
+      fail("%s: cycle %lu already passed", label, fall);
+      return;
+    }
+    while (bench.cycle() + 1 < fall) bench.tick();
+    bench.track_divergence(false);
+    apply_pulse(bench, pulses, fall, label);
+    bench.run(40);
+    uint32_t status = bench.read(reg(kFaultStatus));
+    if (status) fail("%s: FAULT_STATUS 0x%06x, expected nothing recorded", label, status);
+    bench.check_read(reg(kAlarmCount), label);
+    run_to_end(bench, mode, label);
+    if (failure_count()) return;
+  }
+}
+
+void lockstep_divergence(Bench &bench) { divergence_pulses(bench, kLockstep, kCoreMain); }
+void tri_divergence(Bench &bench) { divergence_pulses(bench, kTriple, kCoreMain); }
+void tri_checker_divergence(Bench &bench) { divergence_pulses(bench, kTriple, kCoreChecker); }
+
+Register reset_pulse_lockstep_divergence("reset_pulse_lockstep_divergence", lockstep_divergence, 2000000);
+Register reset_pulse_tri_divergence("reset_pulse_tri_divergence", tri_divergence, 2000000);
+Register reset_pulse_tri_checker_divergence("reset_pulse_tri_checker_divergence", tri_checker_divergence, 2000000);
 Register reset_pulse_tri_selftest("reset_pulse_tri_selftest", tri_selftest, 2000000);
 Register reset_pulse_tri_run("reset_pulse_tri_run", tri_run, 2000000);
 Register reset_pulse_tri_device("reset_pulse_tri_device", tri_device, 2000000);
