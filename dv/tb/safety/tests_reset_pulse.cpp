@@ -84,7 +84,6 @@ struct Pulse {
 
 struct Pulses {
   std::map<uint64_t, Pulse> at;
-  uint64_t last = 0;
 };
 
 void drive_pulses(Bench &bench, std::shared_ptr<Pulses> pulses) {
@@ -114,7 +113,6 @@ void drive_pulses(Bench &bench, std::shared_ptr<Pulses> pulses) {
 void schedule(Bench &bench, std::shared_ptr<Pulses> pulses, uint64_t fall, const char *what) {
   if (fall <= bench.cycle()) fail("%s: edge 1 in cycle %lu, already passed", what, fall);
   pulses->at[fall] = Pulse();
-  pulses->last = fall;
   note("%s: rst_n low at the edges of cycles %lu and %lu, functional reset expected in cycle %lu", what, fall,
        fall + 1, fall + 4);
 }
@@ -134,14 +132,15 @@ void check_pulse(Bench &bench, std::shared_ptr<Pulses> pulses, uint64_t fall, co
          pulse.design_reset[0], pulse.design_reset[1], pulse.design_reset[2]);
 }
 
-// STATUS and CTRL read in the first cycle after the functional reset, against the model
-Bench::Result first_access(Bench &bench, uint64_t fall, const char *what) {
+// STATUS and CTRL read in the first cycle after the functional reset, against the model unless it
+// was not told of a fault
+Bench::Result first_access(Bench &bench, uint64_t fall, const char *what, bool predicted = true) {
   auto first = bench.burst({{false, reg(kStatus), 0, 0xF}, {false, reg(kCtrl), 0, 0xF}}, fall + 5);
   if (bench.functional_release_cycle() != fall + 5)
     fail("%s: functional release in cycle %lu, expected %lu", what, bench.functional_release_cycle(), fall + 5);
   for (int i = 0; i < 2; i++) {
     const Bench::Result &result = first[i];
-    if (result.error || result.data != result.expected_data)
+    if (result.error || (predicted && result.data != result.expected_data))
       fail("%s: %s read set up in cycle %lu gave 0x%08x%s, the model expects 0x%08x%s", what, i ? "CTRL" : "STATUS",
            result.setup, result.data, result.error ? " PSLVERR" : "", result.expected_data,
            result.expected_error ? " PSLVERR" : "");
@@ -172,14 +171,16 @@ void check_mode(Bench &bench, Mode mode, const char *what) {
     fail("%s: STATUS 0x%08x, expected %s mode", what, status, mode_name(mode));
 }
 
-// MODE is written after power-on, and a long functional reset puts triple-core mode in effect
-bool power_up(Bench &bench, Mode mode) {
+// MODE is written after power-on, and a long functional reset puts triple-core mode in effect. The
+// safety outputs follow the model only in runs whose faults it is told of.
+bool power_up(Bench &bench, Mode mode, bool compare = true) {
   bench.monitors.clear();
   bench.axi().clear_end();
   bench.axi().clear_log();
   bench.track_divergence(false);
   bench.power_on();
   bench.clear_divergence();
+  if (compare) compare_safety_outputs(bench);
   if (mode == kTriple && !bench.probes().has_third()) {
     fail("the design has no third core, so triple-core mode cannot run");
     return false;
@@ -321,7 +322,10 @@ void run_to_end(Bench &bench, Mode mode, const char *what) {
       note("%s: %u traps, the last with cause %u and mtval 0x%08x", what, read_dtcm(bench, "trap_count", 0),
            read_dtcm(bench, "trap_cause", 0), read_dtcm(bench, "trap_value", 0));
   }
-  if (mode == kTriple && (counts->count[2] < 1000 || counts->count[1] < 1000))
+  // the checker runs two cycles and the third core four cycles behind the main core
+  bool behind = counts->count[1] + 2 < counts->count[0] || counts->count[1] > counts->count[0];
+  if (mode == kTriple) behind = behind || counts->count[2] + 4 < counts->count[0] || counts->count[2] > counts->count[0];
+  if (mode != kSplit && behind)
     fail("%s: %lu, %lu and %lu retirements of the main core, checker and third core", what, counts->count[0],
          counts->count[1], counts->count[2]);
   note("%s: program ended in cycle %lu, %lu retirements on the main core", what, bench.cycle(), counts->count[0]);
@@ -330,7 +334,6 @@ void run_to_end(Bench &bench, Mode mode, const char *what) {
 // Pulses whose edge 1 falls at points of the boot self-test that the previous pulse started, the
 // first of them with rst_n falling again in the release cycle of the one before
 void selftest_pulses(Bench &bench, Mode mode) {
-  compare_safety_outputs(bench);
   if (!power_up(bench, mode)) return;
   if (!bench.wait_init()) return;
   auto pulses = std::make_shared<Pulses>();
@@ -360,21 +363,22 @@ void tri_selftest(Bench &bench) { selftest_pulses(bench, kTriple); }
 void lockstep_selftest(Bench &bench) { selftest_pulses(bench, kLockstep); }
 void split_selftest(Bench &bench) { selftest_pulses(bench, kSplit); }
 
-// pulses with CTRL.RUN set, from the first cycles of the run, in the boot self-test, to the middle of
-// the program
+// Pulses with CTRL.RUN set. The program is loaded once, and after each pulse RUN is set again right
+// after the first accesses, because the TCM keeps the program, so the next pulses fall into the boot
+// self-test with the cores running. The last two fall in the middle of the program.
 void run_pulses(Bench &bench, Mode mode) {
-  compare_safety_outputs(bench);
   if (!power_up(bench, mode)) return;
   auto pulses = std::make_shared<Pulses>();
   drive_pulses(bench, pulses);
-  const uint32_t offsets[] = {0, 2, 30, 160, 1500, 9000};
+  if (!load_program(bench, mode, kModeRecover, 1000000)) return;
+  const uint32_t offsets[] = {0, 2, 30, 140, 1500, 9000};
   for (uint32_t offset : offsets) {
-    if (!load_program(bench, mode, kModeRecover, 1000000)) return;
     bench.clear_divergence();
     bench.track_divergence(mode != kSplit);
     if (!bench.start()) return;
     char label[96];
-    snprintf(label, sizeof label, "pulse %u cycles after RUN", offset);
+    snprintf(label, sizeof label, "pulse %u cycles after RUN, %lu after the release", offset,
+             bench.cycle() + offset - bench.functional_release_cycle());
     bench.run(offset);
     if (bench.diverged())
       fail("%s: %s of the checker differs in cycle %lu", label, bench.divergence_signal().c_str(),
@@ -382,11 +386,11 @@ void run_pulses(Bench &bench, Mode mode) {
     bench.track_divergence(false);
     Bench::Result status = apply_pulse(bench, pulses, bench.cycle() + 1, label);
     if (((status.data & kStatusTripleBit) != 0) != (mode == kTriple)) fail("%s: STATUS 0x%08x", label, status.data);
-    bench.run(200);
     uint32_t faults = bench.read(reg(kFaultStatus));
     if (faults) fail("%s: FAULT_STATUS 0x%06x after the pulse", label, faults);
     if (failure_count()) return;
   }
+  bench.run(200);
   run_to_end(bench, mode, "program after the pulses");
 }
 
@@ -397,7 +401,6 @@ void split_run(Bench &bench) { run_pulses(bench, kSplit); }
 // its response. The AXI model drops the open read with the reset, as the interconnect must. The
 // runs before the load are placed from the distance between RUN and the load's AR in the first run.
 void device_pulses(Bench &bench, Mode mode) {
-  compare_safety_outputs(bench);
   if (!power_up(bench, mode)) return;
   auto pulses = std::make_shared<Pulses>();
   drive_pulses(bench, pulses);
@@ -574,18 +577,17 @@ bool flip_register(Bench &bench, int core, int index, int position) {
   return false;
 }
 
-// A flip of one register of one core, and a pulse whose one reset cycle falls between the cycle in
-// which that core drives the divergent output and the alarm. The divergence is then still in the
-// comparator pipeline when the reset ends, but the comparators and the cores are reset before the
-// alarm and its report falls in or after the quiesce cycle, so nothing is recorded and the program
-// runs again. A first run without a pulse places the divergence, and every later run flips after the
-// same number of retirements.
+// A flip of one register of one core, and a pulse whose one reset cycle falls one to four cycles
+// after the divergent output, before the alarm. The divergence is then still in the comparator
+// pipeline when the reset ends, but the comparators and the cores are reset before the alarm and
+// its report would fall in or after the quiesce cycle, so nothing is recorded and the program runs
+// again. A first run without a pulse places the divergence, counted as the cycle of the main core's
+// compared output also for a checker flip. Every later run flips in the same cycle after RUN and must
+// have retired as many instructions by then.
 void divergence_pulses(Bench &bench, Mode mode, int core) {
-  compare_safety_outputs(bench);
-  const uint64_t flip_at = 6000;
-  uint64_t divergence = 0, retired_at_flip = 0;
+  uint64_t flip_offset = 0, divergence = 0, retired_at_flip = 0;
   for (int step = -1; step <= 4; step++) {
-    if (!power_up(bench, mode)) return;
+    if (!power_up(bench, mode, step >= 0 && step < 4)) return;
     auto pulses = std::make_shared<Pulses>();
     drive_pulses(bench, pulses);
     auto counts = count_retirements(bench, mode);
@@ -593,19 +595,15 @@ void divergence_pulses(Bench &bench, Mode mode, int core) {
     bench.clear_divergence();
     bench.track_divergence(true);
     if (!bench.start()) return;
-    bench.run(flip_at);
     if (step < 0) {
+      bench.run(6000);
+      flip_offset = bench.cycle() - bench.run_cycle();
       retired_at_flip = counts->count[0];
-    } else if (counts->count[0] != retired_at_flip) {
-      fail("run %d: %lu retirements at the flip, %lu in the first run", step, counts->count[0], retired_at_flip);
-      return;
-    }
-    if (!flip_register(bench, core, 26, 3)) return;
-    char label[96];
-    if (step < 0) {
+      if (!flip_register(bench, core, 26, 3)) return;
       if (!bench.run_until([&] { return bench.diverged(); }, 400, "a divergent output after the flip")) return;
       divergence = bench.divergence_cycle() - bench.run_cycle();
-      note("the main core drives the divergent output %lu cycles after RUN", divergence);
+      note("flip %lu cycles after RUN, the main core drives the divergent output %lu cycles after RUN", flip_offset,
+           divergence);
       bench.run(40);
       uint32_t status = bench.read(reg(kFaultStatus));
       if (!(status & bit(cw_tlm::kFaultAlarm))) fail("run without a pulse: FAULT_STATUS 0x%06x without ALARM", status);
@@ -613,19 +611,35 @@ void divergence_pulses(Bench &bench, Mode mode, int core) {
     }
 
     // the reset cycle falls in cycle d + step + 1 for a divergent output in cycle d
-    uint64_t driven = bench.run_cycle() + divergence;
-    uint64_t fall = driven + step + 1 - 4;
+    char label[96];
     snprintf(label, sizeof label, "%s pulse with its reset %d cycles after the divergent output", mode_name(mode),
              step + 1);
-    if (fall <= bench.cycle()) {
-      fail("%s: cycle %lu already passed", label, fall);
+    uint64_t flip_cycle = bench.run_cycle() + flip_offset;
+    uint64_t fall = bench.run_cycle() + divergence + step + 1 - 4;
+    while (bench.cycle() + 10 < fall && bench.cycle() < flip_cycle) bench.tick();
+    schedule(bench, pulses, fall, label);
+    while (bench.cycle() < flip_cycle) bench.tick();
+    if (counts->count[0] != retired_at_flip) {
+      fail("%s: %lu retirements at the flip, %lu in the first run", label, counts->count[0], retired_at_flip);
       return;
     }
-    while (bench.cycle() + 1 < fall) bench.tick();
+    if (!flip_register(bench, core, 26, 3)) return;
     bench.track_divergence(false);
-    apply_pulse(bench, pulses, fall, label);
+    first_access(bench, fall, label, step < 4);
+    check_pulse(bench, pulses, fall, label);
     bench.run(40);
+
+    // In the last run the alarm comes in the quiesce cycle, so its report is ignored, but the reset
+    // is asserted at the end of the alarm cycle and interrupts the recovery that it started.
     uint32_t status = bench.read(reg(kFaultStatus));
+    if (step == 4) {
+      uint32_t first = bench.read(reg(kFaultFirst));
+      if (status != bit(kFaultRbInterrupted) || first != bit(kFaultRbInterrupted) || !bench.top()->safe_state)
+        fail("%s: FAULT_STATUS 0x%06x, FAULT_FIRST 0x%06x, safe_state %d, expected RB_INTERRUPTED alone and the "
+             "safe state",
+             label, status, first, bench.top()->safe_state);
+      return;
+    }
     if (status) fail("%s: FAULT_STATUS 0x%06x, expected nothing recorded", label, status);
     bench.check_read(reg(kAlarmCount), label);
     run_to_end(bench, mode, label);
