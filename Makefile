@@ -204,24 +204,29 @@ mutants: $(MUTANT_TARGETS)
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 
+# the island synthesis also writes the port budgets of the laid-out units
 synth:
 	bash syn/run_synth.sh $(TOP) $(BUILD)/synth
 
 # The island is too large to lay out whole, so the layout takes it unit by unit. The checkpoint
-# engine is past 40,000 cells and is taken as its register shadow and its CSR buffers.
+# engine is past 40,000 cells and is taken as its register shadow and its CSR buffers. Each unit's
+# ports are timed with the budget that the island synthesis wrote, so make synth (TOP=cw_dcls_top)
+# comes first, and a unit without a budget fails.
+CW_BUDGET_DIR ?= $(abspath $(BUILD)/synth/budgets)
 PNR_UNITS ?= cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault cw_ckpt_shadow \
   cw_ckpt_csr cw_tcm cw_axi_master cw_regs
 
 pnr:
-	bash syn/run_pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+	CW_BUDGET_DIR=$(CW_BUDGET_DIR) bash syn/run_pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
-# the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC
+# the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC,
+# with the budgets of the island synthesis like the units above
 PNR_CORE_UNITS ?= cw_core_alu cw_core_ckpt cw_core_csr cw_core_ctrl cw_core_decode cw_core_div \
   cw_core_exec cw_core_fetch cw_core_lsu cw_core_mem cw_core_mul cw_core_pmp cw_core_regfile \
   cw_core_rvc cw_core_wb
 
 pnr-core:
-	bash syn/run_pnr.sh $(BUILD)/pnr-core $(PNR_CORE_UNITS)
+	CW_BUDGET_DIR=$(CW_BUDGET_DIR) bash syn/run_pnr.sh $(BUILD)/pnr-core $(PNR_CORE_UNITS)
 
 # the island from hardened blocks (syn/<block>/config.mk), each laid out before the top
 pnr-island:

@@ -52,29 +52,6 @@ CW_DENSITY_cw_core_regfile := 0.45
 export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
 
-# The TCM's macro clock pins see 420 to 640 ps of insertion delay after clock
-# tree synthesis, and its ports reach the macros through little logic. With
-# the ports timed at the clock root its input hold checks fail by about 350 ps
-# at the fast corner, more than hold repair can buffer, while in the island
-# the same ports are driven by flops on that same tree.
-CW_IO_LATENCY_cw_tcm := 400
-CW_IO_LATENCY_cw_tcm_pair := 400
-
-# The checkpoint engine's 9,100 flops sit behind a six-level clock tree, and
-# with its ports at the clock root 6,700 input hold checks failed by up to
-# 216 ps at the fast corner after clock tree synthesis, more than hold repair
-# could buffer.
-CW_IO_LATENCY_cw_ckpt := 300
-
-# Laid out on its own, the register shadow's fast-corner clock insertion is
-# 106 ps, and a 300 ps latency made its read port outputs miss hold by 38 ps.
-# The latency is kept just below that insertion, so neither the input nor the
-# output hold checks see a clock skew the unit does not have. The CSR buffers
-# hold fewer flops behind a shallower tree and take a smaller latency.
-CW_IO_LATENCY_cw_ckpt_shadow := 100
-CW_IO_LATENCY_cw_ckpt_csr := 80
-export CW_IO_LATENCY ?= $(or $(CW_IO_LATENCY_$(DESIGN_NAME)),0)
-
 # The island and the core are synthesized with every laid-out unit kept as its
 # own module, so that the timing at each unit's ports can be read off the
 # parent. Smaller modules are flattened into their parent.

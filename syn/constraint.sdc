@@ -3,25 +3,38 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2600
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Neighbouring blocks launch and capture on the same clock. Each side of a
-# port gets a fifth of the period. An input changes no earlier than 5 % of
-# the period after the edge, and an output need not hold past the edge.
-set input_max [expr {0.20 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
-set output_max [expr {0.20 * $clk_period}]
-set output_min 0
-
-# Ports are timed against a virtual copy of the clock whose source latency
-# (CW_IO_LATENCY in ps, zero unless the config sets it) stands for the clock
-# insertion delay of the neighbouring flops in the island. A unit with a deep
-# tree of its own sets it, so that its input hold checks do not assume
-# neighbours clocked at the root.
-set io_latency [expr {[info exists ::env(CW_IO_LATENCY)] ? $::env(CW_IO_LATENCY) : 0}]
+# Ports are timed against a virtual clock with no latency, the edge at the
+# design's own clock pin. The island is taken to deliver the clock to the clock
+# pin of every unit at the same time, and each unit balances its own tree. A
+# unit with a deep tree (the TCM macros see 420 to 640 ps) has to buffer its
+# input hold paths by its own insertion delay.
 create_clock -name clk_io -period $clk_period
-set_clock_latency -source $io_latency [get_clocks clk_io]
+
+# hold point
+# Every input changes no earlier than 5 % of the period after the edge, and
+# every output holds until then, so the two ends of a wire check the same time.
+set hold_point [expr {0.05 * $clk_period}]
+
+# setup point
+# Island ports and the ports of a unit laid out with a budget meet at half the
+# period unless the budget moves them. A design laid out or synthesized on its
+# own (the core, the island blocks) gives each side a fifth of the period.
+set budget [expr {[info exists ::env(CW_BUDGET_SDC)] && $::env(CW_BUDGET_SDC) ne ""}]
+if {$budget || $::env(DESIGN_NAME) eq "cw_dcls_top"} {
+  set input_max [expr {0.50 * $clk_period}]
+  set output_max [expr {0.50 * $clk_period}]
+} else {
+  set input_max [expr {0.20 * $clk_period}]
+  set output_max [expr {0.20 * $clk_period}]
+}
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk_io -max $input_max $data_inputs
-set_input_delay -clock clk_io -min $input_min $data_inputs
+set_input_delay -clock clk_io -min $hold_point $data_inputs
 set_output_delay -clock clk_io -max $output_max [all_outputs]
-set_output_delay -clock clk_io -min $output_min [all_outputs]
+set_output_delay -clock clk_io -min [expr {-$hold_point}] [all_outputs]
+
+# per-port setup points read off the island's timing
+if {$budget} {
+  source $::env(CW_BUDGET_SDC)
+}

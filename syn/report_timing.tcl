@@ -51,6 +51,26 @@ foreach corner $::env(CORNERS) {
     set to [get_full_name [get_property $worst endpoint]]
     puts $summary "$corner ${check}_path $from $to"
 
+    # worst path from or to a port of the design
+    set port_ends [concat \
+      [find_timing_paths -scenes $corner -path_delay $path_delay -from [all_inputs -no_clocks] \
+        -group_path_count 1 -sort_by_slack] \
+      [find_timing_paths -scenes $corner -path_delay $path_delay -to [all_outputs] \
+        -group_path_count 1 -sort_by_slack]]
+    if {[llength $port_ends] == 0} {
+      error "no $check path at a port at the $corner corner"
+    }
+    set worst [lindex $port_ends 0]
+    foreach end $port_ends {
+      if {[get_property $end slack] < [get_property $worst slack]} {
+        set worst $end
+      }
+    }
+    puts $summary "$corner port_$check [format %.1f [get_property $worst slack]]"
+    set from [get_full_name [get_property $worst startpoint]]
+    set to [get_full_name [get_property $worst endpoint]]
+    puts $summary "$corner port_${check}_path $from $to"
+
     report_checks -scenes $corner -path_delay $path_delay -group_path_count 20 \
       -format summary > $::env(REPORTS_DIR)/synth_${corner}_${check}_paths.rpt
     report_checks -scenes $corner -path_delay $path_delay -group_path_count 3 \

@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # usage: run_pnr.sh <build dir> <unit>...
+# CW_BUDGET_DIR names the port budgets that the island synthesis wrote, by default the synth folder
+# beside the build folder.
 set -uo pipefail
 
 build="$(realpath -m "${1:?build folder}")"
@@ -15,6 +17,8 @@ fi
 export TMPDIR=/tmp
 # flow threads, kept low because the flow shares the machine with other builds
 export NUM_CORES="${NUM_CORES:-3}"
+
+budgets="${CW_BUDGET_DIR:-$(dirname "$build")/synth/budgets}"
 
 mkdir -p "$build"
 status=0
@@ -133,7 +137,28 @@ for unit in "$@"; do
     status=1
     continue
   fi
-  layout "$unit" "$unit" "$root/syn/config.mk" finish || status=1
+  # Every unit but the island itself is timed with its own port budget. A unit
+  # whose budget changed since its last run is started again from synthesis,
+  # because the flow does not track the budget as a dependency.
+  if [ "$unit" = cw_dcls_top ]; then
+    layout "$unit" "$unit" "$root/syn/config.mk" finish || status=1
+    continue
+  fi
+  fragment="$budgets/$unit.sdc"
+  if [ ! -s "$fragment" ]; then
+    echo "pnr: $unit has no port budget in $fragment, run make synth first"
+    status=1
+    continue
+  fi
+  used="$build/budgets/$unit.sdc"
+  if ! cmp -s "$fragment" "$used"; then
+    env DESIGN_NAME="$unit" make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" \
+      WORK_HOME="$build" clean_all >/dev/null 2>&1
+    mkdir -p "$build/budgets"
+    cp "$fragment" "$used"
+  fi
+  echo "pnr: $unit port budget $(grep -c '^set_' "$used") ports from $fragment"
+  CW_BUDGET_SDC="$used" layout "$unit" "$unit" "$root/syn/config.mk" finish || status=1
 done
 
 exit $status
