@@ -49,7 +49,7 @@ foreach net [get_nets -hierarchical *] {
   }
   puts $skipped "[get_full_name $top_net] loads $loads driver $driver_name [expr {$tree ? "skipped" : "timed"}]"
   if {$tree} {
-    set_false_path -through $top_net
+    set_false_path -through $driver
   }
 }
 close $skipped
@@ -304,7 +304,12 @@ dict for {driver list} $ends {
 close $report
 
 set summary [open $out_dir/summary.txt w]
-puts $summary "unit_ports [llength [dict keys $points]]"
+set all_ports [dict create]
+foreach entry $entries {
+  dict set all_ports [lrange $entry 1 2] 1
+}
+puts $summary "unit_ports_derived [llength [dict keys $points]]"
+puts $summary "unit_ports_default [expr {[dict size $all_ports] - [dict size $points]}]"
 set derived 0
 foreach entry $entries {
   incr derived [expr {[llength $entry] == 8}]
