@@ -18,8 +18,11 @@ read_verilog $results/1_2_yosys.v
 link_design $::env(DESIGN_NAME)
 read_sdc $results/1_synth.sdc
 set period [get_property [get_clocks clk] period]
+set default_point [expr {0.5 * $period}]
 
 # same exceptions as the synthesis timing report
+set sta_recovery_removal_checks_enabled 0
+set tree_drivers [dict create]
 set skipped [open $out_dir/skipped_nets.txt w]
 set seen [dict create]
 foreach net [get_nets -hierarchical *] {
@@ -50,6 +53,7 @@ foreach net [get_nets -hierarchical *] {
   puts $skipped "[get_full_name $top_net] loads $loads driver $driver_name [expr {$tree ? "skipped" : "timed"}]"
   if {$tree} {
     set_false_path -through $driver
+    dict set tree_drivers $driver_name 1
   }
 }
 close $skipped
@@ -57,23 +61,32 @@ close $skipped
 # boundary point of a port net
 # The slack of the worst path through the net is shared in proportion to the
 # delay on either side, so the point is the arrival scaled by T / (T - slack).
+# A net without a timed path takes the default point, and a clock, a constant
+# or an unconnected net takes none.
 proc net_point {net} {
-  global period
+  global period tree_drivers
   if {$net eq ""} {
-    return ""
+    return none
   }
   set drivers [sta::net_driver_pins $net]
   if {[llength $drivers] != 1} {
-    return ""
+    return none
   }
   set driver [lindex $drivers 0]
   set loads [sta::net_load_pins $net]
   if {$loads eq "" || [sta::is_clock $driver]} {
-    return ""
+    return none
+  }
+  if {![get_property $driver is_port] &&
+      [get_pins -quiet -of_objects [get_cells -of_objects $driver] -filter "direction == input"] eq ""} {
+    return none
+  }
+  if {[dict exists $tree_drivers [get_full_name $driver]]} {
+    return default
   }
   set slack [get_property $driver slack_max]
   if {![string is double -strict $slack] || abs($slack) > 1e6} {
-    return ""
+    return default
   }
   set arrival [expr {max([get_property $driver arrival_max_rise], [get_property $driver arrival_max_fall])}]
 
@@ -100,6 +113,7 @@ proc net_point {net} {
 
 # points of every unit instance port
 set points [dict create]
+set defaults [dict create]
 set instances [dict create]
 set entries {}
 set wires [open $out_dir/ports.txt w]
@@ -116,15 +130,18 @@ foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
     set drivers [expr {$net eq "" ? {} : [sta::net_driver_pins $net]}]
     set driver [expr {[llength $drivers] == 1 ? [get_full_name [lindex $drivers 0]] : "-"}]
     set point [net_point $net]
-    if {$point eq ""} {
-      puts $wires "$instance $unit $port $direction $driver default"
+    set key [list $unit $port]
+    if {[llength $point] == 1} {
+      puts $wires "$instance $unit $port $direction $driver $point"
       lappend entries [list $instance $unit $port $direction $driver]
+      if {$point eq "default"} {
+        dict lappend defaults $key $direction
+      }
       continue
     }
     lassign $point value arrival slack
     puts $wires [format "%s %s %s %s %s %.1f %.1f %.1f" $instance $unit $port $direction $driver $value $arrival $slack]
     lappend entries [list $instance $unit $port $direction $driver $value $arrival $slack]
-    set key [list $unit $port]
     if {![dict exists $points $key]} {
       dict set points $key [list $direction $value]
     } elseif {$direction eq "input"} {
@@ -136,9 +153,22 @@ foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
 }
 close $wires
 
-# one fragment per unit
 # An input takes the latest point over the unit's instances and an output the
-# earliest, so every instance's wires still add up.
+# earliest, so every instance's wires still add up. An instance without a timed
+# path on the port counts with the default point, which its neighbour keeps.
+dict for {key directions} $defaults {
+  if {![dict exists $points $key]} {
+    continue
+  }
+  lassign [dict get $points $key] direction value
+  if {$direction eq "input"} {
+    dict set points $key [list $direction [expr {max($value, $default_point)}]]
+  } else {
+    dict set points $key [list $direction [expr {min($value, $default_point)}]]
+  }
+}
+
+# one fragment per unit
 foreach unit $units {
   if {![dict exists $instances $unit]} {
     error "budget: no instance of $unit in $::env(DESIGN_NAME)"
