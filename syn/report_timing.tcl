@@ -52,23 +52,24 @@ foreach corner $::env(CORNERS) {
     puts $summary "$corner ${check}_path $from $to"
 
     # worst path from or to a port of the design
-    set port_ends [concat \
-      [find_timing_paths -scenes $corner -path_delay $path_delay -from [all_inputs -no_clocks] \
-        -group_path_count 1 -sort_by_slack] \
-      [find_timing_paths -scenes $corner -path_delay $path_delay -to [all_outputs] \
-        -group_path_count 1 -sort_by_slack]]
-    if {[llength $port_ends] == 0} {
-      error "no $check path at a port at the $corner corner"
-    }
-    set worst [lindex $port_ends 0]
-    foreach end $port_ends {
-      if {[get_property $end slack] < [get_property $worst slack]} {
-        set worst $end
+    # Each search frees the paths of the one before, so every result is read
+    # before the next search.
+    set port_worst ""
+    foreach side {-from -to} ports [list [all_inputs -no_clocks] [all_outputs]] {
+      foreach end [find_timing_paths -scenes $corner -path_delay $path_delay $side $ports \
+        -group_path_count 1 -sort_by_slack] {
+        set slack [get_property $end slack]
+        if {$port_worst eq "" || $slack < [lindex $port_worst 0]} {
+          set port_worst [list $slack [get_full_name [get_property $end startpoint]] \
+            [get_full_name [get_property $end endpoint]]]
+        }
       }
     }
-    puts $summary "$corner port_$check [format %.1f [get_property $worst slack]]"
-    set from [get_full_name [get_property $worst startpoint]]
-    set to [get_full_name [get_property $worst endpoint]]
+    if {$port_worst eq ""} {
+      error "no $check path at a port at the $corner corner"
+    }
+    lassign $port_worst slack from to
+    puts $summary "$corner port_$check [format %.1f $slack]"
     puts $summary "$corner port_${check}_path $from $to"
 
     report_checks -scenes $corner -path_delay $path_delay -group_path_count 20 \

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_pnr.sh <build dir> <unit>...
-# CW_BUDGET_DIR names the port budgets that the island synthesis wrote, by default the synth folder
+# CW_BUDGET_DIR names the port budgets that the island synthesis wrote, by default synth/budgets
 # beside the build folder.
 set -uo pipefail
 
