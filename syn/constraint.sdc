@@ -4,16 +4,18 @@ set clk_period 2600
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Ports are timed against a virtual clock with no latency, the edge at the
-# design's own clock pin. The island is taken to deliver the clock to the clock
-# pin of every unit at the same time, and each unit balances its own tree. A
+# design's own clock pin. The island must deliver the clock to the clock pin of
+# every unit at the same time, and each unit balances its own tree behind it. A
 # unit with a deep tree (the TCM macros see 420 to 640 ps) has to buffer its
 # input hold paths by its own insertion delay.
 create_clock -name clk_io -period $clk_period
 
 # hold point
-# Every input changes no earlier than 5 % of the period after the edge, and
-# every output holds until then, so the two ends of a wire check the same time.
-set hold_point [expr {0.05 * $clk_period}]
+# Every input changes no earlier than 50 ps after the edge and every output
+# holds until then, at both ends of every wire. The point is kept short because
+# a unit with a shallow tree cannot hold an output much past its own insertion
+# delay at the fast corner.
+set hold_point 50
 
 # setup point
 # Island ports and the ports of a unit laid out with a budget meet at half the
