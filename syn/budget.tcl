@@ -21,7 +21,10 @@ set period [get_property [get_clocks clk] period]
 set default_point [expr {0.5 * $period}]
 
 # same exceptions as the synthesis timing report
+# The arcs out of the load pins of a reset net are disabled, so neither its
+# delay nor its slew reaches a path.
 set sta_recovery_removal_checks_enabled 0
+set disabled 0
 set tree_drivers [dict create]
 set skipped [open $out_dir/skipped_nets.txt w]
 set seen [dict create]
@@ -52,10 +55,13 @@ foreach net [get_nets -hierarchical *] {
   }
   puts $skipped "[get_full_name $top_net] loads $loads driver $driver_name [expr {$tree ? "skipped" : "timed"}]"
   if {$tree} {
-    set_false_path -through $driver
+    set pins [sta::net_load_pins $net]
+    set_disable_timing $pins
+    incr disabled [llength $pins]
     dict set tree_drivers $driver_name 1
   }
 }
+puts $skipped "disabled load pins $disabled"
 close $skipped
 
 # boundary point of a port net

@@ -3,11 +3,14 @@ load_design 1_synth.odb 1_synth.sdc
 
 # The clock and the reset trees have no buffers before placement, so a reset
 # synchronizer output with thousands of loads shows tens of nanoseconds of slew.
-# Paths through those nets are left to the placed design, where they are
-# buffered; every other path is timed here. Recovery and removal checks are
-# left out for the same reason.
+# The arcs out of every load pin of such a net are disabled rather than the
+# paths through it made false, because a false path still hands the net's slew
+# on through the gate it feeds to every other path there. Paths through those
+# nets are left to the placed design, where they are buffered. Recovery and
+# removal checks are left out for the same reason.
 set sta_recovery_removal_checks_enabled 0
 set skipped [open $::env(REPORTS_DIR)/synth_skipped_nets.txt w]
+set disabled 0
 foreach net [get_nets -hierarchical *] {
   set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
   if {$loads < 400} {
@@ -28,9 +31,12 @@ foreach net [get_nets -hierarchical *] {
   }
   puts $skipped "[get_full_name $net] loads $loads driver $driver_name [expr {$tree ? "skipped" : "timed"}]"
   if {$tree} {
-    set_false_path -through $net
+    set pins [get_pins -quiet -of_objects $net -filter "direction == input"]
+    set_disable_timing $pins
+    incr disabled [llength $pins]
   }
 }
+puts $skipped "disabled load pins $disabled"
 close $skipped
 
 # sta reports slack in seconds
