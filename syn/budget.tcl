@@ -64,13 +64,13 @@ foreach net [get_nets -hierarchical *] {
 puts $skipped "disabled load pins $disabled"
 close $skipped
 
-# boundary point of a port net
-# The slack of the worst path through the net is shared in proportion to the
-# delay on either side, so the point is the arrival scaled by T / (T - slack).
-# A net without a timed path takes the default point, and a clock, a constant
-# or an unconnected net takes none.
-proc net_point {net} {
-  global period tree_drivers
+# arrival and required time of a port net
+# The result is the latest arrival at the net's driver and the required time
+# there, with two flags for a net driven by an island port and a net that only
+# feeds island ports. A net without a timed path is untimed, and a clock, a
+# constant or an unconnected net gets nothing.
+proc net_times {net} {
+  global tree_drivers
   if {$net eq ""} {
     return none
   }
@@ -88,38 +88,41 @@ proc net_point {net} {
     return none
   }
   if {[dict exists $tree_drivers [get_full_name $driver]]} {
-    return default
+    return untimed
   }
   set slack [get_property $driver slack_max]
   if {![string is double -strict $slack] || abs($slack) > 1e6} {
-    return default
+    return untimed
   }
   set arrival [expr {max([get_property $driver arrival_max_rise], [get_property $driver arrival_max_fall])}]
-
-  # The island's own ports have a fixed budget on the far side, so the unit
-  # behind them takes all of the slack.
   set island_loads 1
   foreach load $loads {
     if {![get_property $load is_port]} {
       set island_loads 0
     }
   }
-  if {[get_property $driver is_port]} {
-    set point $arrival
-  } elseif {$island_loads} {
-    set point [expr {$arrival + $slack}]
-  } elseif {$period - $slack <= 0} {
-    set point $period
-  } else {
-    set point [expr {$arrival * $period / ($period - $slack)}]
-  }
-  set point [expr {min($period, max(0.0, $point))}]
-  return [list $point $arrival $slack [get_full_name $driver]]
+  return [list $arrival [expr {$arrival + $slack}] [get_property $driver is_port] $island_loads]
 }
 
-# points of every unit instance port
-set points [dict create]
-set defaults [dict create]
+# point between an arrival and a required time
+# The upstream side gets the slack in proportion to its delay, which is the
+# arrival scaled by T / (T - slack), and at least the reserve where the slack
+# allows. The share is worked out with ideal clocks, so without the reserve a
+# flop-driven output would have no room for its own clock tree.
+set reserve 150.0
+proc split_point {arrival required} {
+  global period reserve
+  set slack [expr {$required - $arrival}]
+  if {$period - $slack <= 0} {
+    set share $slack
+  } else {
+    set share [expr {$arrival * $slack / ($period - $slack)}]
+  }
+  set point [expr {$arrival + max($share, min($reserve, $slack))}]
+  return [expr {min($period, max(0.0, $point))}]
+}
+
+# figures of every unit instance port
 set instances [dict create]
 set entries {}
 set wires [open $out_dir/ports.txt w]
@@ -135,43 +138,121 @@ foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
     set net [get_nets -quiet -of_objects $pin]
     set drivers [expr {$net eq "" ? {} : [sta::net_driver_pins $net]}]
     set driver [expr {[llength $drivers] == 1 ? [get_full_name [lindex $drivers 0]] : "-"}]
-    set point [net_point $net]
-    set key [list $unit $port]
-    if {[llength $point] == 1} {
-      puts $wires "$instance $unit $port $direction $driver $point"
-      lappend entries [list $instance $unit $port $direction $driver]
-      if {$point eq "default"} {
-        dict lappend defaults $key $direction
-      }
+    set times [net_times $net]
+    if {$times eq "none"} {
+      puts $wires "$instance $unit $port $direction $driver none"
       continue
     }
-    lassign $point value arrival slack
-    puts $wires [format "%s %s %s %s %s %.1f %.1f %.1f" $instance $unit $port $direction $driver $value $arrival $slack]
-    lappend entries [list $instance $unit $port $direction $driver $value $arrival $slack]
-    if {![dict exists $points $key]} {
-      dict set points $key [list $direction $value]
-    } elseif {$direction eq "input"} {
-      dict set points $key [list $direction [expr {max($value, [lindex [dict get $points $key] 1])}]]
-    } else {
-      dict set points $key [list $direction [expr {min($value, [lindex [dict get $points $key] 1])}]]
+    if {$times eq "untimed"} {
+      puts $wires "$instance $unit $port $direction $driver untimed"
+      lappend entries [list $instance $unit $port $direction $driver]
+      continue
     }
+    lassign $times arrival required
+    puts $wires [format "%s %s %s %s %s %.1f %.1f" $instance $unit $port $direction $driver $arrival $required]
+    lappend entries [list $instance $unit $port $direction $driver {*}$times]
   }
 }
 close $wires
 
-# An input takes the latest point over the unit's instances and an output the
-# earliest, so every instance's wires still add up. An instance without a timed
-# path on the port counts with the default point, which its neighbour keeps.
-dict for {key directions} $defaults {
-  if {![dict exists $points $key]} {
+# joint figures of a unit port over its instances
+# A port takes the latest arrival and the earliest required time of its
+# instances. An island port upstream or downstream counts only when it is so in
+# every instance.
+set joint [dict create]
+set ports [dict create]
+foreach entry $entries {
+  lassign $entry instance unit port direction driver arrival required from_island to_island
+  set key [list $unit $port]
+  dict set ports $key $direction
+  if {$arrival eq ""} {
     continue
   }
-  lassign [dict get $points $key] direction value
-  if {$direction eq "input"} {
-    dict set points $key [list $direction [expr {max($value, $default_point)}]]
-  } else {
-    dict set points $key [list $direction [expr {min($value, $default_point)}]]
+  if {![dict exists $joint $key]} {
+    dict set joint $key [list $arrival $required $from_island $to_island]
+    continue
   }
+  lassign [dict get $joint $key] last_arrival last_required last_from last_to
+  dict set joint $key [list [expr {max($arrival, $last_arrival)}] [expr {min($required, $last_required)}] \
+    [expr {$from_island && $last_from}] [expr {$to_island && $last_to}]]
+}
+
+# own point of a unit port
+# Behind an island port the far side has a fixed budget, so the unit takes all
+# of the slack. A port without a timed path in any instance sits at half the
+# period.
+set points [dict create]
+dict for {key direction} $ports {
+  if {![dict exists $joint $key]} {
+    dict set points $key $default_point
+    continue
+  }
+  lassign [dict get $joint $key] arrival required from_island to_island
+  if {$direction eq "input" && $from_island} {
+    dict set points $key [expr {min($period, max(0.0, $arrival))}]
+  } elseif {$direction eq "output" && $to_island} {
+    dict set points $key [expr {min($period, max(0.0, $required))}]
+  } else {
+    dict set points $key [split_point $arrival $required]
+  }
+}
+
+# wires between unit ports
+# Every unit output on a net pairs with every unit input on it. A pair is timed
+# if any of its nets is.
+set pairs [dict create]
+set on_net [dict create]
+foreach entry $entries {
+  lassign $entry instance unit port direction driver arrival
+  if {$driver ne "-"} {
+    dict lappend on_net $driver [list $unit $port $direction [expr {$arrival ne ""}]]
+  }
+}
+dict for {driver list} $on_net {
+  foreach upstream [lsearch -all -inline -index 2 $list output] {
+    foreach downstream [lsearch -all -inline -index 2 $list input] {
+      set pair [list [lrange $upstream 0 1] [lrange $downstream 0 1]]
+      set timed [expr {[lindex $upstream 3] || [lindex $downstream 3]}]
+      if {[dict exists $pairs $pair]} {
+        set timed [expr {$timed || [dict get $pairs $pair]}]
+      }
+      dict set pairs $pair $timed
+    }
+  }
+}
+
+# point of every wire, and the ports at its ends
+# A wire sits between the upstream port's latest arrival and the downstream
+# port's earliest required time, which no other wire moves, so one pass
+# settles every wire. An output then takes the earliest of its own point and
+# its wires, and an input the latest, so both ends of every wire meet or
+# leave a gap on the safe side. An untimed wire sits at half the period, moved
+# into the range of its timed ends.
+set impossible {}
+set output_points [dict create]
+set input_points [dict create]
+dict for {pair timed} $pairs {
+  lassign $pair upstream downstream
+  set low [expr {[dict exists $joint $upstream] ? [lindex [dict get $joint $upstream] 0] : 0.0}]
+  set high [expr {[dict exists $joint $downstream] ? [lindex [dict get $joint $downstream] 1] : $period}]
+  if {$low > $high} {
+    lappend impossible [format "%s/%s to %s/%s arrival %.1f required %.1f" {*}$upstream {*}$downstream $low $high]
+  }
+  if {$timed} {
+    set point [split_point $low $high]
+  } elseif {$low <= $high} {
+    set point [expr {min($high, max($low, $default_point))}]
+  } else {
+    set point [split_point $low $high]
+  }
+  dict lappend output_points $upstream $point
+  dict lappend input_points $downstream $point
+}
+dict for {key list} $output_points {
+  dict set points $key [tcl::mathfunc::min [dict get $points $key] {*}$list]
+}
+dict for {key list} $input_points {
+  dict set points $key [tcl::mathfunc::max [dict get $points $key] {*}$list]
 }
 
 # one fragment per unit
@@ -182,9 +263,9 @@ foreach unit $units {
   set fragment [open $out_dir/$unit.sdc w]
   puts $fragment "# [llength [dict get $instances $unit]] instances in $::env(DESIGN_NAME), period [format %g $period] ps"
   foreach key [lsort -dictionary [dict keys $points [list $unit *]]] {
-    lassign [dict get $points $key] direction value
+    set value [dict get $points $key]
     set port [lindex $key 1]
-    if {$direction eq "input"} {
+    if {[dict get $ports $key] eq "input"} {
       puts $fragment [format "set_input_delay -clock clk_io -max %.1f \[get_ports {%s}\]" $value $port]
     } else {
       puts $fragment [format "set_output_delay -clock clk_io -max %.1f \[get_ports {%s}\]" \
@@ -194,27 +275,34 @@ foreach unit $units {
   close $fragment
 }
 
-# slack left to each side after the instances are merged
-set upstream_share ""
-set downstream_share ""
-foreach entry $entries {
-  if {[llength $entry] < 8} {
-    continue
-  }
-  lassign $entry instance unit port direction driver value arrival slack
-  set merged [lindex [dict get $points [list $unit $port]] 1]
-  if {$direction eq "output"} {
-    set share [list [expr {$merged - $arrival}] "$instance/$port"]
-    if {$upstream_share eq "" || [lindex $share 0] < [lindex $upstream_share 0]} {
-      set upstream_share $share
-    }
+# share of each unit port
+# An output's share is its point less the latest arrival, and an input's the
+# earliest required time less its point.
+set negative [dict create]
+set shares [open $out_dir/shares.txt w]
+dict for {key values} $joint {
+  lassign $values arrival required
+  set point [dict get $points $key]
+  if {[dict get $ports $key] eq "output"} {
+    set share [expr {$point - $arrival}]
   } else {
-    set share [list [expr {$arrival + $slack - $merged}] "$instance/$port"]
-    if {$downstream_share eq "" || [lindex $share 0] < [lindex $downstream_share 0]} {
-      set downstream_share $share
+    set share [expr {$required - $point}]
+  }
+  puts $shares [format "%s %s %s %.1f %.1f %.1f %.1f" {*}$key [dict get $ports $key] $arrival $required $point $share]
+  if {$share < -0.05} {
+    set unit [lindex $key 0]
+    if {![dict exists $negative $unit]} {
+      dict set negative $unit [list 0 $share [lindex $key 1]]
     }
+    lassign [dict get $negative $unit] count worst worst_port
+    if {$share < $worst} {
+      set worst $share
+      set worst_port [lindex $key 1]
+    }
+    dict set negative $unit [list [incr count] $worst $worst_port]
   }
 }
+close $shares
 
 # port delays that a unit's own constraints give it
 # The unit's SDC is evaluated with its fragment in a child interpreter whose
@@ -315,7 +403,9 @@ dict for {driver list} $ends {
       lassign [port_delay $down_delays input max $down_port] down_clock down_max
       lassign [port_delay $down_delays input min $down_port] down_min_clock down_min
       set required [expr {$period - $up_max}]
-      set several [expr {[llength [dict get $instances $up_unit]] > 1 || [llength [dict get $instances $down_unit]] > 1}]
+      set several [expr {[llength [dict get $instances $up_unit]] > 1 || [llength [dict get $instances $down_unit]] > 1 ||
+        [llength [dict get $output_points [list $up_unit $up_port]]] > 1 ||
+        [llength [dict get $input_points [list $down_unit $down_port]]] > 1}]
       set problems {}
       if {[lsort -unique [list $up_clock $up_min_clock $down_clock $down_min_clock]] ne "clk_io"} {
         lappend problems "clocks $up_clock $up_min_clock $down_clock $down_min_clock"
@@ -340,29 +430,31 @@ dict for {driver list} $ends {
 close $report
 
 set summary [open $out_dir/summary.txt w]
-set all_ports [dict create]
+set timed 0
 foreach entry $entries {
-  dict set all_ports [lrange $entry 1 2] 1
+  incr timed [expr {[llength $entry] > 5}]
 }
-puts $summary "unit_ports_derived [llength [dict keys $points]]"
-puts $summary "unit_ports_default [expr {[dict size $all_ports] - [dict size $points]}]"
-set derived 0
-foreach entry $entries {
-  incr derived [expr {[llength $entry] == 8}]
+puts $summary "unit_ports_timed [dict size $joint]"
+puts $summary "unit_ports_untimed [expr {[dict size $ports] - [dict size $joint]}]"
+puts $summary "instance_ports_timed $timed"
+puts $summary "instance_ports_untimed [expr {[llength $entries] - $timed}]"
+puts $summary "unit_wires [dict size $pairs]"
+puts $summary "unit_wires_impossible [llength $impossible]"
+foreach line $impossible {
+  puts $summary "impossible $line"
 }
-puts $summary "instance_ports_derived $derived"
-puts $summary "instance_ports_default [expr {[llength $entries] - $derived}]"
 puts $summary "wires $checked"
 puts $summary "wires_equal $equal"
 puts $summary "wires_failed $failures"
-foreach {name share} [list upstream_share $upstream_share downstream_share $downstream_share] {
-  if {$share eq ""} {
-    error "budget: no derived point on any $name side"
-  }
-  puts $summary [format "%s %.1f %s" $name {*}$share]
+set total 0
+foreach unit [lsort [dict keys $negative]] {
+  lassign [dict get $negative $unit] count worst port
+  puts $summary [format "negative_share %s %d worst %.1f %s" $unit $count $worst $port]
+  incr total $count
 }
+puts $summary "negative_share_bits $total"
 close $summary
-puts "budget: [llength [dict keys $points]] unit ports with a derived point, $checked wires checked, $failures failed"
+puts "budget: [dict size $joint] timed unit ports, $checked wires checked, $failures failed"
 if {$failures} {
   error "budget: the two ends of $failures wires do not add up, see $out_dir/check.txt"
 }
