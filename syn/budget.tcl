@@ -125,6 +125,7 @@ proc split_point {arrival required} {
 # figures of every unit instance port
 set instances [dict create]
 set entries {}
+set all_entries {}
 set wires [open $out_dir/ports.txt w]
 foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
   if {![regexp {^([^$]+)} [get_property $cell ref_name] -> unit] || [lsearch -exact $units $unit] < 0} {
@@ -139,6 +140,7 @@ foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
     set drivers [expr {$net eq "" ? {} : [sta::net_driver_pins $net]}]
     set driver [expr {[llength $drivers] == 1 ? [get_full_name [lindex $drivers 0]] : "-"}]
     set times [net_times $net]
+    lappend all_entries [list $instance $unit $port $direction $driver]
     if {$times eq "none"} {
       puts $wires "$instance $unit $port $direction $driver none"
       continue
@@ -377,9 +379,9 @@ foreach unit $units {
 }
 set ::env(DESIGN_NAME) $top_design
 
-# both ends of every wire between two units
+# both ends of every wire between two units, with or without a point
 set ends [dict create]
-foreach entry $entries {
+foreach entry $all_entries {
   lassign $entry instance unit port direction driver
   if {$driver ne "-"} {
     dict lappend ends $driver [list $instance $unit $port $direction]
@@ -403,9 +405,12 @@ dict for {driver list} $ends {
       lassign [port_delay $down_delays input max $down_port] down_clock down_max
       lassign [port_delay $down_delays input min $down_port] down_min_clock down_min
       set required [expr {$period - $up_max}]
-      set several [expr {[llength [dict get $instances $up_unit]] > 1 || [llength [dict get $instances $down_unit]] > 1 ||
-        [llength [dict get $output_points [list $up_unit $up_port]]] > 1 ||
-        [llength [dict get $input_points [list $down_unit $down_port]]] > 1}]
+      set several [expr {[llength [dict get $instances $up_unit]] > 1 || [llength [dict get $instances $down_unit]] > 1}]
+      foreach {side key} [list $output_points [list $up_unit $up_port] $input_points [list $down_unit $down_port]] {
+        if {[dict exists $side $key] && [llength [dict get $side $key]] > 1} {
+          set several 1
+        }
+      }
       set problems {}
       if {[lsort -unique [list $up_clock $up_min_clock $down_clock $down_min_clock]] ne "clk_io"} {
         lappend problems "clocks $up_clock $up_min_clock $down_clock $down_min_clock"
