@@ -108,8 +108,10 @@ proc net_times {net} {
 # The upstream side gets the slack in proportion to its delay, which is the
 # arrival scaled by T / (T - slack), and at least the reserve where the slack
 # allows. The share is worked out with ideal clocks, so without the reserve a
-# flop-driven output would have no room for its own clock tree.
-set reserve 150.0
+# flop-driven output would have no room for its own clock tree. The reserve
+# covers the fault unit's tree (124 ps at the slow corner) and the output
+# buffer that the layout adds, which 150 ps did not.
+set reserve 200.0
 proc split_point {arrival required} {
   global period reserve
   set slack [expr {$required - $arrival}]
