@@ -153,14 +153,14 @@ through `FLOW_HOME`, and `make model` runs rumur.
 | `make unit`, `make unit-<unit>` | the unit benches of `dv/unit` (`leaf`, `core`, `tcm`, `bus`, `axi`, `lockstep`, `recovery/ckpt`, `recovery/logs`, `recovery/rb`), all or one unit, each limited to the tests named in `CW_TESTS` when it is set |
 | `make sim-models` | the island models of the top-level suite, without running a test; `make ci` builds them ahead of the suites that share their objects |
 | `make test` | unit tests (`dv/unit/*`), top-level programs against Spike (`dv/tb/run_tests.py`, the `tri_` tests of the list in triple-core mode), a subset of the list on each of the four builds that leave an option out (`make top-builds`), the safety suite with its reference model (`dv/tb/safety`), the split-mode testbench (`dv/tb/split`) and `make measure`; the four suites are coverage builds and leave their data in `build/coverage/data` |
-| `make measure` | the 200-flip campaign sample with a triple-core sample of 20 flips in each core, the recovery time of a rollback and of a forward recovery from each kind of donor, the checkpoint overhead in both modes and the device access time of both modes, each against its target |
+| `make measure` | the 200-flip lockstep campaign sample and a triple-core sample of 20 flips in each core, each failing when fewer than 99% of its flips end masked or rolled back (masked, recovered forward or rolled back in triple-core mode), or on an escape, an alarm off its latency or a flip that did not run, and the recovery time of a rollback and of a forward recovery from each kind of donor, the checkpoint overhead in both modes and the device access time of both modes, each against its target |
 | `make top-triple` | the whole top-level program list in triple-core mode (outside CI) |
 | `make formal` | SymbiYosys proofs of the commit gate, the gate record, the replay log and the rollback sequencing; a property listed in `dv/formal/known_issues.txt` is reported when it fails and does not fail the run |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against the tests of its row, one make target per row (`make mutant-M01`) |
 | `make campaign` | the 20,000-flip fault campaign (outside CI), in triple-core mode with `CAMPAIGN_MODE=triple` |
 | `make model` | Murphi models of the recovery protocol, checked by rumur (apt package `rumur`, outside CI) |
-| `make synth` | ASAP7 synthesis and timing at 2,600 ps of the island (outside CI); `make synth TOP=cw_core` for the core alone |
-| `make pnr` | the OpenROAD flow to routing and final reports, unit by unit (`PNR_UNITS`, outside CI), checking routed nets, router DRC and setup and hold slack at both corners |
+| `make synth` | ASAP7 synthesis and timing at 2,600 ps of the island with every laid-out unit kept as its own module, and the port budget of each unit read off that timing (`syn/budget.tcl`, written to `build/synth/budgets`, outside CI); `make synth TOP=cw_core` for the core alone |
+| `make pnr` | the OpenROAD flow to routing and final reports, unit by unit (`PNR_UNITS`, outside CI), each unit's ports timed with the budget of `make synth`, which must run first, checking routed nets, router DRC and setup and hold slack at both corners |
 | `make pnr-core` | the same flow and checks for the core's fifteen units (`PNR_CORE_UNITS`, outside CI), because the core is past 40,000 cells |
 | `make pnr-island` | the island assembled from hardened blocks (two core macros, the TCM pair, the recovery and the bus blocks), each block laid out first (outside CI) |
 | `make gate-xstart`, `make gate-top` | Icarus runs of the synthesized island netlist and of the laid-out units from X through reset, and the `smoke` program on the island netlist (outside CI) |
@@ -199,26 +199,28 @@ before that.
 | result | figure | measured by |
 |---|---|---|
 | detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,989 of 12,989 alarms of the 20,000-flip lockstep campaign below, and every alarm of the 200-flip sample and of the three retire port flips that CI runs. In triple-core mode, in the sample of 20 flips in each core that CI runs, 24 main/checker alarms came exactly 4 cycles after the main core drove the divergent output and 11 third-core alarms exactly 2 cycles after the third core drove it | `make campaign`, `make campaign-ci` |
-| fault outcome | lockstep mode, 20,000 flips on commit `26d9983` (the RTL after the window claim and the gate record changes, with the third core held in reset, before the triple-core integration fixes): 7,011 masked, 12,989 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met), in about 80 minutes with three simulator processes beside the island synthesis and two layouts. The 20,000-flip campaign in triple-core mode has not been run; its first 2,000 flips, run during development on a tree before the last integration fixes, gave 734 masked, 1,205 recovered forward, 61 rolled back (every one by fallback 5) and 0 escapes | `make campaign`, `make campaign CAMPAIGN_MODE=triple` |
+| fault outcome | lockstep mode, 20,000 flips on commit `26d9983` (the RTL after the window claim and the gate record changes, with the third core held in reset, before the triple-core integration fixes): 7,011 masked, 12,989 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met), in about 80 minutes with three simulator processes beside the island synthesis and two layouts. The 20,000-flip campaign in triple-core mode has not been run; its first 2,000 flips, run during development on a tree before the last integration fixes, gave 734 masked, 1,205 recovered forward, 61 rolled back (every one by fallback 5) and 0 escapes. The CI samples are held to the same target: 200 of 200 lockstep flips masked or rolled back (62 masked, 138 rolled back) and 60 of 60 triple-core flips masked, recovered forward or rolled back (25 masked, 33 recovered forward, 2 rolled back), met. The samples guard the target and do not measure it: three flips in the safe state fail the lockstep sample and one fails the triple-core sample | `make campaign`, `make campaign CAMPAIGN_MODE=triple`, `make campaign-ci` |
 | recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted. In triple-core mode a forward recovery takes 90 cycles with the third core as donor (checker outvoted, full undo log), 87 with the checker as donor (third core outvoted) and 86 with the third core as donor and the main core outvoted, and a recovery that falls back to a rollback (main core outvoted during a store burst, fallback 5) 292 cycles (target at most 400, met for each) | `make recovery-time` |
 | checkpoint overhead | 0.82% of cycles over 34 programs in lockstep mode and 0.80% over 33 programs in triple-core mode at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall in both modes); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
 | device access time | from presentation to retirement, 37,008 cycles over the device accesses of 33 programs in both lockstep and triple-core mode, equal in every program (target: no more in triple-core mode, met) | `make ckpt-overhead`, `make device-time` |
-| island timing | `cw_dcls_top` with the third core, on the RTL after the window claim and the gate record changes and before the triple-core integration fixes (commit `26d9983`), with the TCM and log arrays on fakeram macros, after synthesis, before placement: 396,462 cells including 25 macros, 107,786 um2 of which the macros take 55,181 um2. Worst setup slack +114.1 ps at the slow corner (the third core's `u_wb.mw_amo` into its own fetch address, a path inside the core) and +885.5 ps at the fast corner (the self-test side flop into the enable flop of the third core's clock gate, a half-cycle path of the freeze). The APB window path, worst in earlier runs, no longer reaches the fetch address in the cycle of the request. Worst hold slack +47.9 ps (slow) and -1.9 ps (fast), both from the DTCM read data into the write data of the undo log RAM (see Known issues), reported but not checked before placement. The release 1.0 island without the third core gave 284,623 cells and 93,074 um2 | `make synth` |
+| island timing | `cw_dcls_top` with the third core and every laid-out unit kept as its own module, on commit `9a056b2` (before the bus timer and split-mode refusal changes of the commit gate and AXI master), with the TCM and log arrays on fakeram macros, after synthesis, before placement, timed with the port timing of the specification: 116,268 um2. Worst setup slack +31.8 ps at the slow corner (the DTCM's `data_wr_valid` into the main core's `dmem_req_addr`) and +782.5 ps at the fast corner (`apb_psel` into `apb_prdata`, also the worst port path at the slow corner with +215.1 ps). Worst hold slack +30.3 ps (slow) and -11.5 ps (fast), both from the `fault_irq` flop to its output, reported but not checked before placement. The flat synthesis of commit `26d9983` gave 396,462 cells, 107,786 um2 and +114.1 ps | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench. In triple-core mode the `tri_` tests of the list (fault-free programs, flips in each of the three cores, the corner cases and device accesses outstanding at the alarm) match Spike with the discarded stretch removed, and `make top-triple`, on commit `822b5c7`, ran the other 74 programs of the list in triple-core mode: 72 matched and the 2 listed in `dv/tests/triple_known_issues.txt` failed as listed (11 tests that name their own build and 4 written for another mode were left out) | `make test`, `make top-triple` |
-| unit layouts | every net routed, 0 router DRC violations and positive setup and hold slack at both corners for `cw_rb_ctl` (2,020 cells), `cw_undo_log` (2,206 cells, 3 macros), `cw_gate` (5,338 cells), `cw_fault` (1,806 cells, setup +1,514.8 ps WC, hold +15.0 ps WC), `cw_axi_master` (2,708 cells, setup +1,166.8 ps, hold +9.6 ps WC), `cw_cmp` (7,923 cells at 23% utilization, setup +1,246.2 ps, hold +26.9 ps WC), `cw_replay_log` (6,154 cells, 6 macros, setup +931.6 ps, hold +4.4 ps BC), `cw_regs` (4,276 cells, setup +419.5 ps WC, hold +13.7 ps WC, on the RTL of release 1.0) and, on the current RTL of the checkpoint engine, its register shadow `cw_ckpt_shadow` (23,211 cells, ports timed against a virtual clock with 100 ps latency, below the unit's own fast-corner clock insertion of 106 ps; setup +471.5 ps WC, hold +70.0 ps WC and +39.0 ps BC) and its CSR buffers `cw_ckpt_csr` (23,098 cells, 80 ps latency; setup +491.0 ps WC, hold +44.3 ps WC and +51.5 ps BC). The worst paths are printed by `make pnr`. The first three were laid out before the port constraints moved to a virtual clock, which leaves a unit without macros unchanged, and the first seven on the RTL before the last changes to the rollback controller | `make pnr` |
-| core unit layouts | the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC. On the RTL of this release, with every net routed, 0 router DRC violations and positive setup and hold slack at both corners, all 15 units: `cw_core_mul` (27,997 cells, setup +537.6 ps WC, hold +34.3 ps WC), `cw_core_regfile` (19,080 cells, 28% utilization, setup +472.1 ps WC, hold +50.7 ps WC), `cw_core_csr` (17,003 cells, 22% utilization, hold +32.8 ps WC), `cw_core_ckpt` (11,530 cells, 6% utilization, setup +894.0 ps WC, hold +73.3 ps BC), `cw_core_mem` (7,886 cells, hold +19.4 ps WC), `cw_core_exec` (6,280 cells, setup +113.1 ps WC), `cw_core_wb` (6,147 cells, hold +15.8 ps WC), `cw_core_fetch` (6,629 cells, hold +22.0 ps WC), `cw_core_pmp` (3,400 cells), `cw_core_alu` (3,293 cells), `cw_core_div` (2,815 cells, hold +17.7 ps WC), `cw_core_ctrl` (1,739 cells, hold +11.8 ps WC), `cw_core_lsu` (1,086 cells, hold +14.9 ps WC), `cw_core_decode` (886 cells) and `cw_core_rvc` (287 cells). The pin-heavy units (`cw_core_ckpt` with about 5,500 pins, `cw_core_csr`, `cw_core_mem`, `cw_core_wb`) have dies sized by their pins, and `cw_core_regfile`, whose detailed routing did not converge at the shared utilization, a larger die (`syn/config.mk`). The core's top module, which holds the pipeline wiring, is not laid out by itself | `make pnr-core` |
+| unit layouts | each unit's ports are timed with the budget that `make synth` read off the island (the budgets of commit `9a056b2`; ports added since get the default of half the period). On commit `83ef771`, with every net routed and 0 router DRC violations: `cw_fault` (1,944 cells) meets setup and hold at both corners (setup +5.2 ps WC, +50.8 ps BC, hold +5.3 ps WC, +20.4 ps BC), and `cw_gate` (5,902 cells, setup -65.2 ps WC from `gate_ckpt_done` to `gate_rsp_wait`, +33.9 ps BC, hold +10.5 ps WC, +22.8 ps BC) and `cw_axi_master` (3,285 cells, setup -97.0 ps WC and -45.0 ps BC from `mst1_stale` to `mst0_req_blocked`, a path between two ports added after the budgets were written, hold +3.4 ps WC, +21.6 ps BC) miss setup. The other units of `make pnr` have not been laid out with the budgets (see Known issues) | `make pnr` |
+| core unit layouts | the core is past 40,000 cells, so it is laid out unit by unit from the same config, SDC and budgets. On commit `83ef771`, with every net routed and 0 router DRC violations where the flow finished: `cw_core_decode` (887 cells, setup +119.2 ps WC, hold +36.3 ps BC), `cw_core_div` (2,932 cells, setup +65.9 ps WC, hold +5.1 ps WC), `cw_core_fetch` (6,810 cells, setup +25.0 ps WC, hold +11.6 ps WC) and `cw_core_rvc` (296 cells, setup +18.0 ps WC, hold +46.4 ps BC) meet setup and hold at both corners. `cw_core_exec` (6,783 cells, setup -200.0 ps WC, total -6,191.4 ps, from the forwarding input `mw_fwd_valid`), `cw_core_alu` (3,979 cells, setup -99.9 ps WC, total -1,878.7 ps, into `alu_result`), `cw_core_pmp` (3,420 cells, setup -209.3 ps WC and -88.7 ps BC from `chk_exec` to `chk_fault`) and `cw_core_ctrl` (2,149 cells, setup -42.5 ps WC and -3.5 ps BC from `irq_ext`) miss setup with hold met, and `cw_core_lsu` stopped in clock tree synthesis when hold repair reached its buffer limit (277 endpoints, worst -75.0 ps, the input ports registered at once and the reset removal checks). The other six core units (`cw_core_wb`, `cw_core_mem`, `cw_core_ckpt`, `cw_core_csr`, `cw_core_regfile`, `cw_core_mul`) have not been laid out with the budgets. The pin-heavy units have dies sized by their pins (`syn/config.mk`). The core's top module, which holds the pipeline wiring, is not laid out by itself | `make pnr-core` |
 | gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 35 minutes of simulation on a loaded machine), `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 20 minutes), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block left reset with every control output known and stayed known for 64 cycles, and the netlists of the seven units laid out earlier for 200 cycles, in earlier runs. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last changes to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
-| formal proofs | commit gate in lockstep and split mode, 56 properties proved unbounded; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof, and its tasks took 169 s of processor time together in a `make -j2 formal` run, the longest (`cover_replay`) 54 s | `make formal` |
+| formal proofs | commit gate in lockstep and split mode, with the bus timer held while the AXI master has not taken the request and the split-mode refusal: every property of the `prove`, `no_rollback`, `progress` and `report` tasks (22, 22, 3 and 2) proved unbounded and every cover point reached; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16) in the final `.ci/run`. No rows have been drawn yet for the units that triple-core mode changed. M13 runs the top-level test `rb_record_irq_holdoff`, because the gate bench does not compile against it. Each row runs only the named tests that kill it | `make mutants` |
 | code coverage | 97.4% of the RTL's line points and 98.8% of its branch points in the final `.ci/run`, with the triple-core tests, target 90% each, met; all 77 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
 
 Synthesis times every path except those through the unbuffered reset nets
-(`func_rst_n`, the checker's reset, `por_rst_n`), which it lists in
-`synth_skipped_nets.txt`, and it leaves out recovery and removal checks; they
+(`func_rst_n`, the checker's and the third core's resets, `por_rst_n`), which
+it lists in `synth_skipped_nets.txt` and whose timing arcs it disables at every
+load, so that neither their delay nor their slew reaches a path. It leaves out
+recovery and removal checks; they
 are timed only after placement, which `make pnr` does for the units it lays out.
 `make synth` prints the worst setup and hold slack of each corner with the
 start and end of its path, and fails on a negative setup slack or a missing
@@ -230,8 +232,9 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | item | reason |
 |---|---|
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
-| fast-corner hold -1.9 ps before placement | the island synthesis, with ideal clocks and no hold buffers, reports -1.9 ps at the fast corner from the DTCM read data flops into the write data pins of the undo log RAM, and `make synth` reports hold without checking it. The laid-out undo log reads +38.0 ps at the fast corner after hold repair, but the island itself has not been laid out, so its hold after clock tree synthesis is not known |
-| layout incomplete | The TCM (22,308 cells, 8 macros) was laid out a third time, alone with eight threads, with its ports timed against a virtual clock with 400 ps latency: every net routed, 0 router DRC violations, setup met at both corners (+319.0 ps slow, +1,156.5 ps fast) and hold at the slow corner (+64.0 ps), but hold missed at the fast corner by 69.3 ps (total -17,559 ps) on its read data outputs (`data_rsp_rdata`), because the 400 ps latency exceeds the fast-corner clock insertion of those output flops. The first attempt had failed clock tree synthesis hold repair with the ports at the clock root, and the second was stopped in detailed routing when the machine ran out of memory. After three attempts the TCM is listed as a miss with these figures. The checkpoint engine (48,385 cells, past 40,000) is laid out as its register shadow and its CSR buffers, both of which pass every check (see Measured results); its top module is not laid out by itself. The whole core as one hard block was run twice (the first had not finished detailed routing after 3 hours 40 minutes; the second passed clock tree synthesis and global routing with setup and hold met and no overflow, and was stopped in detailed routing at 40% of its first pass, 7,393 violations and 20.8 GB), so the core is laid out unit by unit. The island assembly from hardened blocks (`make pnr-island`) has not been run, because the core has no hard macro, and `syn/report_layout.tcl` expects two core macros where the island now has three. The units changed by triple-core mode (`cw_cmp`, `cw_rb_ctl`, `cw_undo_log`, `cw_regs`, `cw_fault` and the core units) have not been laid out again since the change. A radix-4 Booth multiplier in the same three stages synthesized to 81,623 cells for the core (-9.5%) with more setup margin, tried outside the tree only |
+| fast-corner hold before placement | the island synthesis, with ideal clocks and no hold buffers, reports -11.5 ps at the fast corner from the `fault_irq` flop to its output against the 50 ps hold point of the port timing, and `make synth` reports hold without checking it. The island itself has not been laid out, so its hold after clock tree synthesis is not known |
+| split-mode periodic self-test before split mode is in effect | with `MODE.SPLIT` written and `CTRL.RUN` still clear, `SELFTEST_STATUS.PERIODIC` reads 0 although the specification puts split mode in effect only when the cores leave boot hold (`reset_pulse_split_selftest`, listed in `dv/tests/safety_known_issues.txt`) |
+| unit boundary timing and layouts | the unit layouts time every port with a budget read off the island's synthesized timing, so that both ends of every wire meet at one point of the period (setup point split in proportion to each side's share of the path, with 200 ps reserved for the upstream clock tree where the slack allows), with one hold point of 50 ps and the same zero-latency clock at both ends, on the assumption that the island delivers the clock to every unit's clock pin at the same time. The budget script checked 36,935 unit-to-unit wires and found none that fails to add up; only `cw_core_exec`'s `cfg_split` input gets a negative share (-218.6 ps), because the main core needs it earlier than the checker's copy arrives. Under these budgets 6 units meet every check and 7 miss (see Measured results): `cw_gate`, `cw_axi_master`, `cw_core_exec`, `cw_core_alu`, `cw_core_pmp` and `cw_core_ctrl` miss setup on port-to-port or port-to-flop paths by 3.5 to 209.3 ps, and `cw_core_lsu` fails hold repair, because a hold point of 50 ps is short of its clock insertion on inputs that are registered at once. Not laid out with the budgets: `cw_rb_ctl`, `cw_undo_log`, `cw_cmp`, `cw_replay_log`, `cw_regs`, `cw_ckpt_shadow`, `cw_ckpt_csr`, `cw_tcm` and six core units. The budgets were read off commit `9a056b2`, before the commit gate gained the ports of the split-mode refusal, and `make synth` has not been run on the current RTL. The TCM's macro clock pins see 420 to 640 ps of insertion, so its inputs must be held far past the hold point; it missed fast-corner hold in its earlier layouts and remains a miss. The glue logic in the parent modules between units is timed only by `make synth`. The island assembly from hardened blocks (`make pnr-island`) has not been run, its block configs still give each side a fifth of the period, and `syn/report_layout.tcl` expects two core macros where the island now has three
 | large modules | `cw_lockstep_pair.v` (1,553 lines), `cw_core.v`, `cw_dcls_top.v` and `cw_bus_regs.v` are 890 to 1,550 lines, mostly port lists and instance connections. `cw_rb_ctl.v` holds 860 lines of logic with the forward sequence, past the 600 lines after which a module should be split |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
@@ -244,6 +247,6 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | escalation cycle of rule 1 | the recovery specification now gives it (an alarm in cycle T escalates in T+1, so `safe_state` is asserted in T+2), and the design follows it. The reference model still places it in T, and the window tests of both modes accept `safe_state` in T+1 or T+2 |
 | recovery window after a forward recovery | the window stays open until a checkpoint from an ordinary tap after the resume is validated, so that a fault hit in every loop iteration escalates (design review TC-4). No checkpoint is requested for that, so the window lasts up to a checkpoint interval or the next device access, and a second, independent fault in that stretch escalates where lockstep mode would roll back a second time (`rb_stream_stop@triple` of `make top-triple`, listed in `dv/tests/triple_known_issues.txt`) |
 | fallback 5 rolls back more than it must | a forward recovery with the main core outvoted falls back to a rollback when a store retired in the recovery cycle or the one before, although those DTCM writes come from requests that had already passed comparison. The outcome is correct but slower: 61 of the first 2,000 triple-core flips rolled back this way |
-| freeze enable timing | the freeze of the checker and the third core is decoded from the alarm flops and sampled by the clock gate's enable flop on the falling edge, so it has half a cycle. The island synthesis times it (+885.5 ps at the fast corner; the slow-corner worst path is elsewhere at +114.1 ps), but the unit layouts time the rollback controller's freeze outputs as full-cycle ports |
+| freeze enable timing | the freeze of the checker and the third core is decoded from the alarm flops and sampled by the clock gate's enable flop on the falling edge, so it has half a cycle. The island synthesis times it, and the unit budgets are read off that timing, but the rollback controller has not been laid out with them |
 | triple-core closure not done | the 20,000-flip campaign in triple-core mode, a formal proof of the forward sequence, mutants in the changed units and the layouts of the changed units have not been run or written yet. The formal rollback sequencing proof builds the recovery units without the forward path |
 | escalation tests and an instruction in flight | a halted core completes the instructions in execute, memory and writeback, a divide among them, so up to three events can retire after `safe_state`. `alarm_comparator_pair` and its shifted-code variant allow for this, but the escalation checks of `tests_escalation.cpp` still expect no retirement after `safe_state` plus 10 cycles, which a divide in flight at the escalation could break |
