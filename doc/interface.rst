@@ -50,10 +50,10 @@ minimum delay and is stable from its maximum delay.
      - Minimum delay after the edge
      - Maximum delay after the edge
    * - Inputs (arrival)
-     - 50 ps
+     - 100 ps
      - 1,300 ps
    * - Outputs (change and settling)
-     - 50 ps
+     - 100 ps
      - 1,300 ps
 
 Each port group belongs to one reset domain (see `Clocks and resets`_).

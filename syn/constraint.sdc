@@ -11,11 +11,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name clk_io -period $clk_period
 
 # hold point
-# Every input changes no earlier than 50 ps after the edge and every output
-# holds until then, at both ends of every wire. The point is kept short because
-# a unit with a shallow tree cannot hold an output much past its own insertion
-# delay at the fast corner.
-set hold_point 50
+# Every input changes no earlier than 100 ps after the edge and every output
+# holds until then, at both ends of every wire. The point sits near the clock
+# insertion of a mid-sized unit (the fault unit sees 124 ps at the slow
+# corner), so inputs registered at once and flop-driven outputs at the fast
+# corner share the hold buffering.
+set hold_point 100
 
 # setup point
 # Island ports and the ports of a unit laid out with a budget meet at half the
