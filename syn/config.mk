@@ -102,10 +102,10 @@ endif
 
 # island from hardened blocks
 # Every ram sits inside a block, because the island's power grid reaches block
-# pins on M5 but not fakeram pins on M4. The macro halo keeps the two cores
+# pins on M5 but not fakeram pins on M4. The macro halo keeps the cores
 # apart, and the layout report checks their distance against the minimum.
 CW_ISLAND_BLOCKS := cw_core cw_tcm_pair cw_recovery cw_bus_regs
-# smallest gap between the two cores, in um
+# smallest gap between any two cores, in um
 export CW_CORE_DISTANCE_MIN = 20
 ifeq ($(DESIGN_NAME)_$(CW_HIERARCHY),cw_dcls_top_1)
 export BLOCKS = $(CW_ISLAND_BLOCKS)

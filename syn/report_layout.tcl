@@ -31,21 +31,30 @@ puts $summary "core_area [format %.1f [expr {[$core dx] * [$core dy] / pow([$blo
 puts $summary "design_area [format %.1f [expr {[rsz::design_area] * 1e12}]]"
 puts $summary "utilization [format %.1f [expr {100.0 * [rsz::utilization]}]]"
 
-# gap between the two core macros of the island
+# smallest gap between any two core macros of the island
 set cores {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getName] eq "cw_core"} {
     lappend cores [$inst getBBox]
   }
 }
-if {[llength $cores] == 2} {
-  lassign $cores first second
-  set dx [expr {max(0, max([$second xMin] - [$first xMax], [$first xMin] - [$second xMax]))}]
-  set dy [expr {max(0, max([$second yMin] - [$first yMax], [$first yMin] - [$second yMax]))}]
-  set gap [expr {hypot($dx, $dy) / [$block getDbUnitsPerMicron]}]
+if {[llength $cores] >= 2} {
+  set gap {}
+  for {set i 0} {$i < [llength $cores]} {incr i} {
+    for {set j [expr {$i + 1}]} {$j < [llength $cores]} {incr j} {
+      set first [lindex $cores $i]
+      set second [lindex $cores $j]
+      set dx [expr {max(0, max([$second xMin] - [$first xMax], [$first xMin] - [$second xMax]))}]
+      set dy [expr {max(0, max([$second yMin] - [$first yMax], [$first yMin] - [$second yMax]))}]
+      set pair [expr {hypot($dx, $dy) / [$block getDbUnitsPerMicron]}]
+      if {$gap eq "" || $pair < $gap} {
+        set gap $pair
+      }
+    }
+  }
   puts $summary "core_distance [format %.1f $gap] $::env(CW_CORE_DISTANCE_MIN)"
 } elseif {[llength $cores] != 0} {
-  error "[llength $cores] core macros, expected two"
+  error "one core macro, expected two or three"
 }
 
 # signal nets with two or more pins and no wire are unrouted

@@ -162,7 +162,7 @@ through `FLOW_HOME`, and `make model` runs rumur.
 | `make synth` | ASAP7 synthesis and timing at 2,600 ps of the island with every laid-out unit kept as its own module, and the port budget of each unit read off that timing (`syn/budget.tcl`, written to `build/synth/budgets`, outside CI); `make synth TOP=cw_core` for the core alone |
 | `make pnr` | the OpenROAD flow to routing and final reports, unit by unit (`PNR_UNITS`, outside CI), each unit's ports timed with the budget of `make synth`, which must run first, checking routed nets, router DRC and setup and hold slack at both corners |
 | `make pnr-core` | the same flow and checks for the core's fifteen units (`PNR_CORE_UNITS`, outside CI), because the core is past 40,000 cells |
-| `make pnr-island` | the island assembled from hardened blocks (two core macros, the TCM pair, the recovery and the bus blocks), each block laid out first (outside CI) |
+| `make pnr-island` | the island assembled from hardened blocks (three core macros, the TCM pair, the recovery and the bus blocks), each block laid out first (outside CI) |
 | `make gate-xstart`, `make gate-top` | Icarus runs of the synthesized island netlist and of the laid-out units from X through reset, and the `smoke` program on the island netlist (outside CI) |
 | `make coverage-report` | line, branch and cover-point figures of the data that the four suites left (`dv/coverage/run.sh`), failing when a suite left none |
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
