@@ -346,6 +346,7 @@ module cw_lockstep_pair (
   wire [CORE_IN_W-1:0] check_in_used;
   wire cmp_split;
   wire [CW_REG_DATA_W-1:0] cmp_selftest_period;
+  reg pair_split_q;
 
   // registered island inputs
   reg in_irq_ext_q;
@@ -982,7 +983,17 @@ module cw_lockstep_pair (
   };
 
   // no periodic self-test in split mode
-  assign cmp_selftest_period = cfg_split ? {CW_REG_DATA_W{1'b0}} : cfg_selftest_period;
+  // Split mode takes effect when the cores leave boot hold, so the self-test
+  // keeps running in boot hold after MODE.SPLIT is written.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_split_q <= 1'b0;
+    end else if (!core1_ctl_halt) begin
+      pair_split_q <= cfg_split;
+    end
+  end
+
+  assign cmp_selftest_period = pair_split_q ? {CW_REG_DATA_W{1'b0}} : cfg_selftest_period;
 
   // comparator, armed after the skew has filled
   cw_cmp #(
