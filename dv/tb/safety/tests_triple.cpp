@@ -104,8 +104,8 @@ struct TripleRun {
     return bench.model().triple();
   }
 
+  // monitors attached before start stay, so a compare of the safety outputs covers the whole run
   bool start(ProgramMode mode, uint32_t iterations = kIterations, const std::function<void()> &before_run = nullptr) {
-    bench.monitors.clear();
     bench.axi().clear_end();
     bench.axi().clear_log();
     bench.track_divergence(false);
