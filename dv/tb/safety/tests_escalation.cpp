@@ -114,6 +114,7 @@ struct UnwindRun {
   DtcmStorage dtcm;
   const Probe *req_valid = nullptr, *req_ready = nullptr, *req_write = nullptr, *req_amo = nullptr;
   const Probe *req_addr = nullptr, *req_size = nullptr, *req_wdata = nullptr, *replay_port = nullptr;
+  const Probe *ret_valid = nullptr, *ret_kind = nullptr, *ret_insn = nullptr;
 
   std::vector<Store> stores;
   size_t unchecked = 0;
@@ -130,6 +131,14 @@ struct UnwindRun {
 
   // last cycle in which the replayer drove the main core's replay_active
   uint64_t replay_last = 0;
+
+  // main core events after the first cycle of the safe state
+  struct Drained {
+    uint64_t cycle;
+    int kind;
+    uint32_t insn;
+  };
+  std::vector<Drained> drained;
 
   // RB_INTERRUPTED after the functional reset that follows an escalation in mid-rollback is
   // compared in rb_esc_reset_status, which repeats the run of rb_esc_undo_mid.
@@ -154,7 +163,11 @@ struct UnwindRun {
     req_size = bench.core_signal(0, "dmem_req_size");
     req_wdata = bench.core_signal(0, "dmem_req_wdata");
     replay_port = bench.core_signal(0, "replay_active");
-    if (!req_valid || !req_ready || !req_write || !req_amo || !req_addr || !req_size || !req_wdata || !replay_port)
+    ret_valid = bench.core_signal(0, "ret_valid");
+    ret_kind = bench.core_signal(0, "ret_trap_kind");
+    ret_insn = bench.core_signal(0, "ret_insn");
+    if (!req_valid || !req_ready || !req_write || !req_amo || !req_addr || !req_size || !req_wdata || !replay_port ||
+        !ret_valid || !ret_kind || !ret_insn)
       return false;
 
     // the stores go first, so that an entry appended in a tap cycle is below the latched position
@@ -175,6 +188,11 @@ struct UnwindRun {
       bench.model().divergence(unsigned(bench.cycle() - bench.divergence_cycle()));
     });
     bench.monitors.push_back([this] { sample_unwind(); });
+    bench.monitors.push_back([this] {
+      if (bench.safe_state_seen() && bench.cycle() > bench.safe_state_cycle() && !bench.functional_in_reset() &&
+          bench.value(ret_valid))
+        drained.push_back({bench.cycle(), int(bench.value(ret_kind)), uint32_t(bench.value(ret_insn))});
+    });
     bool ok = boot_program(bench, kModeRecover, [&] {
       bench.set_word(program(), "iterations", iterations);
       bench.check_write(reg(kFaultIrqEn), 2, "setup");
@@ -433,12 +451,28 @@ struct UnwindRun {
       fail("%s: FAULT_STATUS 0x%05x, the model expects 0x%05x", what, result.data, result.expected_data);
     bench.check_read(reg(kFaultFirst), what);
     if (!(bench.read(reg(kStatus)) & (1u << 5))) fail("%s: STATUS.SAFE_STATE clear", what);
-    uint64_t retired = watch->last_retire;
     bench.run(200);
-    if (watch->last_retire > std::max(retired, bench.safe_state_cycle() + 10))
-      fail("%s: main core retired in cycle %lu, safe_state since %lu", what, watch->last_retire,
-           bench.safe_state_cycle());
+    check_drain(what);
     watch->finish(what);
+  }
+
+  // The halted main core enters no trap but still completes what is in execute, memory and writeback,
+  // so at most three events follow the first cycle of the safe state. A divide among them can take
+  // about 66 cycles.
+  void check_drain(const char *what) {
+    uint64_t start = bench.safe_state_cycle();
+    for (const Drained &event : drained)
+      note("%s: main core event of kind %d, insn 0x%08x, in cycle %lu after safe_state in cycle %lu", what, event.kind,
+           event.insn, event.cycle, start);
+    if (drained.size() > 3)
+      fail("%s: main core reported %zu events after safe_state in cycle %lu, the last in cycle %lu", what,
+           drained.size(), start, drained.back().cycle);
+    for (const Drained &event : drained)
+      if (event.kind != Recovery::kRetire) {
+        fail("%s: main core entered a trap of kind %d in cycle %lu, safe_state since %lu", what, event.kind,
+             event.cycle, start);
+        break;
+      }
   }
 
   // Functional reset after the safe state. The domain leaves reset on the third edge after rst_n
@@ -447,6 +481,7 @@ struct UnwindRun {
                        const std::vector<uint32_t> &planted = {}, uint32_t ignore = 0) {
     std::vector<std::vector<uint32_t>> held = dtcm.snapshot();
     size_t written = writes.size();
+    size_t retired = drained.size();
     uint32_t address = rollback.unwound.empty() ? kDtcmBase : rollback.unwound[0].address;
     uint64_t data = expected.count(address) ? expected.at(address) : dtcm.data(address);
     bench.rst_assert();
@@ -463,6 +498,9 @@ struct UnwindRun {
     if (writes.size() != written)
       fail("%s: DTCM word 0x%08x written in cycle %lu, after the safe state", what, writes[written].address,
            writes[written].cycle);
+    if (drained.size() != retired)
+      fail("%s: main core retired insn 0x%08x in cycle %lu, halted in the safe state since %lu", what,
+           drained[retired].insn, drained[retired].cycle, bench.safe_state_cycle());
     std::vector<std::vector<uint32_t>> now = dtcm.snapshot();
     for (uint32_t word = 0; word < kDtcmWords; word++) {
       bool scrubbed = std::find(planted.begin(), planted.end(), address_of(word)) != planted.end();
