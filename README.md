@@ -234,6 +234,7 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold before placement | the island synthesis, with ideal clocks and no hold buffers, reports -19.7 ps at the slow corner and -61.5 ps at the fast corner from the `fault_irq` flop to its output against the 100 ps hold point of the port timing, and `make synth` reports hold without checking it. The island itself has not been laid out, so its hold after clock tree synthesis is not known |
 | periodic self-test in the cycle split mode takes effect | the pair registers `MODE.SPLIT` while the cores are out of boot hold, so in the first cycle after they leave it the periodic self-test can still issue a step and `SELFTEST_STATUS.PERIODIC` can read 1 one cycle late. Found by reading the RTL; no test shows it, because the reference model's `SELFTEST_STATUS` does not follow split mode |
+| forced flush one cycle late | the recovery specification puts the forced flush between T+2 and T+8 after an alarm in cycle T, but the rollback controller counts its seven-cycle wait from T+1 and flushes in T+9 when the main core never goes idle. A bounded formal model of the forward sequence, not yet in `make formal`, shows it; the same counter serves the plain rollback. Not yet fixed |
 | unit boundary timing and layouts | the unit layouts time every port with a budget read off the island's synthesized timing, so that both ends of every wire meet at one point of the period (setup point split in proportion to each side's share of the path, with 200 ps reserved for the upstream clock tree where the slack allows), with one hold point of 100 ps and the same zero-latency clock at both ends, on the assumption that the island delivers the clock to every unit's clock pin at the same time. On commit `a7642d2` the budget script checked 36,939 unit-to-unit wires and found none that fails to add up. Four wires inside the core (`w_rf_write` from `cw_core_wb` and `lsu_w_accept` into `cw_core_wb`) arrive 3.7 to 7.0 ps after their required time once the reserve is taken, and `cw_core_exec`'s `cfg_split` input gets a negative share (-283.1 ps), because the main core needs it earlier than the checker's copy arrives. Under these budgets `cw_gate` (-40.1 ps), `cw_core_ctrl` (-36.1 ps), `cw_core_pmp` (-261.8 ps) and `cw_core_alu` (-102.9 ps) miss setup on port-to-port paths after two attempts, and are listed here with those figures (see Measured results). Not laid out with the budgets of commit `a7642d2`: `cw_rb_ctl`, `cw_undo_log`, `cw_cmp`, `cw_replay_log`, `cw_regs`, `cw_ckpt_shadow`, `cw_ckpt_csr`, `cw_tcm` and twelve core units. The TCM's macro clock pins see 420 to 640 ps of insertion, so its inputs must be held far past the hold point; it missed fast-corner hold in its earlier layouts and remains a miss. The glue logic in the parent modules between units is timed only by `make synth`. The island assembly from hardened blocks (`make pnr-island`) has not been run, and its block configs still give each side a fifth of the period |
 | large modules | `cw_lockstep_pair.v` (1,553 lines), `cw_core.v`, `cw_dcls_top.v` and `cw_bus_regs.v` are 890 to 1,550 lines, mostly port lists and instance connections. `cw_rb_ctl.v` holds 860 lines of logic with the forward sequence, past the 600 lines after which a module should be split |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
