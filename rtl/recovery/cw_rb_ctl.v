@@ -129,6 +129,9 @@ module cw_rb_ctl (
   localparam DRAIN_W = 3;
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3'd4;
 
+  // Before the flush, delay_q counts the halted cycles: the core is halted from the alarm cycle T,
+  // so it reads k in cycle T+k, and a flush decided in that cycle is pulsed in T+k+1.
+
   // a parked device access or a store waiting for an undo entry keeps the core busy, so the
   // flush goes ahead after this many halted cycles
   localparam [DRAIN_W-1:0] PARK_CYCLES = 3'd4;
@@ -137,6 +140,7 @@ module cw_rb_ctl (
   // pipeline flop can keep the core from ever reporting it and every accepted tcm access has
   // completed by then
   localparam [DRAIN_W-1:0] FLUSH_LIMIT = 3'd7;
+  localparam [DRAIN_W-1:0] HALTED_ONE = 3'd1;
 
   // restore words are decoded in the top, the checker copy two cycles later through the skew and
   // the third core's two cycles after that
@@ -541,7 +545,7 @@ module cw_rb_ctl (
             mask_q <= !start_third;
             stop_q <= 1'b1;
             flushed_q <= 1'b0;
-            delay_q <= {DRAIN_W{1'b0}};
+            delay_q <= HALTED_ONE;
             count_q <= {COUNT_W{1'b0}};
           end
         end
