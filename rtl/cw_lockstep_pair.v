@@ -347,6 +347,7 @@ module cw_lockstep_pair (
   wire cmp_split;
   wire [CW_REG_DATA_W-1:0] cmp_selftest_period;
   reg pair_split_q;
+  wire pair_split;
 
   // registered island inputs
   reg in_irq_ext_q;
@@ -982,9 +983,9 @@ module cw_lockstep_pair (
     check_stat_priv, check_stat_debug_mode, check_stat_wfi, check_stat_idle
   };
 
-  // no periodic self-test in split mode
-  // Split mode takes effect when the cores leave boot hold, so the self-test
-  // keeps running in boot hold after MODE.SPLIT is written.
+  // No periodic self-test in split mode. Split mode takes effect in the first cycle out of boot
+  // hold, so the self-test keeps running in boot hold after MODE.SPLIT is written and stops in
+  // that cycle. While the cores are held the mode they last ran in stays.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_split_q <= 1'b0;
@@ -993,7 +994,8 @@ module cw_lockstep_pair (
     end
   end
 
-  assign cmp_selftest_period = pair_split_q ? {CW_REG_DATA_W{1'b0}} : cfg_selftest_period;
+  assign pair_split = core1_ctl_halt ? pair_split_q : cfg_split;
+  assign cmp_selftest_period = pair_split ? {CW_REG_DATA_W{1'b0}} : cfg_selftest_period;
 
   // comparator, armed after the skew has filled
   cw_cmp #(
