@@ -941,6 +941,13 @@ with ``rb_halt`` low again.
    * - ``a_flush_once``, ``a_unwind_after_flush``, ``a_restore_after_flush``
      - The flush goes out once per rollback, before the unwind starts and
        before the first restore word.
+   * - ``a_flush_early``, ``a_flush_idle``, ``a_flush_parked``,
+       ``a_flush_forced``
+     - The flush comes in T+2 at the earliest and in T+8 at the latest. When
+       ``main_stat_idle`` is high in a cycle T+k (k at least 1) before the
+       flush, or ``core_parked`` is high in such a cycle with k at least 4,
+       the flush follows in T+k+1. The rule ends with an escalation or the
+       safe state before the cycle that decides the flush.
    * - ``a_restore_order``, ``a_restore_all``
      - The restore presents words 0 to 3 in order, one a cycle, and all of
        them before ``restore_done``.
@@ -1014,9 +1021,15 @@ Cover statements show an unwind that starts with a full undo log of 8
 entries, an alarm during a checkpoint copy (the fall back to the older buffer
 is then the statement of ``a_validate`` and ``a_target_buffer``), a completed
 rollback, a replayed interrupt, the end of replay at the horizon, the replay
-log at its hold level, and each escalation cause. A record mismatch raised
+log at its hold level, each escalation cause, and a flush forced in T+8
+with neither ``main_stat_idle`` nor ``core_parked`` raised since T
+(``c_flush_forced``). A record mismatch raised
 in the cycle after ``gate_replay_armed`` dropped, as the gate raises it after
 an armed commit, is covered on its own (``c_esc_commit_mismatch``).
+
+The flush bounds are also written as concurrent SVA in
+``dv/sva/cw_rb_ctl_chk.sv``, the checker bound to every ``cw_rb_ctl``, which
+states them from the controller's ports alone.
 
 Induction
 ~~~~~~~~~
@@ -1029,8 +1042,9 @@ proved together with the properties. The lemmas tie the design's state to the
 bench model:
 
 * the controller state to the model's phases (halted, flushed, resumed,
-  recovery window, stopped), the halt counter, the drain after the flush and
-  the order of unwind, restore and replay start;
+  recovery window, stopped), the halt counter, the halted cycles counted
+  before the flush (``delay_q`` reads k in cycle T+k), the drain after the
+  flush and the order of unwind, restore and replay start;
 * the checkpoint engine's tap, validation, request and target to the model's
   pending and target checkpoint;
 * the CSR buffer and the register shadow views of the chosen word to the
@@ -1046,7 +1060,7 @@ bench model:
   when the hold was already raised in the cycle before, while replay is
   active, while the log is halted, or in the cycle of a replay mismatch.
 
-The bench asserts 83 lemmas. 33 of them, on the controller phases, the
+The bench asserts 84 lemmas. 33 of them, on the controller phases, the
 drain after the flush, the restore count, the pending and target checkpoint,
 the undo tail and count, the replay log's tail and stored count, the replay
 start, the record arm and the cycles in which the record is read, are also
@@ -1055,15 +1069,17 @@ simulation checks them on every cycle at the full sizes. The others are
 asserted in the bench only. Those on the retire pipeline, the stores in
 flight and the replay reservations rest on the bench's assumptions about the
 core, those on the CSR buffer, the register shadow and the RAM word follow
-the bench's single chosen index, and those on the unwind read pipeline and
-the replay prefetch were not carried over to the checker.
+the bench's single chosen index, and those on the unwind read pipeline, the
+replay prefetch and the halted count before the flush were not carried over
+to the checker.
 
 Tasks and results
 ~~~~~~~~~~~~~~~~~
 
-The processor times come from the run of the commit gate's `Results`_ and
-were measured in the same way. All recovery tasks together took 169 s of
-processor time.
+The processor times were measured as in the commit gate's `Results`_, in
+one run of this proof file alone (``dv/formal/run.sh`` under ``make -j2``)
+at a load average of 2 to 8. The run took 132 s, and all recovery tasks
+together took 241 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1075,81 +1091,81 @@ processor time.
      - Result
      - Processor time
    * - ``sequence``
-     - Halt, mask, flush, unwind and restore order (11 properties).
+     - Halt, mask, flush bounds, unwind and restore order (15 properties).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 6 s
+     - 8 s
    * - ``target``
      - Validation, target step, undo position and buffer, tap buffer (4).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 6 s
+     - 8 s
    * - ``restore``
      - ``a_restore_word`` (1).
      - ``smtbmc yices``, k-induction
      - Proved.
-     - 10 s
+     - 15 s
    * - ``undo``
      - Undo head, taps taken, target undo position (4).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 6 s
+     - 8 s
    * - ``unwind``
      - Unwind writes against the undo log's stored entries,
        ``a_unwind_stopped`` and the undo properties (10).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 15 s
+     - 21 s
    * - ``replay``
      - Verified stream, horizon, end of replay, ``a_replay_stopped`` (6).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 7 s
+     - 8 s
    * - ``replay_log``
      - ``a_replay_from`` with the properties of ``replay`` (7).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 7 s
+     - 10 s
    * - ``replay_kept``
      - ``a_replay_kept`` with the properties of ``replay_log`` (8).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 7 s
+     - 10 s
    * - ``progress``
      - ``a_alarm_taken``, ``a_halt_bound`` (2).
      - ``smtbmc yices``, k-induction
      - Both proved.
-     - 6 s
+     - 9 s
    * - ``escalate``
      - Escalation causes and bits, the stopped rollback, with any log read
        corrupted (7).
      - ``smtbmc yices``, k-induction
      - All proved.
-     - 6 s
+     - 9 s
    * - ``limit``
      - ``a_alarm_taken`` and ``a_halt_bound`` with ``RB_LIMIT`` at 24 (2).
      - ``smtbmc yices``, k-induction
      - Both proved.
-     - 6 s
+     - 9 s
    * - ``cover``
      - Alarm during a copy, full undo log, hold level, uncorrectable undo
-       entry, restore word and record word, record mismatch, and a record
-       mismatch after the armed commit (8), 40 cycles.
+       entry, restore word and record word, record mismatch, a record
+       mismatch after the armed commit, and the forced flush (9), 40 cycles.
      - ``smtbmc yices``
      - All reached, at steps 3 to 14.
-     - 17 s
+     - 29 s
    * - ``cover_limit``
      - The limit escalation with ``RB_LIMIT`` at 24 (1), 40 cycles.
      - ``smtbmc yices``
      - Reached at step 27.
-     - 16 s
+     - 23 s
    * - ``cover_replay``
      - Completed rollback, replayed interrupt, end of replay, alarm in the
        recovery window, uncorrectable replay entry, replay mismatch (6), with
        the replay log's entries and a quiet environment, 32 cycles.
      - ``smtbmc yices``
      - All reached, at steps 23 to 28.
-     - 54 s
+     - 76 s
 
 ``bash dv/formal/run.sh build/formal cw_recovery unwind`` runs one task of
 this proof alone. A run stopped by ``FORMAL_TIME_LIMIT`` exits with 124

@@ -691,6 +691,35 @@ module cw_recovery_formal (
     end
   end
 
+  // flush rule seen from the ports, halted reads k in cycle T+k
+  localparam [COUNT_W:0] PARK_HALTED = 4;
+  localparam [COUNT_W:0] FLUSH_HALTED = 7;
+  wire [COUNT_W:0] halted = {1'b0, halt_count_q} + 1'b1;
+  wire unflushed = seq_q && live && !flushed_q && !rb_flush;
+  reg idle_due_q;
+  reg parked_due_q;
+  reg idle_seen_q;
+  reg parked_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_due_q <= 1'b0;
+      parked_due_q <= 1'b0;
+      idle_seen_q <= 1'b0;
+      parked_seen_q <= 1'b0;
+    end else begin
+      idle_due_q   <= unflushed && main_stat_idle;
+      parked_due_q <= unflushed && core_parked && (halted >= PARK_HALTED);
+      if (rb_start) begin
+        idle_seen_q   <= main_stat_idle;
+        parked_seen_q <= core_parked;
+      end else begin
+        idle_seen_q   <= idle_seen_q || main_stat_idle;
+        parked_seen_q <= parked_seen_q || core_parked;
+      end
+    end
+  end
+
   // one undo position and one architectural word, each chosen freely and held
   reg [UNDO_POS_W-1:0] sym_pos_q;
   reg [CW_ARCH_IDX_W-1:0] sym_word_q;
@@ -1124,6 +1153,12 @@ module cw_recovery_formal (
       a_restore_all : assert (!restore_done || (words_q == WORDS));
       a_replay_after_restore : assert (!replay_start || (restore_ended_q && unwind_ended_q));
       a_unwind_done_once : assert (!unwind_done || (unwind_started_q && !unwind_ended_q));
+
+      // flush between T+2 and T+8
+      a_flush_early : assert (!rb_flush || (seq_q && (halted >= 2)));
+      a_flush_idle : assert (!idle_due_q || rb_flush);
+      a_flush_parked : assert (!parked_due_q || rb_flush);
+      a_flush_forced : assert (!unflushed || (halted <= FLUSH_HALTED));
     end
     if (rst_n && (PROOF == PROOF_TARGET)) begin
       // target selection
@@ -1239,6 +1274,9 @@ module cw_recovery_formal (
       l_flush_seen :
       assert (!((rb_state == RB_HALT) && rb_flushed) || ((rb_delay <= 3'd4) &&
           ((rb_delay != 3'd4) || rb_flush) && ((rb_delay > 3'd3) || flushed_q)));
+      l_flush_count :
+      assert (!((rb_state == RB_HALT) && !rb_flushed) ||
+          ((halted <= FLUSH_HALTED) && (rb_delay == halted[2:0])));
       l_phase_flushed :
       assert (!(seq_q && ((rb_state == RB_RESTORE) || (rb_state == RB_SETUP) ||
           (rb_state == RB_RESUME))) || flushed_q);
@@ -1430,6 +1468,8 @@ module cw_recovery_formal (
         c_esc_record : cover (cause_uncorr_q && record_uncorr);
         c_esc_record_mismatch : cover (cause_mismatch_q && gate_replay_mismatch);
         c_esc_commit_mismatch : cover (commit_mismatch_q && flt_escalated && flt_rb_mismatch);
+        c_flush_forced :
+        cover (rb_flush && (halted == FLUSH_HALTED + 1) && !idle_seen_q && !parked_seen_q);
       end
       if (PROOF == PROOF_COVER_DEEP) begin
         c_recovered : cover (flt_recovered);

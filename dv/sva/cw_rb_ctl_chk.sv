@@ -7,9 +7,11 @@ module cw_rb_ctl_chk #(
     input wire cfg_active,
     input wire alarm,
     input wire cmp_mask,
+    input wire main_stat_idle,
     input wire main_stat_wfi,
     input wire replay_active,
     input wire gate_rsp_wait,
+    input wire core_parked,
     input wire rb_start,
     input wire rb_halt,
     input wire rb_flush,
@@ -101,6 +103,38 @@ module cw_rb_ctl_chk #(
   // the flush comes before the unwind and the restore
   a_unwind_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n) rb_flush |-> !restore_valid && !unwind_start);
+
+  // halted cycles from the start to the flush or a stop, k in cycle T+k
+  reg unflushed_q;
+  reg [3:0] halted_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unflushed_q <= 1'b0;
+      halted_q <= 4'd0;
+    end else if (rb_start) begin
+      unflushed_q <= 1'b1;
+      halted_q <= 4'd1;
+    end else if (unflushed_q) begin
+      unflushed_q <= !rb_flush && !rb_stop;
+      if (halted_q != 4'hf) begin
+        halted_q <= halted_q + 4'd1;
+      end
+    end
+  end
+
+  // flush between T+2 and T+8
+  a_flush_early :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_start |=> !rb_flush);
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unflushed_q && !rb_flush && !rb_stop && main_stat_idle |=> rb_flush);
+  a_flush_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unflushed_q && !rb_flush && !rb_stop && core_parked && (halted_q >= 4'd4) |=> rb_flush);
+  a_flush_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unflushed_q && (halted_q >= 4'd8) |-> rb_flush);
 
   // reports
   a_escalation_source :
@@ -219,9 +253,11 @@ bind cw_rb_ctl cw_rb_ctl_chk #(
     .cfg_active(cfg_active),
     .alarm(alarm),
     .cmp_mask(cmp_mask),
+    .main_stat_idle(main_stat_idle),
     .main_stat_wfi(main_stat_wfi),
     .replay_active(replay_active),
     .gate_rsp_wait(gate_rsp_wait),
+    .core_parked(core_parked),
     .rb_start(rb_start),
     .rb_halt(rb_halt),
     .rb_flush(rb_flush),
