@@ -363,6 +363,110 @@ void tri_selftest(Bench &bench) { selftest_pulses(bench, kTriple); }
 void lockstep_selftest(Bench &bench) { selftest_pulses(bench, kLockstep); }
 void split_selftest(Bench &bench) { selftest_pulses(bench, kSplit); }
 
+constexpr uint32_t kSelftestBootDone = 1u << 0;
+constexpr uint32_t kSelftestBusy = 1u << 2;
+constexpr uint32_t kSelftestPeriodic = 1u << 3;
+constexpr uint32_t kSelftestFailFields = 0xF0F2;  // FAIL, FAIL_LANE, FAIL_SIDE, FAIL_SET and NEXT_SET
+constexpr uint32_t kRoundSteps = 14;
+
+// step of the round named by NEXT_LANE and NEXT_SIDE, lanes 0 to 6 of comparator A and then of B
+uint32_t next_step(uint32_t status) { return (status >> 11 & 1) * 7 + (status >> 8 & 7); }
+
+// MODE.SPLIT is set before the functional reset, so the periodic self-test runs in boot hold and
+// must stop in cycle r, the first with CTRL.RUN set. After a pause, a write of SELFTEST_PERIOD at 4
+// issues a step in the cycle after it, which fixes the phase of the steps. RUN follows 300 to 307
+// cycles later, so r meets each cycle of a step twice.
+void split_periodic(Bench &bench) {
+  for (uint32_t delay = 300; delay < 308; delay++) {
+    char label[96];
+    snprintf(label, sizeof label, "RUN set up %u cycles after the phase write", delay);
+    if (!power_up(bench, kSplit)) return;
+    bench.check_write(reg(kSelftestPeriod), 4, "SELFTEST_PERIOD");
+    if (!load_program(bench, kSplit, kModeIdle, 1)) return;
+    auto pulses = std::make_shared<Pulses>();
+    drive_pulses(bench, pulses);
+    apply_pulse(bench, pulses, bench.cycle() + 1, label);
+    uint64_t zero = bench.functional_release_cycle();
+
+    // periodic rounds in boot hold
+    uint32_t early = bench.access(false, reg(kSelftestStatus), 0, 0xF, zero + 100).data;
+    uint32_t late = bench.access(false, reg(kSelftestStatus), 0, 0xF, zero + 400).data;
+    if (!(early & kSelftestPeriodic) || !(late & kSelftestPeriodic) || (late >> 16) < (early >> 16) + 5)
+      fail("%s: SELFTEST_STATUS 0x%08x and 0x%08x in boot hold, 300 cycles apart, expected PERIODIC and five "
+           "more rounds",
+           label, early, late);
+
+    // pause the steps, then restart them from a known cycle
+    bench.check_write(reg(kSelftestPeriod), 0x10000, label);
+    bench.run(40);
+    uint32_t base = bench.read(reg(kSelftestStatus));
+    if ((base & (kSelftestBootDone | kSelftestBusy | kSelftestPeriodic)) != (kSelftestBootDone | kSelftestPeriodic) ||
+        (base & kSelftestFailFields))
+      fail("%s: SELFTEST_STATUS 0x%08x with the steps paused", label, base);
+    Bench::Result phase = bench.access(true, reg(kSelftestPeriod), 4);
+    if (phase.error) fail("%s: SELFTEST_PERIOD write answered PSLVERR", label);
+    uint64_t first = phase.setup + 1;
+    uint64_t run = phase.setup + delay;
+    uint64_t r = run + 1;
+
+    // the RUN write between status reads two cycles apart, then two reads long after
+    std::vector<Bench::Request> requests = {{false, reg(kSelftestStatus), 0, 0xF}, {true, reg(kCtrl), 1, 0xF}};
+    for (int i = 0; i < 4; i++) requests.push_back({false, reg(kSelftestStatus), 0, 0xF});
+    std::vector<Bench::Result> results = bench.burst(requests, run - 2);
+    if (results[1].error || results[1].setup != run)
+      fail("%s: CTRL write set up in cycle %lu%s, expected %lu", label, results[1].setup,
+           results[1].error ? " answered PSLVERR" : "", run);
+    results.erase(results.begin() + 1);
+    results.push_back(bench.access(false, reg(kSelftestStatus), 0, 0xF, r + 41));
+    results.push_back(bench.access(false, reg(kSelftestStatus), 0, 0xF, r + 401));
+    const int64_t shown[] = {-4, 0, 2, 4, 6, 40, 400};
+
+    // Steps issued before r run to their end, so the next step may lag the last one issued until then.
+    uint32_t steps = (delay + 3) / 4;
+    uint64_t last = first + 4 * (steps - 1);
+    uint32_t final_position = next_step(base) + steps;
+    uint32_t final_pass = (base >> 16) + final_position / kRoundSteps;
+    std::string seen;
+    for (size_t i = 0; i < results.size(); i++) {
+      const Bench::Result &result = results[i];
+      uint64_t cycle = r + shown[i];
+      char text[64];
+      snprintf(text, sizeof text, "%sr%+ld 0x%08x", seen.empty() ? "" : ", ", shown[i], result.data);
+      seen += text;
+      if (result.error || result.setup != cycle + 1) {
+        fail("%s: SELFTEST_STATUS read set up in cycle %lu%s, expected %lu", label, result.setup,
+             result.error ? " answered PSLVERR" : "", cycle + 1);
+        continue;
+      }
+      uint32_t issued = std::min<uint64_t>((cycle - first) / 4 + 1, steps);
+      uint32_t step = next_step(result.data);
+      bool settled = cycle > last + 3;
+      uint32_t expected = (next_step(base) + issued) % kRoundSteps;
+      bool step_ok = step == expected || (!settled && (step + 1) % kRoundSteps == expected);
+      bool periodic = result.data & kSelftestPeriodic, busy = result.data & kSelftestBusy;
+      if (cycle < r ? !periodic : periodic || (busy && settled))
+        fail("%s: SELFTEST_STATUS of cycle r%+ld is 0x%08x, expected PERIODIC %d%s (r = %lu, last step issued in "
+             "r%+ld)",
+             label, shown[i], result.data, cycle < r, cycle >= r && settled ? " and BUSY 0" : "", r,
+             int64_t(last - r));
+      if (!step_ok || (result.data & kSelftestFailFields) || ((result.data >> 8 & 7) == 7))
+        fail("%s: SELFTEST_STATUS of cycle r%+ld is 0x%08x, expected step %u of the round%s (r = %lu, last step "
+             "issued in r%+ld)",
+             label, shown[i], result.data, expected, settled ? "" : " or the one before", r, int64_t(last - r));
+      if (shown[i] >= 40 && (result.data >> 16) != final_pass)
+        fail("%s: SELFTEST_STATUS of cycle r%+ld is 0x%08x, expected %u rounds", label, shown[i], result.data,
+             final_pass);
+    }
+    note("%s: r = %lu, last step issued in r%+ld, SELFTEST_STATUS %s", label, r, int64_t(last - r), seen.c_str());
+
+    uint32_t status = bench.read(reg(kStatus));
+    if ((status & (kStatusRunBit | kStatusSplitBit)) != (kStatusRunBit | kStatusSplitBit))
+      fail("%s: STATUS 0x%08x after RUN, expected RUN and SPLIT", label, status);
+    uint32_t faults = bench.read(reg(kFaultStatus)), alarms = bench.read(reg(kAlarmCount));
+    if (faults || alarms) fail("%s: FAULT_STATUS 0x%06x and ALARM_COUNT %u, expected 0", label, faults, alarms);
+  }
+}
+
 // Pulses with CTRL.RUN set. The program is loaded once, and after each pulse RUN is set again right
 // after the first accesses, because the TCM keeps the program, so the next pulses fall into the boot
 // self-test with the cores running. The last two fall in the middle of the program.
@@ -663,5 +767,6 @@ Register reset_pulse_lockstep_device("reset_pulse_lockstep_device", lockstep_dev
 Register reset_pulse_lockstep_rollback("reset_pulse_lockstep_rollback", lockstep_rollback, 2000000);
 Register reset_pulse_split_selftest("reset_pulse_split_selftest", split_selftest, 2000000);
 Register reset_pulse_split_run("reset_pulse_split_run", split_run, 2000000);
+Register reset_pulse_split_periodic("reset_pulse_split_periodic", split_periodic, 2000000);
 
 }  // namespace
