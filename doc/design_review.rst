@@ -7,8 +7,8 @@ under the plan as it stood. The plan was changed for every finding before the
 units were designed, except where the table gives the reason for no change. A
 second review of the plan found six more cases, listed after the first. A
 review of the RTL against the specification found eleven more, which were fixed
-in the RTL and are listed next, followed by seven from later readings of the
-gate record and the rollback controller. Triple-core mode changed the
+in the RTL and are listed next, followed by nine from later readings of the
+gate record, the rollback controller and the lockstep pair. Triple-core mode changed the
 architecture after release 1.0 and had a review of its own before its design
 work, listed last. Serious findings lose data, let an uncompared access out,
 issue an I/O access twice, break a stated target or turn a recoverable fault
@@ -527,6 +527,32 @@ Review of the RTL
        ``escalation_record_data_uncorrectable_at_arm`` cases of ``tb_rb``,
        the ``record_secded`` test of ``tb_gate``, and the ``escalate`` task
        of the rollback sequencing proof (``cw_recovery``).
+   * - DR-45
+     - ``MODE.SPLIT`` written in boot hold with a nonzero
+       ``SELFTEST_PERIOD``, then ``CTRL.RUN`` set. In cycle r, the first
+       cycle out of boot hold, the pair still used the split flag it had
+       registered in boot hold, so a self-test step could issue in r and
+       ``SELFTEST_STATUS.PERIODIC`` read 1 for cycle r.
+     - minor
+     - Out of boot hold the pair takes ``MODE.SPLIT`` directly, so the
+       period is zero from cycle r. In boot hold it keeps the mode the
+       cores last ran in.
+     - Safety test ``reset_pulse_split_periodic``, at each phase of the
+       self-test step.
+   * - DR-46
+     - An alarm in cycle T and a main core that never reports idle and
+       presents no parked access after it. The controller started its
+       halted-cycle count in T+1, so the forced flush came in T+9 instead
+       of T+8, and a parked access was flushed in T+6 instead of T+5.
+     - minor
+     - The count starts at one in the first cycle of the halt, so it reads
+       k in cycle T+k and every bound that it serves is met.
+     - Properties ``a_flush_early``, ``a_flush_idle``, ``a_flush_parked``
+       and ``a_flush_forced`` of the rollback sequencing proof
+       (``cw_recovery``, task ``sequence``), with the cover point
+       ``c_flush_forced``, and the same assertions in the bound checker of
+       the rollback controller, which the ``parked_device_access`` case of
+       ``tb_rb`` runs into.
 
 Review of the triple-core mode
 ------------------------------

@@ -200,10 +200,10 @@ before that.
 |---|---|---|
 | detection latency | every alarm exactly 4 cycles after the main core drove the divergent output: 12,989 of 12,989 alarms of the 20,000-flip lockstep campaign below, and every alarm of the 200-flip sample and of the three retire port flips that CI runs. In triple-core mode, in the sample of 20 flips in each core that CI runs, 24 main/checker alarms came exactly 4 cycles after the main core drove the divergent output and 11 third-core alarms exactly 2 cycles after the third core drove it | `make campaign`, `make campaign-ci` |
 | fault outcome | lockstep mode, 20,000 flips on commit `26d9983` (the RTL after the window claim and the gate record changes, with the third core held in reset, before the triple-core integration fixes): 7,011 masked, 12,989 rolled back to the fault-free final state, 0 safe state, 0 escapes, so 100.00% masked or rolled back (target at least 99%, met), in about 80 minutes with three simulator processes beside the island synthesis and two layouts. The 20,000-flip campaign in triple-core mode has not been run; its first 2,000 flips, run during development on a tree before the last integration fixes, gave 734 masked, 1,205 recovered forward, 61 rolled back (every one by fallback 5) and 0 escapes. The CI samples are held to the same target: 200 of 200 lockstep flips masked or rolled back (62 masked, 138 rolled back) and 60 of 60 triple-core flips masked, recovered forward or rolled back (25 masked, 33 recovered forward, 2 rolled back), met. The samples guard the target and do not measure it: three flips in the safe state fail the lockstep sample and one fails the triple-core sample | `make campaign`, `make campaign CAMPAIGN_MODE=triple`, `make campaign-ci` |
-| recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 291 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 289, because the first instruction is a register access whose response wait is not counted. In triple-core mode a forward recovery takes 90 cycles with the third core as donor (checker outvoted, full undo log), 87 with the checker as donor (third core outvoted) and 86 with the third core as donor and the main core outvoted, and a recovery that falls back to a rollback (main core outvoted during a store burst, fallback 5) 292 cycles (target at most 400, met for each) | `make recovery-time` |
+| recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 290 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 288, because the first instruction is a register access whose response wait is not counted. In triple-core mode a forward recovery takes 90 cycles with the third core as donor (checker outvoted, full undo log), 87 with the checker as donor (third core outvoted) and 86 with the third core as donor and the main core outvoted, and a recovery that falls back to a rollback (main core outvoted during a store burst, fallback 5) 292 cycles (target at most 400, met for each) | `make recovery-time` |
 | checkpoint overhead | 0.82% of cycles over 34 programs in lockstep mode and 0.80% over 33 programs in triple-core mode at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall in both modes); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
 | device access time | from presentation to retirement, 37,008 cycles over the device accesses of 33 programs in both lockstep and triple-core mode, equal in every program (target: no more in triple-core mode, met) | `make ckpt-overhead`, `make device-time` |
-| island timing | `cw_dcls_top` with the third core and every laid-out unit kept as its own module, on commit `a7642d2`, with the TCM and log arrays on fakeram macros, after synthesis, before placement, timed with the port timing of the specification: 116,190 um2. Worst setup slack +5.3 ps at the slow corner (the register block's `cfg_split` flop into the main core's `dmem_req_addr`) and +785.5 ps at the fast corner (`apb_psel` into `apb_prdata`, also the worst port path at the slow corner with +231.7 ps). Worst hold slack -19.7 ps (slow) and -61.5 ps (fast), both from the `fault_irq` flop to its output against the hold point of 100 ps, reported but not checked before placement. The flat synthesis of commit `26d9983` gave 396,462 cells, 107,786 um2 and +114.1 ps | `make synth` |
+| island timing | `cw_dcls_top` with the third core and every laid-out unit kept as its own module, on commit `e3cbcc6`, with the TCM and log arrays on fakeram macros, after synthesis, before placement, timed with the port timing of the specification: 116,249 um2. Worst setup slack +31.1 ps at the slow corner (the DTCM's `data_wr_valid` flop into the main core's `dmem_req_addr`) and +781.0 ps at the fast corner (`apb_psel` into `apb_prdata`, also the worst port path at the slow corner with +225.4 ps). Worst hold slack -19.7 ps (slow) and -61.5 ps (fast), both from the `fault_irq` flop to its output against the hold point of 100 ps, reported but not checked before placement. The flat synthesis of commit `26d9983` gave 396,462 cells, 107,786 um2 and +114.1 ps | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
@@ -233,10 +233,9 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 |---|---|
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold before placement | the island synthesis, with ideal clocks and no hold buffers, reports -19.7 ps at the slow corner and -61.5 ps at the fast corner from the `fault_irq` flop to its output against the 100 ps hold point of the port timing, and `make synth` reports hold without checking it. The island itself has not been laid out, so its hold after clock tree synthesis is not known |
-| periodic self-test in the cycle split mode takes effect | the pair registers `MODE.SPLIT` while the cores are out of boot hold, so in the first cycle after they leave it the periodic self-test can still issue a step and `SELFTEST_STATUS.PERIODIC` can read 1 one cycle late. Found by reading the RTL; no test shows it, because the reference model's `SELFTEST_STATUS` does not follow split mode |
-| forced flush one cycle late | the recovery specification puts the forced flush between T+2 and T+8 after an alarm in cycle T, but the rollback controller counts its seven-cycle wait from T+1 and flushes in T+9 when the main core never goes idle. A bounded formal model of the forward sequence, not yet in `make formal`, shows it; the same counter serves the plain rollback. Not yet fixed |
-| unit boundary timing and layouts | the unit layouts time every port with a budget read off the island's synthesized timing, so that both ends of every wire meet at one point of the period (setup point split in proportion to each side's share of the path, with 200 ps reserved for the upstream clock tree where the slack allows), with one hold point of 100 ps and the same zero-latency clock at both ends, on the assumption that the island delivers the clock to every unit's clock pin at the same time. On commit `a7642d2` the budget script checked 36,939 unit-to-unit wires and found none that fails to add up. Four wires inside the core (`w_rf_write` from `cw_core_wb` and `lsu_w_accept` into `cw_core_wb`) arrive 3.7 to 7.0 ps after their required time once the reserve is taken, and `cw_core_exec`'s `cfg_split` input gets a negative share (-283.1 ps), because the main core needs it earlier than the checker's copy arrives. Under these budgets `cw_gate` (-40.1 ps), `cw_core_ctrl` (-36.1 ps), `cw_core_pmp` (-261.8 ps) and `cw_core_alu` (-102.9 ps) miss setup on port-to-port paths after two attempts, and are listed here with those figures (see Measured results). Not laid out with the budgets of commit `a7642d2`: `cw_rb_ctl`, `cw_undo_log`, `cw_cmp`, `cw_replay_log`, `cw_regs`, `cw_ckpt_shadow`, `cw_ckpt_csr`, `cw_tcm` and twelve core units. The TCM's macro clock pins see 420 to 640 ps of insertion, so its inputs must be held far past the hold point; it missed fast-corner hold in its earlier layouts and remains a miss. The glue logic in the parent modules between units is timed only by `make synth`. The island assembly from hardened blocks (`make pnr-island`) has not been run, and its block configs still give each side a fifth of the period |
-| large modules | `cw_lockstep_pair.v` (1,553 lines), `cw_core.v`, `cw_dcls_top.v` and `cw_bus_regs.v` are 890 to 1,550 lines, mostly port lists and instance connections. `cw_rb_ctl.v` holds 860 lines of logic with the forward sequence, past the 600 lines after which a module should be split |
+| self-test busy flag during a step | a periodic step takes four cycles, and `SELFTEST_STATUS.BUSY` is high in the three cycles after the step's issue cycle, so with `SELFTEST_PERIOD` at 4 it reads 0 in one cycle of every four although a step is always in flight. The interface specification does not say which cycles of a step count as in flight, so it is not decided whether the specification or the design changes. Seen by the safety test `reset_pulse_split_periodic` in boot hold, where that test does not check `BUSY` |
+| unit boundary timing and layouts | the unit layouts time every port with a budget read off the island's synthesized timing, so that both ends of every wire meet at one point of the period (setup point split in proportion to each side's share of the path, with 200 ps reserved for the upstream clock tree where the slack allows), with one hold point of 100 ps and the same zero-latency clock at both ends, on the assumption that the island delivers the clock to every unit's clock pin at the same time. On commit `e3cbcc6` the budget script checked 36,939 unit-to-unit wires and found none that fails to add up. Where a wire's slack is below the reserve the upstream side gets all of it, as little as 31.0 ps on the core's tightest wires (`ex_agen` of `cw_core_exec`, `w_rf_write` of `cw_core_wb`) and on the TCM's `data_req_ready` and `undo_valid`, and `cw_core_exec`'s `cfg_split` input gets a negative share (-228.6 ps), because the main core needs it earlier than the checker's copy arrives. On commit `a7642d2` the same script gave the same wire count and -283.1 ps for `cfg_split`. Under these budgets `cw_gate` (-40.1 ps), `cw_core_ctrl` (-36.1 ps), `cw_core_pmp` (-261.8 ps) and `cw_core_alu` (-102.9 ps) miss setup on port-to-port paths after two attempts, and are listed here with those figures (see Measured results). Not laid out with the budgets of commit `a7642d2`: `cw_rb_ctl`, `cw_undo_log`, `cw_cmp`, `cw_replay_log`, `cw_regs`, `cw_ckpt_shadow`, `cw_ckpt_csr`, `cw_tcm` and twelve core units. The TCM's macro clock pins see 420 to 640 ps of insertion, so its inputs must be held far past the hold point; it missed fast-corner hold in its earlier layouts and remains a miss. The glue logic in the parent modules between units is timed only by `make synth`. The island assembly from hardened blocks (`make pnr-island`) has not been run, and its block configs still give each side a fifth of the period |
+| large modules | `cw_lockstep_pair.v` (1,566 lines), `cw_core.v`, `cw_dcls_top.v` and `cw_bus_regs.v` are 904 to 1,214 lines, mostly port lists and instance connections. `cw_rb_ctl.v` holds 864 lines of logic with the forward sequence, past the 600 lines after which a module should be split |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
