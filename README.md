@@ -168,10 +168,10 @@ through `FLOW_HOME`, and `make model` runs rumur.
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
 | `make rtl-xstart` | the smoke program on the RTL of each of the five builds in Icarus Verilog, started from X (outside CI) |
 
-`.ci/run` from a clean clone with an empty HOME, on eight processors that unit
-layouts shared, passed in 27 minutes (1,620 s) with 5,365 CPU seconds (user
-plus system) on commit `a7642d2`: 124 top-level tests, 100 runs on the four
-reduced builds, 173 safety tests and model unit tests passed and the 1 listed
+`.ci/run` from a clean clone with an empty HOME, on eight processors that the
+island synthesis and a unit layout shared, passed in 25 minutes (1,510 s) with
+6,364 CPU seconds (user plus system) on commit `4998f8a`: 124 top-level tests,
+100 runs on the four reduced builds, 174 safety tests and model unit tests passed and the 1 listed
 as a known issue failed as listed, every formal task passed, 64 mutants were
 killed with 2 waived, and the coverage report met its targets. `make ci` held
 to two processors has not been timed on this tree, which adds the third core to
@@ -203,12 +203,12 @@ before that.
 | recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 290 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 288, because the first instruction is a register access whose response wait is not counted. In triple-core mode a forward recovery takes 90 cycles with the third core as donor (checker outvoted, full undo log), 87 with the checker as donor (third core outvoted) and 86 with the third core as donor and the main core outvoted, and a recovery that falls back to a rollback (main core outvoted during a store burst, fallback 5) 292 cycles (target at most 400, met for each) | `make recovery-time` |
 | checkpoint overhead | 0.82% of cycles over 34 programs in lockstep mode and 0.80% over 33 programs in triple-core mode at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall in both modes); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
 | device access time | from presentation to retirement, 37,008 cycles over the device accesses of 33 programs in both lockstep and triple-core mode, equal in every program (target: no more in triple-core mode, met) | `make ckpt-overhead`, `make device-time` |
-| island timing | `cw_dcls_top` with the third core and every laid-out unit kept as its own module, on commit `e3cbcc6`, with the TCM and log arrays on fakeram macros, after synthesis, before placement, timed with the port timing of the specification: 116,249 um2. Worst setup slack +31.1 ps at the slow corner (the DTCM's `data_wr_valid` flop into the main core's `dmem_req_addr`) and +781.0 ps at the fast corner (`apb_psel` into `apb_prdata`, also the worst port path at the slow corner with +225.4 ps). Worst hold slack -19.7 ps (slow) and -61.5 ps (fast), both from the `fault_irq` flop to its output against the hold point of 100 ps, reported but not checked before placement. The flat synthesis of commit `26d9983` gave 396,462 cells, 107,786 um2 and +114.1 ps | `make synth` |
+| island timing | `cw_dcls_top` with the third core and every laid-out unit kept as its own module, on commit `e3cbcc6`, with the TCM and log arrays on fakeram macros, after synthesis, before placement, timed with the port timing of the specification: 116,249 um2. Worst setup slack +31.1 ps at the slow corner (the DTCM's `data_wr_valid` flop into the main core's `dmem_req_addr`) and +781.0 ps at the fast corner (`apb_psel` into `apb_prdata`, also the worst port path at the slow corner with +225.4 ps). The synthesis of commit `04026b4`, which changed only wiring in the recovery unit and was reverted, gave -45.0 ps on the `cfg_split` path (see Known issues). Worst hold slack -19.7 ps (slow) and -61.5 ps (fast), both from the `fault_irq` flop to its output against the hold point of 100 ps, reported but not checked before placement. The flat synthesis of commit `26d9983` gave 396,462 cells, 107,786 um2 and +114.1 ps | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench. In triple-core mode the `tri_` tests of the list (fault-free programs, flips in each of the three cores, the corner cases and device accesses outstanding at the alarm) match Spike with the discarded stretch removed, and `make top-triple`, on commit `822b5c7`, ran the other 74 programs of the list in triple-core mode: 72 matched and the 2 listed in `dv/tests/triple_known_issues.txt` failed as listed (11 tests that name their own build and 4 written for another mode were left out) | `make test`, `make top-triple` |
-| unit layouts | each unit's ports are timed with the budget that `make synth` read off the island on commit `a7642d2`, with the hold point of 100 ps. On commit `a7642d2`, with every net routed and 0 router DRC violations: `cw_fault` (1,940 cells, setup +38.9 ps WC, +76.1 ps BC, hold +7.2 ps WC, +14.0 ps BC) and `cw_axi_master` (2,870 cells, setup +7.0 ps WC, +155.4 ps BC, hold +9.2 ps WC, +16.8 ps BC) meet setup and hold at both corners, and `cw_gate` (5,435 cells, setup -40.1 ps WC from `gate_ckpt_done` to `gate_rsp_wait`, +50.8 ps BC, hold +7.9 ps WC, +22.3 ps BC) misses setup at the slow corner. The other units of `make pnr` have not been laid out with these budgets (see Known issues) | `make pnr` |
+| unit layouts | each unit's ports are timed with the budget that `make synth` read off the island on commit `a7642d2`, with the hold point of 100 ps. On commit `a7642d2`, with every net routed and 0 router DRC violations: `cw_fault` (1,940 cells, setup +38.9 ps WC, +76.1 ps BC, hold +7.2 ps WC, +14.0 ps BC) and `cw_axi_master` (2,870 cells, setup +7.0 ps WC, +155.4 ps BC, hold +9.2 ps WC, +16.8 ps BC) meet setup and hold at both corners, and `cw_gate` (5,435 cells, setup -40.1 ps WC from `gate_ckpt_done` to `gate_rsp_wait`, +50.8 ps BC, hold +7.9 ps WC, +22.3 ps BC) misses setup at the slow corner. `cw_rb_ctl` is laid out on commit `e3cbcc6` with the budget that `make synth` read off the island on that commit (6,083 cells, every net routed, 0 router DRC violations): setup -11.9 ps WC (total -88.2 ps) on the feedthrough from `rst_code` to `restore_code`, +10.9 ps BC, hold 0.0 ps at both corners, so it misses setup at the slow corner. Its second attempt, on commit `04026b4`, which wires the feedthroughs around the controller, met setup (+6.7 ps WC, +45.7 ps BC) and hold (+5.4 ps WC, +18.2 ps BC), but the island synthesis of that tree missed setup by 45.0 ps and the change was reverted (see Known issues). The other units of `make pnr` have not been laid out with these budgets | `make pnr` |
 | core unit layouts | the core is past 40,000 cells, so it is laid out unit by unit from the same config, SDC and budgets. On commit `a7642d2`, with every net routed and 0 router DRC violations: `cw_core_ctrl` (1,884 cells, setup -36.1 ps WC from `replay_active` to `irq_wake`, +8.5 ps BC, hold +0.6 ps WC, +8.8 ps BC), `cw_core_pmp` (3,444 cells, setup -261.8 ps WC and -141.4 ps BC from `chk_exec` to `chk_fault`, hold met) and `cw_core_alu` (4,044 cells, setup -102.9 ps WC, total -2,286.6 ps, from `alu_b` to `alu_result`, +230.4 ps BC, hold met) miss setup. With the earlier budgets of commit `9a056b2` and a 50 ps hold point, on commit `83ef771`, `cw_core_decode`, `cw_core_div`, `cw_core_fetch` and `cw_core_rvc` met every check, `cw_core_exec` missed setup by 200.0 ps and `cw_core_lsu` stopped in hold repair. `cw_core_wb`, `cw_core_mem`, `cw_core_ckpt`, `cw_core_csr`, `cw_core_regfile` and `cw_core_mul` have not been laid out with budgets. The core's top module, which holds the pipeline wiring, is not laid out by itself | `make pnr-core` |
 | gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 35 minutes of simulation on a loaded machine), `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 20 minutes), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block left reset with every control output known and stayed known for 64 cycles, and the netlists of the seven units laid out earlier for 200 cycles, in earlier runs. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last changes to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
 | formal proofs | commit gate in lockstep and split mode, with the bus timer held while the AXI master has not taken the request and the split-mode refusal: every property of the `prove`, `no_rollback`, `progress` and `report` tasks (22, 22, 3 and 2) proved unbounded and every cover point reached; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof | `make formal` |
@@ -234,7 +234,7 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold before placement | the island synthesis, with ideal clocks and no hold buffers, reports -19.7 ps at the slow corner and -61.5 ps at the fast corner from the `fault_irq` flop to its output against the 100 ps hold point of the port timing, and `make synth` reports hold without checking it. The island itself has not been laid out, so its hold after clock tree synthesis is not known |
 | self-test busy flag during a step | a periodic step takes four cycles, and `SELFTEST_STATUS.BUSY` is high in the three cycles after the step's issue cycle, so with `SELFTEST_PERIOD` at 4 it reads 0 in one cycle of every four although a step is always in flight. The interface specification does not say which cycles of a step count as in flight, so it is not decided whether the specification or the design changes. Seen by the safety test `reset_pulse_split_periodic` in boot hold, where that test does not check `BUSY` |
-| unit boundary timing and layouts | the unit layouts time every port with a budget read off the island's synthesized timing, so that both ends of every wire meet at one point of the period (setup point split in proportion to each side's share of the path, with 200 ps reserved for the upstream clock tree where the slack allows), with one hold point of 100 ps and the same zero-latency clock at both ends, on the assumption that the island delivers the clock to every unit's clock pin at the same time. On commit `e3cbcc6` the budget script checked 36,939 unit-to-unit wires and found none that fails to add up. Where a wire's slack is below the reserve the upstream side gets all of it, as little as 31.0 ps on the core's tightest wires (`ex_agen` of `cw_core_exec`, `w_rf_write` of `cw_core_wb`) and on the TCM's `data_req_ready` and `undo_valid`, and `cw_core_exec`'s `cfg_split` input gets a negative share (-228.6 ps), because the main core needs it earlier than the checker's copy arrives. On commit `a7642d2` the same script gave the same wire count and -283.1 ps for `cfg_split`. Under these budgets `cw_gate` (-40.1 ps), `cw_core_ctrl` (-36.1 ps), `cw_core_pmp` (-261.8 ps) and `cw_core_alu` (-102.9 ps) miss setup on port-to-port paths after two attempts, and are listed here with those figures (see Measured results). Not laid out with the budgets of commit `a7642d2`: `cw_rb_ctl`, `cw_undo_log`, `cw_cmp`, `cw_replay_log`, `cw_regs`, `cw_ckpt_shadow`, `cw_ckpt_csr`, `cw_tcm` and twelve core units. The TCM's macro clock pins see 420 to 640 ps of insertion, so its inputs must be held far past the hold point; it missed fast-corner hold in its earlier layouts and remains a miss. The glue logic in the parent modules between units is timed only by `make synth`. The island assembly from hardened blocks (`make pnr-island`) has not been run, and its block configs still give each side a fifth of the period |
+| unit boundary timing and layouts | the unit layouts time every port with a budget read off the island's synthesized timing, so that both ends of every wire meet at one point of the period (setup point split in proportion to each side's share of the path, with 200 ps reserved for the upstream clock tree where the slack allows), with one hold point of 100 ps and the same zero-latency clock at both ends, on the assumption that the island delivers the clock to every unit's clock pin at the same time. On commit `e3cbcc6` the budget script checked 36,939 unit-to-unit wires and found none that fails to add up. Where a wire's slack is below the reserve the upstream side gets all of it, as little as 31.0 ps on the core's tightest wires (`ex_agen` of `cw_core_exec`, `w_rf_write` of `cw_core_wb`) and on the TCM's `data_req_ready` and `undo_valid`, and `cw_core_exec`'s `cfg_split` input gets a negative share (-228.6 ps), because the main core needs it earlier than the checker's copy arrives. On commit `a7642d2` the same script gave the same wire count and -283.1 ps for `cfg_split`. Under these budgets `cw_gate` (-40.1 ps), `cw_core_ctrl` (-36.1 ps), `cw_core_pmp` (-261.8 ps) and `cw_core_alu` (-102.9 ps) miss setup on port-to-port paths after two attempts, and are listed here with those figures (see Measured results). `cw_rb_ctl` misses setup by 11.9 ps on its feedthrough from `rst_code` to `restore_code` under the budget of commit `e3cbcc6`, because a budget gives a wire that passes through a unit only its synthesized delay inside it, with nothing for the layout's port buffers. Taking the feedthroughs out of the controller closed its layout, but the island synthesis of that tree missed setup by 45.0 ps on the path from the register block's `cfg_split` flop into the main core's `dmem_req_addr`, which the change does not touch and which had +31.1 ps on `e3cbcc6` and +5.3 ps on `a7642d2`. The change was reverted, so the controller stays a miss with its best figure on the current RTL, -11.9 ps. Not laid out with the budgets of commit `a7642d2` or `e3cbcc6`: `cw_undo_log`, `cw_cmp`, `cw_replay_log`, `cw_regs`, `cw_ckpt_shadow`, `cw_ckpt_csr`, `cw_tcm` and twelve core units. The TCM's macro clock pins see 420 to 640 ps of insertion, so its inputs must be held far past the hold point; it missed fast-corner hold in its earlier layouts and remains a miss. The glue logic in the parent modules between units is timed only by `make synth`. The island assembly from hardened blocks (`make pnr-island`) has not been run, and its block configs still give each side a fifth of the period |
 | large modules | `cw_lockstep_pair.v` (1,566 lines), `cw_core.v`, `cw_dcls_top.v` and `cw_bus_regs.v` are 904 to 1,214 lines, mostly port lists and instance connections. `cw_rb_ctl.v` holds 864 lines of logic with the forward sequence, past the 600 lines after which a module should be split |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
@@ -247,6 +247,6 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | escalation cycle of rule 1 | the recovery specification now gives it (an alarm in cycle T escalates in T+1, so `safe_state` is asserted in T+2), and the design follows it. The reference model still places it in T, and the window tests of both modes accept `safe_state` in T+1 or T+2 |
 | recovery window after a forward recovery | the window stays open until a checkpoint from an ordinary tap after the resume is validated, so that a fault hit in every loop iteration escalates (design review TC-4). No checkpoint is requested for that, so the window lasts up to a checkpoint interval or the next device access, and a second, independent fault in that stretch escalates where lockstep mode would roll back a second time (`rb_stream_stop@triple` of `make top-triple`, listed in `dv/tests/triple_known_issues.txt`) |
 | fallback 5 rolls back more than it must | a forward recovery with the main core outvoted falls back to a rollback when a store retired in the recovery cycle or the one before, although those DTCM writes come from requests that had already passed comparison. The outcome is correct but slower: 61 of the first 2,000 triple-core flips rolled back this way |
-| freeze enable timing | the freeze of the checker and the third core is decoded from the alarm flops and sampled by the clock gate's enable flop on the falling edge, so it has half a cycle. The island synthesis times it, and the unit budgets are read off that timing, but the rollback controller has not been laid out with them |
+| freeze enable timing | the freeze of the checker and the third core is decoded from the alarm flops and sampled by the clock gate's enable flop on the falling edge, so it has half a cycle. The island synthesis times it, and the unit budgets are read off that timing. The rollback controller's layout of commit `e3cbcc6` uses that budget, and its slack on the freeze outputs was not read separately from its worst paths, which are the restore-code feedthroughs |
 | triple-core closure not done | the 20,000-flip campaign in triple-core mode, a formal proof of the forward sequence, mutants in the changed units and the layouts of the changed units have not been run or written yet. The formal rollback sequencing proof builds the recovery units without the forward path |
 | escalation tests and an instruction in flight | a halted core completes the instructions in execute, memory and writeback, a divide among them, so up to three events can retire after `safe_state`. `alarm_comparator_pair`, its shifted-code variant and the escalation checks of `tests_escalation.cpp` allow at most three retirements after `safe_state` and no trap entry. The escalation checks of the rollback tests (`RollbackRun::expect_escalation`), of the recovery tests and of the alarm tests still accept any retirement up to 10 cycles after `safe_state` and none later, which is looser than the rule |
