@@ -173,11 +173,10 @@ island synthesis and a unit layout shared, passed in 25 minutes (1,510 s) with
 6,364 CPU seconds (user plus system) on commit `4998f8a`: 124 top-level tests,
 100 runs on the four reduced builds, 174 safety tests and model unit tests passed and the 1 listed
 as a known issue failed as listed, every formal task passed, 64 mutants were
-killed with 2 waived, and the coverage report met its targets. `make ci` held
-to two processors has not been timed on this tree, which adds the third core to
-every island model and the triple-core tests. The earlier two-processor run (49
-minutes, 5,790 CPU seconds, on the tree of release 1.0) used about as many CPU
-seconds. The table gives the CPU seconds of each target in an earlier
+killed with 2 waived, and the coverage report met its targets. Held to two
+processors (`taskset -c 0,1`) on commit `8a7d08b`, beside another CI run on the
+other six, `.ci/run` passed in 56 minutes (3,330 s) with 6,512 CPU seconds,
+inside the limit of 90 minutes. The table gives the CPU seconds of each target in an earlier
 two-processor run (52 minutes, 4,931 CPU seconds, on a tree with fewer safety
 tests), taken from make's recipes, beside figures measured target by target
 before that.
@@ -240,7 +239,7 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
 | escalation cycle of rule 5 | the specification gives the exact cycle of an escalation by a gate record word and the reference model places it there. `rb_record_armed_data_double` compares it for a word already in error at the arm; for a word that goes bad after the arm the record's safety tests accept `safe_state` from the cycle after the arm up to their bound |
-| formal run time under load | every `abc pdr` task runs without the wall-clock schedule that SymbiYosys adds (`abc pdr -l`), so its search is the same in every run and only its wall time grows with the load. The 900 s limit per proof file stands, so a run that gets too small a share of the processors fails instead of passing silently. The longest file, the rollback sequencing, takes about 170 s of processor time |
+| formal run time under load | every `abc pdr` task runs without the wall-clock schedule that SymbiYosys adds (`abc pdr -l`), so its search is the same in every run and only its wall time grows with the load. The 900 s limit per proof file stands, so a run that gets too small a share of the processors fails instead of passing silently. The longest file, the rollback sequencing, took 241 s of processor time in one run of that file alone under load (`doc/formal.rst`) |
 | replay proof assumptions checked in simulation only | the six rules that the replay log proof assumes of the core (input read spacing, input hold, trap entry outside the hold and the freeze, refill after a trap, no retirement in the tap cycle, freeze limit) are bound assertions on both cores, checked in every simulation with assertions on, but not proved of the core RTL (`doc/formal.rst`). The closest case that the trap rule allows, an interrupt entry in the release cycle right after a tap, is reached by the top-level test `ckpt_release_irq` and counted by the cover point `c_trap_after_tap` |
 | assertions after random flips | the top-level testbench switches the bound checkers off after a random flip of the campaign (`make campaign`, `make measure`), because the flip may break any invariant of the flipped core, and judges the run by the alarm, the final state and the AXI trace. The safety testbench excuses only the assertions that each test names after its own flip (table in `dv/tests/README.rst`) |
 | signature check of a forward recovery | the restored cores' signatures are compared with the fold of the restored words and with the signature that the core agreeing with the donor drove one cycle after the recovery cycle, so a fault in the copy from the donor falls back to a rollback. The safety test `tri_donor_copy_flip` flips the donor before its tap and sees fallback 4 and the registers the model predicts, but the reference model then finds a checkpoint request that no boundary serves within the freeze limit; it is not yet known whether the model or the design is wrong (listed in `dv/tests/safety_known_issues.txt`) |
