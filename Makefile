@@ -7,7 +7,7 @@ export SPIKE
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint test unit sim-models top top-builds top-triple safety split elab formal synth model mutants clean \
-  campaign campaign-ci campaign-latency recovery-time ckpt-overhead device-time measure coverage coverage-report pnr pnr-core pnr-island \
+  campaign campaign-ci campaign-latency recovery-time ckpt-overhead device-time measure coverage coverage-report pnr pnr-island \
   gate-xstart gate-top rtl-xstart
 
 all: ci
@@ -208,25 +208,21 @@ formal:
 synth:
 	bash syn/run_synth.sh $(TOP) $(BUILD)/synth
 
-# The island is too large to lay out whole, so the layout takes it unit by unit. The checkpoint
-# engine is past 40,000 cells and is taken as its register shadow and its CSR buffers. Each unit's
-# ports are timed with the budget that the island synthesis wrote, so make synth (TOP=cw_dcls_top)
-# comes first, and a unit without a budget fails.
+# The island and the core are past 40,000 cells, so the layout takes them unit by unit, every unit
+# from the same config and SDC. The checkpoint engine is taken as its register shadow and its CSR
+# buffers. Each unit's ports are timed with the budget that the island synthesis wrote, so make
+# synth (TOP=cw_dcls_top) comes first, and a unit without a budget fails. The largest units are
+# named first, so that they start first.
 CW_BUDGET_DIR ?= $(abspath $(BUILD)/synth/budgets)
-PNR_UNITS ?= cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault cw_ckpt_shadow \
-  cw_ckpt_csr cw_tcm cw_axi_master cw_regs
+PNR_ISLAND_UNITS := cw_tcm cw_ckpt_shadow cw_cmp cw_gate cw_ckpt_csr cw_rb_ctl cw_undo_log \
+  cw_replay_log cw_regs cw_axi_master cw_fault
+PNR_CORE_UNITS := cw_core_mul cw_core_csr cw_core_wb cw_core_regfile cw_core_ckpt cw_core_mem \
+  cw_core_fetch cw_core_decode cw_core_lsu cw_core_exec cw_core_alu cw_core_pmp cw_core_div \
+  cw_core_rvc cw_core_ctrl
+PNR_UNITS ?= $(PNR_CORE_UNITS) $(PNR_ISLAND_UNITS)
 
 pnr:
 	CW_BUDGET_DIR=$(CW_BUDGET_DIR) bash syn/run_pnr.sh $(BUILD)/pnr $(PNR_UNITS)
-
-# the core is past 40,000 cells, so it is laid out unit by unit from the same config and SDC,
-# with the budgets of the island synthesis like the units above
-PNR_CORE_UNITS ?= cw_core_alu cw_core_ckpt cw_core_csr cw_core_ctrl cw_core_decode cw_core_div \
-  cw_core_exec cw_core_fetch cw_core_lsu cw_core_mem cw_core_mul cw_core_pmp cw_core_regfile \
-  cw_core_rvc cw_core_wb
-
-pnr-core:
-	CW_BUDGET_DIR=$(CW_BUDGET_DIR) bash syn/run_pnr.sh $(BUILD)/pnr-core $(PNR_CORE_UNITS)
 
 # the island from hardened blocks (syn/<block>/config.mk), each laid out before the top
 pnr-island:
@@ -234,7 +230,7 @@ pnr-island:
 
 # x-start check of the island's synthesized netlist and of the laid-out units
 # with a testbench in dv/gate; make synth and make pnr come first
-GATE_UNITS ?= $(PNR_UNITS)
+GATE_UNITS ?= $(PNR_ISLAND_UNITS)
 GATE_NETLISTS := $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v \
   $(foreach u,$(GATE_UNITS),$(BUILD)/pnr/results/asap7/$(u)/base/6_final.v)
 

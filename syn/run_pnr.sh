@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: run_pnr.sh <build dir> <unit>...
 # CW_BUDGET_DIR names the port budgets that the island synthesis wrote, by default synth/budgets
-# beside the build folder.
+# beside the build folder. PNR_JOBS units are laid out at once, each with NUM_CORES flow threads.
 set -uo pipefail
 
 build="$(realpath -m "${1:?build folder}")"
@@ -15,13 +15,20 @@ fi
 
 # abc can hang when TMPDIR is a long path
 export TMPDIR=/tmp
-# flow threads, kept low because the flow shares the machine with other builds
-export NUM_CORES="${NUM_CORES:-3}"
+
+# Most flow steps run on one thread, so several units side by side use the
+# machine better than one unit with every thread.
+nproc="$(nproc 2>/dev/null || echo 2)"
+export NUM_CORES="${NUM_CORES:-2}"
+jobs_max="${PNR_JOBS:-$(((nproc + NUM_CORES - 1) / NUM_CORES))}"
+if ! [[ "$jobs_max" =~ ^[1-9][0-9]*$ ]]; then
+  echo "pnr: PNR_JOBS must be a positive number"
+  exit 1
+fi
 
 budgets="${CW_BUDGET_DIR:-$(dirname "$build")/synth/budgets}"
 
-mkdir -p "$build"
-status=0
+mkdir -p "$build/status"
 
 # elapsed time and peak memory of each step from the flow's own table
 steps() {
@@ -119,11 +126,11 @@ layout() {
   return $result
 }
 
-for unit in "$@"; do
-  # blocks that the config hardens for this unit are laid out first, each on its own
+# one unit with the blocks that its config hardens
+unit_flow() {
+  local unit="$1" blocks block failed=0 fragment used
   blocks="$(env DESIGN_NAME="$unit" make -C "$FLOW_HOME" --no-print-directory \
     DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build" print-BLOCKS | sed -n 's/^BLOCKS: *//p')"
-  failed=0
   for block in $blocks; do
     if [ ! -s "$root/syn/$block/config.mk" ]; then
       echo "pnr: $unit block $block has no config in syn/$block"
@@ -134,21 +141,19 @@ for unit in "$@"; do
   done
   if [ "$failed" != 0 ]; then
     echo "pnr: $unit not assembled, a block failed"
-    status=1
-    continue
+    return 1
   fi
   # Every unit but the island itself is timed with its own port budget. A unit
   # whose budget changed since its last run is started again from synthesis,
   # because the flow does not track the budget as a dependency.
   if [ "$unit" = cw_dcls_top ]; then
-    layout "$unit" "$unit" "$root/syn/config.mk" finish || status=1
-    continue
+    layout "$unit" "$unit" "$root/syn/config.mk" finish
+    return
   fi
   fragment="$budgets/$unit.sdc"
   if [ ! -s "$fragment" ]; then
     echo "pnr: $unit has no port budget in $fragment, run make synth first"
-    status=1
-    continue
+    return 1
   fi
   used="$build/budgets/$unit.sdc"
   if ! cmp -s "$fragment" "$used"; then
@@ -158,7 +163,56 @@ for unit in "$@"; do
     cp "$fragment" "$used"
   fi
   echo "pnr: $unit port budget $(grep -c '^set_' "$used") ports from $fragment"
-  CW_BUDGET_SDC="$used" layout "$unit" "$unit" "$root/syn/config.mk" finish || status=1
-done
+  CW_BUDGET_SDC="$used" layout "$unit" "$unit" "$root/syn/config.mk" finish
+}
 
+# Each unit writes its report and its exit code to files of its own, and the
+# report is printed as the unit ends. A unit that leaves no exit code failed.
+echo "pnr: $# units, $jobs_max at a time with $NUM_CORES flow threads each"
+for unit in "$@"; do
+  rm -f "$build/status/$unit.rc" "$build/status/$unit.out"
+done
+running=0
+print_done() {
+  local unit
+  for unit in "$@"; do
+    if [ -e "$build/status/$unit.rc" ] && [ ! -e "$build/status/$unit.shown" ]; then
+      cat "$build/status/$unit.out"
+      : >"$build/status/$unit.shown"
+    fi
+  done
+}
+for unit in "$@"; do
+  rm -f "$build/status/$unit.shown"
+done
+for unit in "$@"; do
+  while [ "$running" -ge "$jobs_max" ]; do
+    wait -n
+    running=$((running - 1))
+    print_done "$@"
+  done
+  echo "pnr: $unit started"
+  (
+    unit_flow "$unit" >"$build/status/$unit.out" 2>&1
+    echo $? >"$build/status/$unit.rc"
+  ) &
+  running=$((running + 1))
+done
+wait
+print_done "$@"
+
+status=0
+failed=()
+for unit in "$@"; do
+  rc="$(cat "$build/status/$unit.rc" 2>/dev/null || echo missing)"
+  if [ "$rc" != 0 ]; then
+    failed+=("$unit")
+    status=1
+  fi
+done
+if [ "$status" != 0 ]; then
+  echo "pnr: failed ${failed[*]}"
+else
+  echo "pnr: all $# units passed"
+fi
 exit $status
