@@ -172,7 +172,6 @@ echo "pnr: $# units, $jobs_max at a time with $NUM_CORES flow threads each"
 for unit in "$@"; do
   rm -f "$build/status/$unit.rc" "$build/status/$unit.out"
 done
-running=0
 print_done() {
   local unit
   for unit in "$@"; do
@@ -185,18 +184,31 @@ print_done() {
 for unit in "$@"; do
   rm -f "$build/status/$unit.shown"
 done
+# A detailed route of a large unit takes up to 7 GB, so a unit starts only
+# while the machine has PNR_MEMORY_GB free, or when it would run alone.
+memory_min="${PNR_MEMORY_GB:-8}"
+available_gb() {
+  awk '$1 == "MemAvailable:" { print int($2 / 1048576) }' /proc/meminfo
+}
 for unit in "$@"; do
-  while [ "$running" -ge "$jobs_max" ]; do
-    wait -n
-    running=$((running - 1))
+  while true; do
     print_done "$@"
+    running="$(jobs -rp | wc -l)"
+    if [ "$running" -eq 0 ] ||
+      { [ "$running" -lt "$jobs_max" ] && [ "$(available_gb)" -ge "$memory_min" ]; }; then
+      break
+    fi
+    if [ "$running" -ge "$jobs_max" ]; then
+      wait -n
+    else
+      sleep 30
+    fi
   done
   echo "pnr: $unit started"
   (
     unit_flow "$unit" >"$build/status/$unit.out" 2>&1
     echo $? >"$build/status/$unit.rc"
   ) &
-  running=$((running + 1))
 done
 wait
 print_done "$@"
