@@ -526,11 +526,20 @@ void selftest_dead_lane(Bench &bench) {
 // the alarm meets the presentation, the tap and validation of its forced checkpoint, the commit
 // decision and the request in turn. A flip of x31, which the traffic loop does not use, reaches the state
 // signature in the next cycle.
-void around_access(Bench &bench) {
+// AXI ready in a fixed pattern of the cycles since RUN, high in 4 of every 11, and a fixed latency,
+// so that every run draws the same backpressure up to its flip
+bool pattern_ready(uint64_t since_run) { return (since_run * 7) % 11 < 4; }
+
+void around_access(Bench &bench, bool backpressure) {
   std::mt19937_64 random(bench.options().seed + 7);
   feed_divergence(bench);
   auto watch = attach_watch(bench);
   if (!watch) return;
+  if (backpressure) {
+    bench.options().lat_min = bench.options().lat_max = 6;
+    bench.monitors.push_back(
+        [&bench] { bench.options().ready_pct = pattern_ready(bench.cycle() - bench.run_cycle()) ? 100 : 0; });
+  }
   const Probe *valid = bench.core_signal(0, "dev_req_valid");
   const std::vector<Probe> &state = bench.probes().state[0];
   size_t target = state.size();
@@ -540,7 +549,7 @@ void around_access(Bench &bench) {
     fail("vpi: dev_req_valid or x31 of the main core not found");
     return;
   }
-  std::vector<uint64_t> presentations, requests;
+  std::vector<uint64_t> presentations, requests, responses;
   bool last_valid = false, last_request = false;
   bench.monitors.push_back([&] {
     bool now = bench.value(valid) != 0;
@@ -549,13 +558,18 @@ void around_access(Bench &bench) {
     bool request = bench.top()->axi_arvalid || bench.top()->axi_awvalid;
     if (request && !last_request) requests.push_back(bench.cycle());
     last_request = request;
+    Vcw_dcls_top *top = bench.top();
+    if ((top->axi_rvalid && top->axi_rready) || (top->axi_bvalid && top->axi_bready))
+      responses.push_back(bench.cycle());
   });
 
   // the fault-free run places the access
+  bench.axi().clear_log();
   bench.power_on();
   boot_program(bench, kModeTraffic, [&] { bench.set_word(program(), "iterations", 1000000); });
   presentations.clear();
   requests.clear();
+  responses.clear();
   watch->taps.clear();
   bench.run(3000);
   uint64_t run = bench.run_cycle(), request = 0, presented = 0, tap = 0;
@@ -570,12 +584,25 @@ void around_access(Bench &bench) {
          request, presented, tap);
     return;
   }
-  note("fault-free run: access presented %lu cycles after RUN, tap %lu, validation %lu, AXI request %lu",
-       presented - run, tap - run, tap + 4 - run, request - run);
+  uint64_t response = 0;
+  for (uint64_t cycle : responses)
+    if (!response && cycle > request) response = cycle;
+  if (backpressure && !response) {
+    fail("fault-free run: no AXI response after the request in cycle %lu", request);
+    return;
+  }
+  note("fault-free run: access presented %lu cycles after RUN, tap %lu, validation %lu, AXI request %lu, response %lu",
+       presented - run, tap - run, tap + 4 - run, request - run, response ? response - run : 0);
+
+  // every run issues the fault-free run's transactions, each once and in order
+  std::vector<AxiAccess> reference = bench.axi().log();
+  size_t index = 0;
+  while (index < reference.size() && reference[index].cycle < request) index++;
 
   // the flip in cycle f shows in the signature in f+1, so the alarm comes in f+5
   int dropped = 0, committed = 0;
-  for (uint64_t alarm = presented - 2; alarm <= request + 2; alarm++) {
+  uint64_t last = backpressure ? response + 2 : request + 2;
+  for (uint64_t alarm = presented - 2; alarm <= last; alarm++) {
     Flip flip;
     flip.core = 0;
     flip.index = target;
@@ -583,6 +610,7 @@ void around_access(Bench &bench) {
     flip.offset = alarm - 5 - run;
     presentations.clear();
     requests.clear();
+    bench.axi().clear_log();
     Outcome outcome = flip_run(bench, flip, random);
     char what[96];
     snprintf(what, sizeof what, "alarm %ld cycles from the presentation", long(alarm) - long(presented));
@@ -608,9 +636,28 @@ void around_access(Bench &bench) {
       committed++;
     else
       dropped++;
+
+    if (backpressure) {
+      bench.run(400);
+      const std::vector<AxiAccess> &log = bench.axi().log();
+      if (log.size() < index + 3) fail("%s: %zu AXI transactions, the run did not get past the access", what, log.size());
+      for (size_t i = 0; i < log.size() && i < reference.size(); i++)
+        if (log[i].write != reference[i].write || log[i].addr != reference[i].addr || log[i].size != reference[i].size) {
+          fail("%s: AXI transaction %zu is %c 0x%08x in cycle %lu, the fault-free run had %c 0x%08x", what, i,
+               log[i].write ? 'W' : 'R', log[i].addr, log[i].cycle, reference[i].write ? 'W' : 'R', reference[i].addr);
+          break;
+        }
+    }
   }
   note("%d alarms before the commit of the access, %d after it", dropped, committed);
 }
+
+void around_access_plain(Bench &bench) { around_access(bench, false); }
+
+// Alarms in every cycle from the presentation to the response, with the AXI ready low in most
+// cycles: an access dropped before its commit is issued once after the resume, and one committed
+// is answered from the record, so every run issues the fault-free run's transactions.
+void around_access_backpressure(Bench &bench) { around_access(bench, true); }
 
 
 Register alarm_campaign("alarm_campaign", campaign, 8000000);
@@ -619,6 +666,7 @@ Register alarm_irq_same_cycle("alarm_irq_same_cycle", irq_with_alarm, 1000000);
 Register alarm_comparator_pair("alarm_comparator_pair", comparator_pair, 400000);
 Register alarm_comparator_pair_shifted("alarm_comparator_pair_shifted", comparator_pair_shifted, 1000000);
 Register alarm_selftest_lane("alarm_selftest_lane", selftest_dead_lane, 400000);
-Register alarm_around_access("alarm_around_access", around_access, 1000000);
+Register alarm_around_access("alarm_around_access", around_access_plain, 1000000);
+Register alarm_around_access_backpressure("alarm_around_access_backpressure", around_access_backpressure, 6000000);
 
 }  // namespace
