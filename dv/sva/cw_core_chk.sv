@@ -2,6 +2,11 @@ module cw_core_chk (
     input logic clk,
     input logic core_clk,
     input logic rst_n,
+    input logic cfg_split,
+    input logic [63:0] cfg_hart_id,
+    input logic exec_split,
+    input logic exec_half,
+    input logic de_valid,
     input logic ctl_freeze,
     input logic ctl_tap,
     input logic ctl_halt,
@@ -262,6 +267,13 @@ module cw_core_chk (
   c_freeze_tap :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_freeze && ctl_tap && !ckpt_hold);
 
+  // the access check in execute reads a copy of the split mode inputs taken one cycle late
+  split_copy_a :
+  assert property (de_valid |-> exec_split == cfg_split && exec_half == cfg_hart_id[0]);
+
+  c_split_copy :
+  cover property (de_valid && exec_split);
+
   // restore
   restore_halted_a :
   assert property (restore_valid |-> ctl_halt);
@@ -272,4 +284,8 @@ module cw_core_chk (
 
 endmodule
 
-bind cw_core cw_core_chk u_cw_core_chk (.*);
+bind cw_core cw_core_chk u_cw_core_chk (
+    .*,
+    .exec_split(u_exec.split_q),
+    .exec_half (u_exec.half_q)
+);

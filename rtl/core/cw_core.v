@@ -545,6 +545,8 @@ module cw_core (
   wire de_amo = (de_amo_op != CW_AMO_NONE);
 
   cw_core_exec u_exec (
+      .clk            (core_clk),
+      .rst_n          (rst_n),
       .cfg_split      (cfg_split),
       .cfg_half       (cfg_hart_id[0]),
       .de_pc          (de_pc),

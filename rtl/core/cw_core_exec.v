@@ -1,4 +1,6 @@
 module cw_core_exec (
+    clk,
+    rst_n,
     cfg_split,
     cfg_half,
     de_pc,
@@ -50,6 +52,9 @@ module cw_core_exec (
     {(CW_XLEN - CW_ADDR_W) {1'b0}}, CW_ITCM_BASE[CW_ADDR_W-1:TCM_PAGE_LSB]
   };
 
+  input wire clk;
+  input wire rst_n;
+
   // split mode: the core owns one half of each tcm
   input wire cfg_split;
   input wire cfg_half;
@@ -94,6 +99,22 @@ module cw_core_exec (
   output wire ex_dev;
   output reg ex_misaligned;
   output wire ex_access_fault;
+
+  // MODE.SPLIT changes only in boot hold, a cycle or more before the core can run, so the access
+  // check reads a copy taken one cycle late. The register block's flop then reaches only this
+  // flop instead of the data request.
+  reg split_q;
+  reg half_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_q <= 1'b0;
+      half_q  <= 1'b0;
+    end else begin
+      split_q <= cfg_split;
+      half_q  <= cfg_half;
+    end
+  end
 
   // bypass, youngest producer first
   always @(*) begin
@@ -169,7 +190,7 @@ module cw_core_exec (
   wire writes = de_store || de_amo || de_sc;
   wire atomic = de_amo || de_lr || de_sc;
   // the other core's half of a tcm is never accessed, so a store there faults before it is sent
-  wire other_half = cfg_split && ex_tcm && (ex_agen[CW_TCM_OFFSET_W-1] != cfg_half);
+  wire other_half = split_q && ex_tcm && (ex_agen[CW_TCM_OFFSET_W-1] != half_q);
   assign ex_access_fault = memory_op &&
       (high_address || (writes && itcm) || (atomic && ex_dev) || other_half);
 
