@@ -7,6 +7,20 @@ module cw_core_chk (
     input logic exec_split,
     input logic exec_half,
     input logic de_valid,
+    input logic de_rs1_use,
+    input logic de_rs2_use,
+    input logic [4:0] de_rs1,
+    input logic [4:0] de_rs2,
+    input logic e_move,
+    input logic em_valid,
+    input logic em_rd_we,
+    input logic em_late,
+    input logic [4:0] em_rd,
+    input logic mw_valid,
+    input logic mw_rd_we,
+    input logic mw_late,
+    input logic [4:0] mw_rd,
+    input logic w_rf_write,
     input logic ctl_freeze,
     input logic ctl_tap,
     input logic ctl_halt,
@@ -273,6 +287,22 @@ module cw_core_chk (
 
   c_split_copy :
   cover property (de_valid && exec_split);
+
+  // the writeback bypass does not wait for a late result, so an operand taken from it leaves
+  // execute only in the cycle the result is written
+  logic late_rs1;
+  logic late_rs2;
+
+  assign late_rs1 = de_rs1_use && de_rs1 != 5'd0 && mw_valid && mw_rd_we && mw_late &&
+      mw_rd == de_rs1 && !(em_valid && em_rd_we && !em_late && em_rd == de_rs1);
+  assign late_rs2 = de_rs2_use && de_rs2 != 5'd0 && mw_valid && mw_rd_we && mw_late &&
+      mw_rd == de_rs2 && !(em_valid && em_rd_we && !em_late && em_rd == de_rs2);
+
+  late_bypass_a :
+  assert property (e_move && (late_rs1 || late_rs2) |-> w_rf_write);
+
+  c_late_bypass :
+  cover property (e_move && (late_rs1 || late_rs2));
 
   // restore
   restore_halted_a :

@@ -544,6 +544,10 @@ module cw_core (
   wire ex_access_fault;
   wire de_amo = (de_amo_op != CW_AMO_NONE);
 
+  // A late result that is not written this cycle holds its consumer in execute (e_late_wait), so
+  // the writeback bypass does not wait for w_rf_write, which follows the data TCM's ready.
+  wire mw_fwd_valid = mw_valid && mw_rd_we;
+
   cw_core_exec u_exec (
       .clk            (core_clk),
       .rst_n          (rst_n),
@@ -574,7 +578,7 @@ module cw_core (
       .em_fwd_valid   (em_valid && em_rd_we && !em_late),
       .em_fwd_rd      (em_rd),
       .em_fwd_value   (em_result),
-      .mw_fwd_valid   (mw_valid && mw_rd_we && (!mw_late || w_rf_write)),
+      .mw_fwd_valid   (mw_fwd_valid),
       .mw_fwd_rd      (mw_rd),
       .mw_fwd_value   (w_value),
       .ex_rs1         (ex_rs1),
