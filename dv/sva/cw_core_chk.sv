@@ -6,6 +6,9 @@ module cw_core_chk (
     input logic [63:0] cfg_hart_id,
     input logic exec_split,
     input logic exec_half,
+    input logic [63:0] ex_agen,
+    input logic ex_tcm,
+    input logic ex_dev,
     input logic de_valid,
     input logic de_rs1_use,
     input logic de_rs2_use,
@@ -287,6 +290,13 @@ module cw_core_chk (
 
   c_split_copy :
   cover property (de_valid && exec_split);
+
+  // execute finds the region without the adder's sum
+  region_tcm_a :
+  assert property (ex_tcm == (ex_agen[63:17] == 47'(CW_ITCM_BASE[31:17])));
+
+  region_dev_a :
+  assert property (ex_dev == (!ex_tcm && ex_agen[63:32] == '0));
 
   // the writeback bypass does not wait for a late result, so an operand taken from it leaves
   // execute only in the cycle the result is written

@@ -183,8 +183,26 @@ module cw_core_exec (
     ex_misaligned = ex_misaligned && memory_op;
   end
 
-  wire high_address = |ex_agen[CW_XLEN-1:CW_ADDR_W];
-  assign ex_tcm = (ex_agen[CW_XLEN-1:TCM_PAGE_LSB] == TCM_PAGE);
+  // The region compares run beside the address adder instead of after it. A sum equals a
+  // constant exactly when every bit of a ^ b ^ k equals the carry that the constant needs from
+  // the bit below, so only the lowest bit of each compare waits for a carry, which is the
+  // carry out of the low bits (b > ~a).
+  wire [CW_XLEN-1:TCM_PAGE_LSB] agen_half = ex_rs1[CW_XLEN-1:TCM_PAGE_LSB] ^
+      de_imm[CW_XLEN-1:TCM_PAGE_LSB];
+  wire [CW_XLEN-2:TCM_PAGE_LSB] agen_both = ex_rs1[CW_XLEN-2:TCM_PAGE_LSB] &
+      de_imm[CW_XLEN-2:TCM_PAGE_LSB];
+  wire [CW_XLEN-1:TCM_PAGE_LSB] page_match = agen_half ^ TCM_PAGE;
+  wire [CW_XLEN-1:TCM_PAGE_LSB+1] page_carry = agen_both |
+      (agen_half[CW_XLEN-2:TCM_PAGE_LSB] & ~TCM_PAGE[CW_XLEN-2:TCM_PAGE_LSB]);
+  wire page_carry_low = de_imm[TCM_PAGE_LSB-1:0] > ~ex_rs1[TCM_PAGE_LSB-1:0];
+  wire [CW_XLEN-1:CW_ADDR_W+1] zero_carry = agen_both[CW_XLEN-2:CW_ADDR_W] |
+      agen_half[CW_XLEN-2:CW_ADDR_W];
+  wire zero_carry_low = de_imm[CW_ADDR_W-1:0] > ~ex_rs1[CW_ADDR_W-1:0];
+
+  wire high_address = (agen_half[CW_ADDR_W] != zero_carry_low) ||
+      (agen_half[CW_XLEN-1:CW_ADDR_W+1] != zero_carry);
+  assign ex_tcm = (page_match[TCM_PAGE_LSB] == page_carry_low) &&
+      (page_match[CW_XLEN-1:TCM_PAGE_LSB+1] == page_carry);
   wire itcm = ex_tcm && !ex_agen[CW_TCM_OFFSET_W];
   assign ex_dev = !ex_tcm && !high_address;
   wire writes = de_store || de_amo || de_sc;
