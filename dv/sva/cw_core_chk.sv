@@ -2,6 +2,28 @@ module cw_core_chk (
     input logic clk,
     input logic core_clk,
     input logic rst_n,
+    input logic cfg_split,
+    input logic [63:0] cfg_hart_id,
+    input logic exec_split,
+    input logic exec_half,
+    input logic [63:0] ex_agen,
+    input logic ex_tcm,
+    input logic ex_dev,
+    input logic de_valid,
+    input logic de_rs1_use,
+    input logic de_rs2_use,
+    input logic [4:0] de_rs1,
+    input logic [4:0] de_rs2,
+    input logic e_move,
+    input logic em_valid,
+    input logic em_rd_we,
+    input logic em_late,
+    input logic [4:0] em_rd,
+    input logic mw_valid,
+    input logic mw_rd_we,
+    input logic mw_late,
+    input logic [4:0] mw_rd,
+    input logic w_rf_write,
     input logic ctl_freeze,
     input logic ctl_tap,
     input logic ctl_halt,
@@ -262,6 +284,36 @@ module cw_core_chk (
   c_freeze_tap :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_freeze && ctl_tap && !ckpt_hold);
 
+  // the access check in execute reads a copy of the split mode inputs taken one cycle late
+  split_copy_a :
+  assert property (de_valid |-> exec_split == cfg_split && exec_half == cfg_hart_id[0]);
+
+  c_split_copy :
+  cover property (de_valid && exec_split);
+
+  // execute finds the region without the adder's sum
+  region_tcm_a :
+  assert property (ex_tcm == (ex_agen[63:17] == 47'(CW_ITCM_BASE[31:17])));
+
+  region_dev_a :
+  assert property (ex_dev == (!ex_tcm && ex_agen[63:32] == '0));
+
+  // the writeback bypass does not wait for a late result, so an operand taken from it leaves
+  // execute only in the cycle the result is written
+  logic late_rs1;
+  logic late_rs2;
+
+  assign late_rs1 = de_rs1_use && de_rs1 != 5'd0 && mw_valid && mw_rd_we && mw_late &&
+      mw_rd == de_rs1 && !(em_valid && em_rd_we && !em_late && em_rd == de_rs1);
+  assign late_rs2 = de_rs2_use && de_rs2 != 5'd0 && mw_valid && mw_rd_we && mw_late &&
+      mw_rd == de_rs2 && !(em_valid && em_rd_we && !em_late && em_rd == de_rs2);
+
+  late_bypass_a :
+  assert property (e_move && (late_rs1 || late_rs2) |-> w_rf_write);
+
+  c_late_bypass :
+  cover property (e_move && (late_rs1 || late_rs2));
+
   // restore
   restore_halted_a :
   assert property (restore_valid |-> ctl_halt);
@@ -272,4 +324,8 @@ module cw_core_chk (
 
 endmodule
 
-bind cw_core cw_core_chk u_cw_core_chk (.*);
+bind cw_core cw_core_chk u_cw_core_chk (
+    .*,
+    .exec_split(u_exec.split_q),
+    .exec_half (u_exec.half_q)
+);

@@ -1,4 +1,6 @@
 module cw_core_exec (
+    clk,
+    rst_n,
     cfg_split,
     cfg_half,
     de_pc,
@@ -50,6 +52,9 @@ module cw_core_exec (
     {(CW_XLEN - CW_ADDR_W) {1'b0}}, CW_ITCM_BASE[CW_ADDR_W-1:TCM_PAGE_LSB]
   };
 
+  input wire clk;
+  input wire rst_n;
+
   // split mode: the core owns one half of each tcm
   input wire cfg_split;
   input wire cfg_half;
@@ -94,6 +99,22 @@ module cw_core_exec (
   output wire ex_dev;
   output reg ex_misaligned;
   output wire ex_access_fault;
+
+  // MODE.SPLIT changes only in boot hold, a cycle or more before the core can run, so the access
+  // check reads a copy taken one cycle late. The register block's flop then reaches only this
+  // flop instead of the data request.
+  reg split_q;
+  reg half_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_q <= 1'b0;
+      half_q  <= 1'b0;
+    end else begin
+      split_q <= cfg_split;
+      half_q  <= cfg_half;
+    end
+  end
 
   // bypass, youngest producer first
   always @(*) begin
@@ -162,14 +183,32 @@ module cw_core_exec (
     ex_misaligned = ex_misaligned && memory_op;
   end
 
-  wire high_address = |ex_agen[CW_XLEN-1:CW_ADDR_W];
-  assign ex_tcm = (ex_agen[CW_XLEN-1:TCM_PAGE_LSB] == TCM_PAGE);
+  // The region compares run beside the address adder instead of after it. A sum equals a
+  // constant exactly when every bit of a ^ b ^ k equals the carry that the constant needs from
+  // the bit below, so only the lowest bit of each compare waits for a carry, which is the
+  // carry out of the low bits (b > ~a).
+  wire [CW_XLEN-1:TCM_PAGE_LSB] agen_half = ex_rs1[CW_XLEN-1:TCM_PAGE_LSB] ^
+      de_imm[CW_XLEN-1:TCM_PAGE_LSB];
+  wire [CW_XLEN-2:TCM_PAGE_LSB] agen_both = ex_rs1[CW_XLEN-2:TCM_PAGE_LSB] &
+      de_imm[CW_XLEN-2:TCM_PAGE_LSB];
+  wire [CW_XLEN-1:TCM_PAGE_LSB] page_match = agen_half ^ TCM_PAGE;
+  wire [CW_XLEN-1:TCM_PAGE_LSB+1] page_carry = agen_both |
+      (agen_half[CW_XLEN-2:TCM_PAGE_LSB] & ~TCM_PAGE[CW_XLEN-2:TCM_PAGE_LSB]);
+  wire page_carry_low = de_imm[TCM_PAGE_LSB-1:0] > ~ex_rs1[TCM_PAGE_LSB-1:0];
+  wire [CW_XLEN-1:CW_ADDR_W+1] zero_carry = agen_both[CW_XLEN-2:CW_ADDR_W] |
+      agen_half[CW_XLEN-2:CW_ADDR_W];
+  wire zero_carry_low = de_imm[CW_ADDR_W-1:0] > ~ex_rs1[CW_ADDR_W-1:0];
+
+  wire high_address = (agen_half[CW_ADDR_W] != zero_carry_low) ||
+      (agen_half[CW_XLEN-1:CW_ADDR_W+1] != zero_carry);
+  assign ex_tcm = (page_match[TCM_PAGE_LSB] == page_carry_low) &&
+      (page_match[CW_XLEN-1:TCM_PAGE_LSB+1] == page_carry);
   wire itcm = ex_tcm && !ex_agen[CW_TCM_OFFSET_W];
   assign ex_dev = !ex_tcm && !high_address;
   wire writes = de_store || de_amo || de_sc;
   wire atomic = de_amo || de_lr || de_sc;
   // the other core's half of a tcm is never accessed, so a store there faults before it is sent
-  wire other_half = cfg_split && ex_tcm && (ex_agen[CW_TCM_OFFSET_W-1] != cfg_half);
+  wire other_half = split_q && ex_tcm && (ex_agen[CW_TCM_OFFSET_W-1] != half_q);
   assign ex_access_fault = memory_op &&
       (high_address || (writes && itcm) || (atomic && ex_dev) || other_half);
 
