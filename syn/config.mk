@@ -49,8 +49,38 @@ CW_UTILIZATION_cw_core_wb := 30
 # multiplexers, so it gets a larger die.
 CW_UTILIZATION_cw_core_regfile := 25
 CW_DENSITY_cw_core_regfile := 0.45
+
+# The TCM's eight macros sit in two rows of four with their clock pins facing
+# a band of logic between the rows, and the clock enters at the middle of the
+# band. At the shared utilization the macro placer spread them over a square
+# die with their clock pins at opposite ends, and the clock reached them through
+# unbuffered wires over the macros, 420 to 640 ps after the edge at the port.
+# The tree is built from mid-sized buffers in larger clusters, which keeps the
+# insertion delay of the flops down.
+CW_DIE_AREA_cw_tcm := 0 0 110 425
+CW_CORE_AREA_cw_tcm := 1.08 1.08 108.92 423.92
+CW_MACRO_PLACEMENT_cw_tcm := $(CW_ROOT)/syn/cw_tcm_macros.tcl
+CW_IO_CONSTRAINTS_cw_tcm := $(CW_ROOT)/syn/cw_tcm_pins.tcl
+CW_CTS_ARGS_cw_tcm := -sink_clustering_enable -repair_clock_nets -sink_clustering_size 30 \
+  -sink_clustering_max_diameter 100 -distance_between_buffers 40 \
+  -buf_list {BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R}
+
+ifneq ($(CW_DIE_AREA_$(DESIGN_NAME)),)
+export DIE_AREA ?= $(CW_DIE_AREA_$(DESIGN_NAME))
+export CORE_AREA ?= $(CW_CORE_AREA_$(DESIGN_NAME))
+else
 export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
+endif
 export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
+ifneq ($(CW_MACRO_PLACEMENT_$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL ?= $(CW_MACRO_PLACEMENT_$(DESIGN_NAME))
+endif
+ifneq ($(CW_IO_CONSTRAINTS_$(DESIGN_NAME)),)
+export IO_CONSTRAINTS ?= $(CW_IO_CONSTRAINTS_$(DESIGN_NAME))
+endif
+ifneq ($(CW_CTS_ARGS_$(DESIGN_NAME)),)
+export CTS_ARGS ?= $(CW_CTS_ARGS_$(DESIGN_NAME))
+endif
 
 # The island and the core are synthesized with every laid-out unit kept as its
 # own module, so that the timing at each unit's ports can be read off the
