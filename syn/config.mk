@@ -35,6 +35,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(CW_MACRO_LIBS) $(CW_BLOCK_BC_LIBS)
 CW_UTILIZATION_cw_cmp := 20
 CW_DENSITY_cw_cmp := 0.30
 
+# The alarm rails and the self-test windows leave the comparator from flops
+# with a budget of 200 ps beyond their synthesized delay, so the clock enters
+# beside those outputs and the tree is kept shallow as in the TCM.
+CW_IO_CONSTRAINTS_cw_cmp := $(CW_ROOT)/syn/cw_cmp_pins.tcl
+CW_CTS_ARGS_cw_cmp = $(CW_CTS_ARGS_cw_tcm)
+
 # Some core units have more pins than the perimeter of a die at the shared
 # utilization can place (the checkpoint tap unit about 5,500 around 840 um2
 # of cells), so their dies are sized by the pins.
