@@ -18,9 +18,7 @@ module cw_rb_ctl (
     rb_flush,
     rb_stop,
     target_step,
-    target_serial,
     target_undo,
-    target_replay,
     valid_pulse,
     valid_step,
     unwind_start,
@@ -32,14 +30,11 @@ module cw_rb_ctl (
     rst_code,
     restore_valid,
     restore_index,
-    restore_code,
     restore_uncorr_main,
     restore_uncorr_check,
     restore_done,
     replay_start,
     replay_active,
-    replay_from,
-    replay_step,
     replay_horizon,
     replay_end,
     replay_mismatch,
@@ -47,7 +42,6 @@ module cw_rb_ctl (
     replay_err_uncorr,
     horizon_req,
     gate_replay_arm,
-    gate_replay_tag,
     gate_replay_armed,
     gate_replay_mismatch,
     gate_rec_single,
@@ -106,7 +100,6 @@ module cw_rb_ctl (
   `include "cw_regmap.vh"
 
   parameter UNDO_POS_W = CW_UNDO_POS_W;
-  parameter REPLAY_POS_W = CW_REPLAY_POS_W;
   parameter LIMIT = CW_RB_LIMIT;
   parameter COUNT_W = CW_RB_COUNT_W;
   parameter WORDS = CW_ARCH_WORDS;
@@ -208,9 +201,7 @@ module cw_rb_ctl (
 
   // checkpoint engine
   input wire [CW_STEP_W-1:0] target_step;
-  input wire [CW_CKPT_TAG_W-1:0] target_serial;
   input wire [UNDO_POS_W-1:0] target_undo;
-  input wire [REPLAY_POS_W-1:0] target_replay;
   input wire valid_pulse;
   input wire [CW_STEP_W-1:0] valid_step;
 
@@ -226,7 +217,6 @@ module cw_rb_ctl (
   input wire [CW_RESTORE_CODE_W-1:0] rst_code;
   output reg restore_valid;
   output reg [CW_ARCH_IDX_W-1:0] restore_index;
-  output wire [CW_RESTORE_CODE_W-1:0] restore_code;
   input wire restore_uncorr_main;
   input wire restore_uncorr_check;
   output reg restore_done;
@@ -234,8 +224,6 @@ module cw_rb_ctl (
   // replay log
   output reg replay_start;
   input wire replay_active;
-  output wire [REPLAY_POS_W-1:0] replay_from;
-  output wire [CW_STEP_W-1:0] replay_step;
   output wire [CW_STEP_W-1:0] replay_horizon;
   input wire replay_end;
   input wire replay_mismatch;
@@ -245,7 +233,6 @@ module cw_rb_ctl (
 
   // commit gate
   output wire gate_replay_arm;
-  output wire [CW_CKPT_TAG_W-1:0] gate_replay_tag;
   input wire gate_replay_armed;
   input wire gate_replay_mismatch;
   input wire [CW_REC_WORDS-1:0] gate_rec_single;
@@ -423,7 +410,6 @@ module cw_rb_ctl (
 
   // restore sequence
   assign rst_index = word_q;
-  assign restore_code = rst_code;
   assign restore_last = restore_busy_q && (word_q == LAST_WORD);
   assign restore_finished = !unwind_busy_q && !restore_busy_q && !restore_valid &&
       (delay_q == {DRAIN_W{1'b0}});
@@ -443,10 +429,7 @@ module cw_rb_ctl (
 
   // targets and replay setup
   assign unwind_to = fwd_q ? fwd_target_undo : target_undo;
-  assign replay_from = target_replay;
-  assign replay_step = target_step;
   assign replay_horizon = horizon_q;
-  assign gate_replay_tag = target_serial;
   assign window_close = valid_pulse && (valid_step >= horizon_q);
 
   // The gate reads the record from the arm until the answer, which can come after the commit,

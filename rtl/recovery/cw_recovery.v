@@ -323,6 +323,10 @@ module cw_recovery (
   wire [CW_RESTORE_CODE_W-1:0] rst_code;
   wire restore_done;
 
+  // target words and tag go straight to their users
+  assign rb_restore_code = rst_code;
+  assign gate_replay_tag = target_serial;
+
   wire unwind_start;
   wire [UNDO_POS_W-1:0] unwind_to;
   wire unwind_busy;
@@ -331,8 +335,6 @@ module cw_recovery (
   wire undo_err_uncorr;
 
   wire replay_start;
-  wire [REPLAY_POS_W-1:0] replay_from;
-  wire [CW_STEP_W-1:0] replay_step;
   wire [CW_STEP_W-1:0] replay_horizon;
   wire replay_end;
   wire replay_mismatch;
@@ -530,8 +532,8 @@ module cw_recovery (
       .free_pos      (valid_replay),
       .replay_start  (replay_start),
       .replay_stop   (rb_stop),
-      .replay_from   (replay_from),
-      .replay_step   (replay_step),
+      .replay_from   (target_replay),
+      .replay_step   (target_step),
       .replay_horizon(replay_horizon),
       .replay_active (rb_replay_active),
       .replay_last   (replay_last),
@@ -549,12 +551,11 @@ module cw_recovery (
 
   // rollback controller
   cw_rb_ctl #(
-      .UNDO_POS_W  (UNDO_POS_W),
-      .REPLAY_POS_W(REPLAY_POS_W),
-      .LIMIT       (RB_LIMIT),
-      .COUNT_W     (RB_COUNT_W),
-      .WORDS       (RESTORE_WORDS),
-      .TRIPLE      (TRIPLE)
+      .UNDO_POS_W(UNDO_POS_W),
+      .LIMIT     (RB_LIMIT),
+      .COUNT_W   (RB_COUNT_W),
+      .WORDS     (RESTORE_WORDS),
+      .TRIPLE    (TRIPLE)
   ) u_rb_ctl (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -575,9 +576,7 @@ module cw_recovery (
       .rb_flush             (rb_flush),
       .rb_stop              (rb_stop),
       .target_step          (target_step),
-      .target_serial        (target_serial),
       .target_undo          (target_undo),
-      .target_replay        (target_replay),
       .valid_pulse          (valid_pulse),
       .valid_step           (valid_step),
       .unwind_start         (unwind_start),
@@ -589,14 +588,11 @@ module cw_recovery (
       .rst_code             (rst_code),
       .restore_valid        (rb_restore_valid),
       .restore_index        (rb_restore_index),
-      .restore_code         (rb_restore_code),
       .restore_uncorr_main  (restore_uncorr_main),
       .restore_uncorr_check (restore_uncorr_check),
       .restore_done         (restore_done),
       .replay_start         (replay_start),
       .replay_active        (rb_replay_active),
-      .replay_from          (replay_from),
-      .replay_step          (replay_step),
       .replay_horizon       (replay_horizon),
       .replay_end           (replay_end),
       .replay_mismatch      (replay_mismatch),
@@ -604,7 +600,6 @@ module cw_recovery (
       .replay_err_uncorr    (replay_err_uncorr),
       .horizon_req          (horizon_req),
       .gate_replay_arm      (gate_replay_arm),
-      .gate_replay_tag      (gate_replay_tag),
       .gate_replay_armed    (gate_replay_armed),
       .gate_replay_mismatch (gate_replay_mismatch),
       .gate_rec_single      (gate_rec_single),

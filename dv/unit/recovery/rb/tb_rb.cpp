@@ -238,8 +238,8 @@ class Bench {
   }
 
   bool code_ok(int index) const {
-    uint64_t data = uint64_t(dut->restore_code[0]) | (uint64_t(dut->restore_code[1]) << 32);
-    uint8_t check = uint8_t(dut->restore_code[2] & 0xFF);
+    uint64_t data = uint64_t(dut->rst_code[0]) | (uint64_t(dut->rst_code[1]) << 32);
+    uint8_t check = uint8_t(dut->rst_code[2] & 0xFF);
     uint64_t want = word_data(index);
     if (index == setup.flip_word) {
       want ^= 1ull << 7;
@@ -311,9 +311,7 @@ class Bench {
     dut->vfy_valid = vfy;
     dut->vfy_step = vfy_step;
     dut->target_step = setup.target_step;
-    dut->target_serial = setup.target_serial;
     dut->target_undo = setup.target_undo;
-    dut->target_replay = setup.target_replay;
     dut->valid_pulse = valid;
     dut->valid_step = valid_step;
     dut->unwind_done = unwind_done_next;
@@ -379,14 +377,15 @@ class Bench {
     if (dut->replay_start) {
       trace.replay_starts++;
       trace.replay_start_cycle = cycle;
-      trace.replay_from = dut->replay_from;
-      trace.replay_step = dut->replay_step;
+      // the parent wires the checkpoint engine's target to the replay log and the gate
+      trace.replay_from = setup.target_replay;
+      trace.replay_step = setup.target_step;
       trace.replay_horizon = dut->replay_horizon;
     }
     if (dut->horizon_req) trace.horizon_reqs++;
     if (dut->gate_replay_arm) {
       trace.arms++;
-      trace.arm_tag = dut->gate_replay_tag;
+      trace.arm_tag = setup.target_serial;
       trace.arm_cycle = cycle;
     }
     if (model.phase == rb::Phase::kRollback && !trace.resumed && !dut->cmp_mask &&
@@ -588,7 +587,7 @@ class Bench {
 
     // gate record
     if (dut->gate_replay_arm) {
-      armed = setup.record_ours && dut->gate_replay_tag == setup.target_serial;
+      armed = setup.record_ours;
       commit_left = armed ? setup.commit_after : -1;
       wait_left = setup.replay_wait;
       new_access_left = setup.new_access_wait;
