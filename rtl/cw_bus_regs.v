@@ -424,6 +424,13 @@ module cw_bus_regs (
   wire wdg_fault;
   wire wdg_safe;
 
+  // commit gate response wait
+  wire gate_wait_split;
+  wire gate_wait_due;
+  wire gate_ckpt_taken;
+  wire gate_rsp_busy;
+  wire gate_wait_passed;
+
   cw_gate #(
       .TAG_W(CW_CKPT_TAG_W)
   ) u_gate (
@@ -451,7 +458,10 @@ module cw_bus_regs (
       .gate_replay_armed   (gate_replay_armed),
       .gate_replay_mismatch(gate_replay_mismatch),
       .gate_ckpt_wait      (gate_ckpt_wait),
-      .gate_rsp_wait       (gate_rsp_wait),
+      .gate_wait_split     (gate_wait_split),
+      .gate_wait_due       (gate_wait_due),
+      .gate_ckpt_taken     (gate_ckpt_taken),
+      .gate_rsp_busy       (gate_rsp_busy),
       .gate_dev_parked     (gate_dev_parked),
       .gate_rec_retire     (gate_rec_retire),
       .rec_valid           (gate_rec_valid),
@@ -490,6 +500,13 @@ module cw_bus_regs (
       .gate_timeout_addr   (gate_timeout_addr)
   );
 
+  // The gate gives the registered terms of its response wait, and the live inputs are applied
+  // here, so that the checkpoint done and the alarm do not pass through the gate to the
+  // rollback controller.
+  assign gate_wait_passed = (gate_wait_split || (gate_wait_due && cmp_armed)) &&
+      !(safe_state || (!cfg_split && cmp_alarm)) && (gate_ckpt_taken || gate_ckpt_done);
+  assign gate_rsp_wait = dev_req_valid && (gate_wait_passed || gate_rsp_busy);
+
   // core 1 has its own gate in split mode, which never waits for a compare and is never
   // recorded, so its checkpoint hook answers at once
   generate
@@ -498,7 +515,10 @@ module cw_bus_regs (
       /* verilator lint_off UNUSEDSIGNAL */
       // no recovery unit follows core 1
       wire gate1_ckpt_wait;
-      wire gate1_rsp_wait;
+      wire gate1_wait_split;
+      wire gate1_wait_due;
+      wire gate1_ckpt_taken;
+      wire gate1_rsp_busy;
       wire gate1_dev_parked;
       wire gate1_replay_armed;
       wire gate1_replay_mismatch;
@@ -543,7 +563,10 @@ module cw_bus_regs (
           .gate_replay_armed   (gate1_replay_armed),
           .gate_replay_mismatch(gate1_replay_mismatch),
           .gate_ckpt_wait      (gate1_ckpt_wait),
-          .gate_rsp_wait       (gate1_rsp_wait),
+          .gate_wait_split     (gate1_wait_split),
+          .gate_wait_due       (gate1_wait_due),
+          .gate_ckpt_taken     (gate1_ckpt_taken),
+          .gate_rsp_busy       (gate1_rsp_busy),
           .gate_dev_parked     (gate1_dev_parked),
           .gate_rec_retire     (1'b0),
           .rec_valid           (gate1_rec_valid),

@@ -49,7 +49,10 @@ module tb_gate;
   wire dev_rsp_err;
   wire gate_ckpt_req;
   wire gate_replay_armed;
-  wire gate_rsp_wait;
+  wire gate_wait_split;
+  wire gate_wait_due;
+  wire gate_ckpt_taken;
+  wire gate_rsp_busy;
   wire gate_replay_mismatch;
   wire gate_ckpt_wait;
   wire gate_dev_parked;
@@ -101,7 +104,10 @@ module tb_gate;
       .gate_replay_arm(gate_replay_arm),
       .gate_replay_tag(gate_replay_tag),
       .gate_replay_armed(gate_replay_armed),
-      .gate_rsp_wait(gate_rsp_wait),
+      .gate_wait_split(gate_wait_split),
+      .gate_wait_due(gate_wait_due),
+      .gate_ckpt_taken(gate_ckpt_taken),
+      .gate_rsp_busy(gate_rsp_busy),
       .gate_replay_mismatch(gate_replay_mismatch),
       .gate_ckpt_wait(gate_ckpt_wait),
       .gate_dev_parked(gate_dev_parked),
@@ -143,12 +149,15 @@ module tb_gate;
   );
 
   // control outputs
-  wire [22:0] control = {
+  wire [25:0] control = {
     dev_rsp_valid,
     dev_rsp_err,
     gate_ckpt_req,
     gate_replay_armed,
-    gate_rsp_wait,
+    gate_wait_split,
+    gate_wait_due,
+    gate_ckpt_taken,
+    gate_rsp_busy,
     gate_replay_mismatch,
     gate_ckpt_wait,
     gate_dev_parked,

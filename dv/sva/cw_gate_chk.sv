@@ -12,7 +12,11 @@ module cw_gate_chk (
     dev_req_wdata,
     dev_req_priv,
     dev_rsp_valid,
-    gate_rsp_wait,
+    gate_ckpt_done,
+    gate_wait_split,
+    gate_wait_due,
+    gate_ckpt_taken,
+    gate_rsp_busy,
     reg_req_valid,
     reg_req_ready,
     reg_req_addr,
@@ -51,7 +55,11 @@ module cw_gate_chk (
   input wire [CW_XLEN-1:0] dev_req_wdata;
   input wire dev_req_priv;
   input wire dev_rsp_valid;
-  input wire gate_rsp_wait;
+  input wire gate_ckpt_done;
+  input wire gate_wait_split;
+  input wire gate_wait_due;
+  input wire gate_ckpt_taken;
+  input wire gate_rsp_busy;
   input wire reg_req_valid;
   input wire reg_req_ready;
   input wire [CW_REG_OFFSET_W-1:0] reg_req_addr;
@@ -93,6 +101,10 @@ module cw_gate_chk (
   wire chk_alarm_now = chk_alarm_q || cmp_alarm;
   wire chk_compared = (chk_age_q >= CW_ALARM_LATENCY) && cmp_armed && !chk_alarm_now;
   wire chk_pass_now = chk_pass_q || chk_compared;
+  // response wait as the parent completes it from the gate's terms
+  wire chk_rsp_wait = dev_req_valid && (gate_rsp_busy ||
+      ((gate_wait_split || (gate_wait_due && cmp_armed)) &&
+      !(gate_drop || (!cfg_split && cmp_alarm)) && (gate_ckpt_taken || gate_ckpt_done)));
   wire [CW_ADDR_W+CW_SIZE_W+CW_XLEN+1:0] chk_dev_payload = {
     dev_req_addr, dev_req_size, dev_req_write, dev_req_wdata, dev_req_priv
   };
@@ -221,11 +233,11 @@ module cw_gate_chk (
   // the response wait belongs to a presented access whose compare has passed
   a_wait_presented :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gate_rsp_wait |-> (dev_req_valid && !dev_rsp_valid && !chk_first));
+      chk_rsp_wait |-> (dev_req_valid && !dev_rsp_valid && !chk_first));
 
   a_wait_compared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gate_rsp_wait |-> (cfg_split || chk_pass_now));
+      chk_rsp_wait |-> (cfg_split || chk_pass_now));
   // verilog_format: on
 
 endmodule

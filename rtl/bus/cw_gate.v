@@ -23,7 +23,10 @@ module cw_gate (
     gate_replay_armed,
     gate_replay_mismatch,
     gate_ckpt_wait,
-    gate_rsp_wait,
+    gate_wait_split,
+    gate_wait_due,
+    gate_ckpt_taken,
+    gate_rsp_busy,
     gate_dev_parked,
     gate_rec_retire,
     rec_valid,
@@ -121,8 +124,13 @@ module cw_gate (
 
   // rollback status
   output wire gate_ckpt_wait;
-  output wire gate_rsp_wait;
   output wire gate_dev_parked;
+
+  // registered terms of the response wait, which the parent completes with the live inputs
+  output wire gate_wait_split;
+  output wire gate_wait_due;
+  output wire gate_ckpt_taken;
+  output wire gate_rsp_busy;
   input wire gate_rec_retire;
 
   // record read port, decoded in the same cycle, and each word's check flags one cycle later
@@ -190,7 +198,6 @@ module cw_gate (
   wire gate_cmp_ok;
   wire gate_ckpt_ready;
   wire gate_bus_free;
-  wire gate_wait_passed;
   wire gate_commit;
   wire gate_replay_match;
   wire [CW_REC_WORDS-1:0] rec_double_now;
@@ -236,12 +243,14 @@ module cw_gate (
   assign gate_dev_parked = dev_req_valid &&
       ((gate_state_q == ST_DROP) || (gate_state_q == ST_BUSY));
 
-  // from the cycle an access has passed its compare and checkpoint wait until its response is
-  // returned: committing, held behind the bus, issued, or answered from the record
-  assign gate_wait_passed = (gate_state_q == ST_WAIT) && dev_req_valid && !gate_drop_now &&
-      gate_cmp_ok && gate_ckpt_ready;
-  assign gate_rsp_wait = gate_wait_passed ||
-      (dev_req_valid && ((gate_state_q == ST_BUSY) || (gate_state_q == ST_REPLAY)));
+  // The response wait runs from the cycle an access has passed its compare and checkpoint wait
+  // until its response is returned. It is completed in the parent from these registered terms,
+  // because a path from the live inputs across the unit to the wait would leave the layout no
+  // time for its port buffers.
+  assign gate_wait_split = (gate_state_q == ST_WAIT) && gate_split_q;
+  assign gate_wait_due = (gate_state_q == ST_WAIT) && (gate_wait_q == WAIT_COMPARE);
+  assign gate_ckpt_taken = (CW_HAS_ROLLBACK == 0) || gate_ckpt_ok_q;
+  assign gate_rsp_busy = (gate_state_q == ST_BUSY) || (gate_state_q == ST_REPLAY);
 
   // routing
   assign gate_in_regs = (gate_addr_q[CW_ADDR_W-1:CW_REG_OFFSET_W] ==

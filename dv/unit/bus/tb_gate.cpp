@@ -98,6 +98,14 @@ class Bench {
     dut->mst_rsp_err = in.mst_rsp_err;
   }
 
+  // the response wait as the parent completes it from the gate's registered terms
+  bool rsp_wait() const {
+    bool compared = dut->gate_wait_split || (dut->gate_wait_due && dut->cmp_armed);
+    bool drop = dut->gate_drop || (!dut->cfg_split && dut->cmp_alarm);
+    bool ckpt = dut->gate_ckpt_taken || dut->gate_ckpt_done;
+    return dut->dev_req_valid && (dut->gate_rsp_busy || (compared && !drop && ckpt));
+  }
+
   void compare() {
     const gate::Outputs& e = model.out;
     log->check(dut->dev_rsp_valid == e.rsp_valid, "cycle %lu dev_rsp_valid %d expected %d", cycle,
@@ -133,10 +141,10 @@ class Bench {
     const gate::Status st = model.status(cycle, in);
     log->check(dut->gate_ckpt_req == st.ckpt_req, "cycle %lu ckpt_req %d expected %d", cycle,
                dut->gate_ckpt_req, st.ckpt_req);
-    log->check(dut->gate_replay_armed == st.replay_armed && dut->gate_rsp_wait == st.rsp_wait &&
+    log->check(dut->gate_replay_armed == st.replay_armed && rsp_wait() == st.rsp_wait &&
                    dut->gate_ckpt_wait == st.ckpt_wait && dut->gate_dev_parked == st.parked,
                "cycle %lu armed/response wait/ckpt wait/parked %d%d%d%d expected %d%d%d%d", cycle,
-               dut->gate_replay_armed, dut->gate_rsp_wait, dut->gate_ckpt_wait,
+               dut->gate_replay_armed, rsp_wait(), dut->gate_ckpt_wait,
                dut->gate_dev_parked, st.replay_armed, st.rsp_wait, st.ckpt_wait, st.parked);
     log->check(dut->rec_valid == e.view.valid && dut->rec_done == e.view.done,
                "cycle %lu record valid/done %d%d expected %d%d", cycle, dut->rec_valid,
@@ -164,7 +172,7 @@ class Bench {
     dut->clk = 0;
     dut->eval();
     if (in.rst_n) compare();
-    if (dut->gate_rsp_wait) wait_cycles.push_back(cycle);
+    if (rsp_wait()) wait_cycles.push_back(cycle);
     if (dut->dev_rsp_valid) {
       rsp_cycle = cycle;
       rsp_rdata = dut->dev_rsp_rdata;
@@ -833,7 +841,7 @@ void test_record_retire_and_wait(TestLog& log, uint32_t seed) {
   int before = b.responses;
   for (int i = 0; i < 60 && b.responses == before; i++) {
     b.tick();
-    waits += b.dut->gate_rsp_wait;
+    waits += b.rsp_wait();
   }
   b.in.req.valid = false;
   log.check(b.responses == before + 1 && b.axi_issued == 1, "replayed load answered %d issued %d",
