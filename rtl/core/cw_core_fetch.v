@@ -98,30 +98,37 @@ module cw_core_fetch (
   wire pmp_fault_lo;
   wire pmp_fault_hi;
 
+  // Every output of the unit is connected, because OpenSTA crashes on an open output pin of a
+  // kept unit instance when the port budgets are read off the island netlist.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pmp_read_fault_lo;
+  wire pmp_write_fault_lo;
+  wire pmp_read_fault_hi;
+  wire pmp_write_fault_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cw_core_pmp u_pmp_lo (
-      .pmp_cfg  (fetch_pmp_cfg),
-      .pmp_addr (fetch_pmp_addr),
-      .pmp_mask (fetch_pmp_mask),
-      .chk_addr ({req_addr_q[CW_XLEN-1:3], 3'b000}),
-      .chk_size (CW_SIZE_W32),
-      .chk_read (1'b0),
-      .chk_write(1'b0),
-      .chk_exec (1'b1),
-      .chk_priv (fetch_priv),
-      .chk_fault(pmp_fault_lo)
+      .pmp_cfg        (fetch_pmp_cfg),
+      .pmp_addr       (fetch_pmp_addr),
+      .pmp_mask       (fetch_pmp_mask),
+      .chk_addr       ({req_addr_q[CW_XLEN-1:3], 3'b000}),
+      .chk_size       (CW_SIZE_W32),
+      .chk_priv       (fetch_priv),
+      .chk_read_fault (pmp_read_fault_lo),
+      .chk_write_fault(pmp_write_fault_lo),
+      .chk_exec_fault (pmp_fault_lo)
   );
 
   cw_core_pmp u_pmp_hi (
-      .pmp_cfg  (fetch_pmp_cfg),
-      .pmp_addr (fetch_pmp_addr),
-      .pmp_mask (fetch_pmp_mask),
-      .chk_addr ({req_addr_q[CW_XLEN-1:3], 3'b100}),
-      .chk_size (CW_SIZE_W32),
-      .chk_read (1'b0),
-      .chk_write(1'b0),
-      .chk_exec (1'b1),
-      .chk_priv (fetch_priv),
-      .chk_fault(pmp_fault_hi)
+      .pmp_cfg        (fetch_pmp_cfg),
+      .pmp_addr       (fetch_pmp_addr),
+      .pmp_mask       (fetch_pmp_mask),
+      .chk_addr       ({req_addr_q[CW_XLEN-1:3], 3'b100}),
+      .chk_size       (CW_SIZE_W32),
+      .chk_priv       (fetch_priv),
+      .chk_read_fault (pmp_read_fault_hi),
+      .chk_write_fault(pmp_write_fault_hi),
+      .chk_exec_fault (pmp_fault_hi)
   );
 
   // issue

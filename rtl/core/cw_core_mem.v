@@ -374,22 +374,28 @@ module cw_core_mem (
       (csr_priv == CW_PRIV_M);
   wire [CW_PRIV_W-1:0] priv_effective = priv_effective_m ? CW_PRIV_M : CW_PRIV_U;
   wire em_memop = em_load || em_store || em_amo || em_lr || em_sc;
-  wire pmp_fault;
+  wire pmp_read_fault;
+  wire pmp_write_fault;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pmp_exec_fault;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign em_amo = (em_amo_op != CW_AMO_NONE);
 
   cw_core_pmp u_pmp_data (
-      .pmp_cfg  (csr_pmp_cfg),
-      .pmp_addr (csr_pmp_addr),
-      .pmp_mask (csr_pmp_mask),
-      .chk_addr (em_addr),
-      .chk_size (em_size),
-      .chk_read (em_load || em_lr || em_amo),
-      .chk_write(em_store || em_sc || em_amo),
-      .chk_exec (1'b0),
-      .chk_priv (priv_effective),
-      .chk_fault(pmp_fault)
+      .pmp_cfg        (csr_pmp_cfg),
+      .pmp_addr       (csr_pmp_addr),
+      .pmp_mask       (csr_pmp_mask),
+      .chk_addr       (em_addr),
+      .chk_size       (em_size),
+      .chk_priv       (priv_effective),
+      .chk_read_fault (pmp_read_fault),
+      .chk_write_fault(pmp_write_fault),
+      .chk_exec_fault (pmp_exec_fault)
   );
+
+  wire pmp_fault = ((em_load || em_lr || em_amo) && pmp_read_fault) ||
+      ((em_store || em_sc || em_amo) && pmp_write_fault);
 
   wire m_pmp_fault = em_memop && !em_exc && pmp_fault;
 

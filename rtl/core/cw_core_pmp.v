@@ -4,11 +4,10 @@ module cw_core_pmp (
     pmp_mask,
     chk_addr,
     chk_size,
-    chk_read,
-    chk_write,
-    chk_exec,
     chk_priv,
-    chk_fault
+    chk_read_fault,
+    chk_write_fault,
+    chk_exec_fault
 );
 
   `include "cw_params.vh"
@@ -27,12 +26,11 @@ module cw_core_pmp (
   input wire [CW_XLEN-1:0] chk_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [CW_SIZE_W-1:0] chk_size;
-  input wire chk_read;
-  input wire chk_write;
-  input wire chk_exec;
   input wire [CW_PRIV_W-1:0] chk_priv;
 
-  output wire chk_fault;
+  output wire chk_read_fault;
+  output wire chk_write_fault;
+  output wire chk_exec_fault;
 
   // a doubleword covers two 4-byte words that share address bits 55:3, so every bound is
   // compared once on those bits and each word only adds its own bit 2
@@ -128,14 +126,19 @@ module cw_core_pmp (
     end
   end
 
+  // one fault per access kind
+  // The access kind is not an input, because a port that every instance ties off gets no port
+  // budget from the island timing. Each user picks the faults of its own kinds of access.
   wire chk_machine = (chk_priv == CW_PRIV_M);
-  wire chk_access = chk_read || chk_write || chk_exec;
   wire pmp_enforced = !chk_machine || pmp_hit_cfg[CW_PMP_L_BIT];
-  wire pmp_denied = (chk_read && !pmp_hit_cfg[CW_PMP_R_BIT]) ||
-      (chk_write && !pmp_hit_cfg[CW_PMP_W_BIT]) ||
-      (chk_exec && !pmp_hit_cfg[CW_PMP_X_BIT]);
+  wire pmp_partial = pmp_hit && !pmp_hit_all;
+  wire pmp_unmatched = !pmp_hit && !chk_machine;
 
-  assign chk_fault = chk_access &&
-      (pmp_hit ? (!pmp_hit_all || (pmp_enforced && pmp_denied)) : !chk_machine);
+  assign chk_read_fault = pmp_partial || pmp_unmatched ||
+      (pmp_hit && pmp_enforced && !pmp_hit_cfg[CW_PMP_R_BIT]);
+  assign chk_write_fault = pmp_partial || pmp_unmatched ||
+      (pmp_hit && pmp_enforced && !pmp_hit_cfg[CW_PMP_W_BIT]);
+  assign chk_exec_fault = pmp_partial || pmp_unmatched ||
+      (pmp_hit && pmp_enforced && !pmp_hit_cfg[CW_PMP_X_BIT]);
 
 endmodule

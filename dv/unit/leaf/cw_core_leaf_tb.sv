@@ -115,18 +115,25 @@ module cw_core_leaf_tb (
     end
   endgenerate
 
+  wire chk_read_fault;
+  wire chk_write_fault;
+  wire chk_exec_fault;
+
   cw_core_pmp u_pmp (
-      .pmp_cfg  (pmp_cfg),
-      .pmp_addr (pmp_addr),
-      .pmp_mask (pmp_mask),
-      .chk_addr (chk_addr),
-      .chk_size (chk_size),
-      .chk_read (chk_read),
-      .chk_write(chk_write),
-      .chk_exec (chk_exec),
-      .chk_priv (chk_priv),
-      .chk_fault(chk_fault)
+      .pmp_cfg        (pmp_cfg),
+      .pmp_addr       (pmp_addr),
+      .pmp_mask       (pmp_mask),
+      .chk_addr       (chk_addr),
+      .chk_size       (chk_size),
+      .chk_priv       (chk_priv),
+      .chk_read_fault (chk_read_fault),
+      .chk_write_fault(chk_write_fault),
+      .chk_exec_fault (chk_exec_fault)
   );
+
+  // the access kinds combine as in the memory stage
+  assign chk_fault = (chk_read && chk_read_fault) || (chk_write && chk_write_fault) ||
+      (chk_exec && chk_exec_fault);
 
   cw_core_rvc u_rvc (
       .rvc_insn_in (rvc_insn_in),
