@@ -82,7 +82,10 @@ module cw_core (
   // configuration, static while the core runs
   input wire [CW_ADDR_W-1:0] cfg_boot_addr;
   input wire [CW_ADDR_W-1:0] cfg_debug_addr;
+  // the harts are numbered 0 and 1, so the units take bit 0 alone
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CW_XLEN-1:0] cfg_hart_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire cfg_split;
 
   // hold: boot hold, rollback and safe state
@@ -230,7 +233,6 @@ module cw_core (
   wire m_convert;
   wire [CW_TRAP_KIND_W-1:0] take_kind;
   wire [CW_CAUSE_W-1:0] take_cause;
-  wire [CW_XLEN-1:0] mip_live;
   wire irq_wake;
 
   // memory stage
@@ -741,7 +743,6 @@ module cw_core (
       .m_convert         (m_convert),
       .take_kind         (take_kind),
       .take_cause        (take_cause),
-      .mip_live          (mip_live),
       .irq_wake          (irq_wake),
       .ckpt_boundary     (ckpt_boundary),
       .stat_idle         (stat_idle)
@@ -997,11 +998,13 @@ module cw_core (
       .rst_n            (rst_n),
       .cfg_boot_addr    (cfg_boot_addr),
       .cfg_debug_addr   (cfg_debug_addr),
-      .cfg_hart_id      (cfg_hart_id),
+      .cfg_hart_id      (cfg_hart_id[0]),
       .ctl_halt         (ctl_halt),
       .ctl_flush        (ctl_flush),
       .mtime            (mtime),
-      .csr_mip          (mip_live),
+      .irq_ext          (irq_ext),
+      .irq_timer        (irq_timer),
+      .irq_soft         (irq_soft),
       .csr_rd_addr      (mw_csr_addr),
       .csr_rd_data      (csr_rd_data),
       .csr_wr_en        (csr_wr_en),

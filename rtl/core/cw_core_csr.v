@@ -7,7 +7,9 @@ module cw_core_csr (
     ctl_halt,
     ctl_flush,
     mtime,
-    csr_mip,
+    irq_ext,
+    irq_timer,
+    irq_soft,
     csr_rd_addr,
     csr_rd_data,
     csr_wr_en,
@@ -70,11 +72,13 @@ module cw_core_csr (
   input wire rst_n;
   input wire [CW_ADDR_W-1:0] cfg_boot_addr;
   input wire [CW_ADDR_W-1:0] cfg_debug_addr;
-  input wire [CW_XLEN-1:0] cfg_hart_id;
+  input wire cfg_hart_id;
   input wire ctl_halt;
   input wire ctl_flush;
   input wire [CW_XLEN-1:0] mtime;
-  input wire [CW_XLEN-1:0] csr_mip;
+  input wire irq_ext;
+  input wire irq_timer;
+  input wire irq_soft;
 
   input wire [CW_CSR_ADDR_W-1:0] csr_rd_addr;
   output reg [CW_XLEN-1:0] csr_rd_data;
@@ -219,6 +223,13 @@ module cw_core_csr (
   wire [CW_PMP_IDX_W-1:0] restore_entry = restore_index[CW_PMP_IDX_W-1:0] -
       CW_ARCH_PMPADDR0[CW_PMP_IDX_W-1:0];
 
+  // Read-only values are built here from their live bits, because a unit input that every
+  // instance ties to a constant gets no port budget and is timed as a late arrival.
+  wire [CW_XLEN-1:0] mip_word = {
+    {(CW_XLEN - CW_IRQ_BIT_EXT - 1) {1'b0}}, irq_ext, 3'b000, irq_timer, 3'b000, irq_soft, 3'b000
+  };
+  wire [CW_XLEN-1:0] mhartid_word = {{(CW_XLEN - 1) {1'b0}}, cfg_hart_id};
+
   // csr read
   always @(*) begin
     csr_rd_data = {CW_XLEN{1'b0}};
@@ -233,12 +244,12 @@ module cw_core_csr (
       CW_CSR_MEPC: csr_rd_data = mepc_q;
       CW_CSR_MCAUSE: csr_rd_data = mcause_q;
       CW_CSR_MTVAL: csr_rd_data = mtval_q;
-      CW_CSR_MIP: csr_rd_data = csr_mip;
+      CW_CSR_MIP: csr_rd_data = mip_word;
       CW_CSR_PMPCFG0: csr_rd_data = pmpcfg_q;
       CW_CSR_MCYCLE, CW_CSR_CYCLE: csr_rd_data = mcycle_q;
       CW_CSR_MINSTRET, CW_CSR_INSTRET: csr_rd_data = minstret_q;
       CW_CSR_TIME: csr_rd_data = mtime;
-      CW_CSR_MHARTID: csr_rd_data = cfg_hart_id;
+      CW_CSR_MHARTID: csr_rd_data = mhartid_word;
       CW_CSR_DCSR: csr_rd_data = dcsr_word;
       CW_CSR_DPC: csr_rd_data = dpc_q;
       CW_CSR_DSCRATCH0: csr_rd_data = dscratch0_q;

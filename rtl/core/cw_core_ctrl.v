@@ -85,7 +85,6 @@ module cw_core_ctrl (
     m_convert,
     take_kind,
     take_cause,
-    mip_live,
     irq_wake,
     ckpt_boundary,
     stat_idle
@@ -199,7 +198,6 @@ module cw_core_ctrl (
   output reg [CW_CAUSE_W-1:0] take_cause;
 
   // interrupts, checkpoint and status
-  output wire [CW_XLEN-1:0] mip_live;
   output wire irq_wake;
   output wire ckpt_boundary;
   output wire stat_idle;
@@ -284,7 +282,7 @@ module cw_core_ctrl (
   end
 
   // interrupt and debug request selection
-  assign mip_live = {
+  wire [CW_XLEN-1:0] mip_live = {
     {(CW_XLEN - CW_IRQ_BIT_EXT - 1) {1'b0}}, irq_ext, 3'b000, irq_timer, 3'b000, irq_soft, 3'b000
   };
   wire [CW_XLEN-1:0] irq_pending = mip_live & csr_mie;
