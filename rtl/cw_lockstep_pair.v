@@ -328,8 +328,6 @@ module cw_lockstep_pair (
 
   localparam HAS_TRIPLE = CW_HAS_TRIPLE;
 
-  // the third core runs four cycles behind the main core
-  localparam THIRD_SKEW = 2 * CW_SKEW_CYCLES;
   localparam DONOR_THIRD = 1'b0;
 
   wire check_rst_n;
@@ -481,6 +479,8 @@ module cw_lockstep_pair (
   wire [MAIN_OUT_W-1:0] third_out_bus;
   wire [MAIN_OUT_W-1:0] check_out_d2;
   wire [MAIN_OUT_W-1:0] main_out_d4;
+  wire third_rst_n;
+  wire [CORE_IN_W-1:0] third_in_bus;
 
   // compared lanes
   wire [MAIN_OUT_W-1:0] main_out_bus;
@@ -511,16 +511,6 @@ module cw_lockstep_pair (
   wire cmp_window_b;
   wire cmp_pass_commit;
   wire cmp_pass_drop;
-
-  // the checker leaves reset two cycles after the main core, as every other input
-  cw_skew #(
-      .WIDTH(1)
-  ) u_check_rst (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .skew_in (1'b1),
-      .skew_out(check_rst_n)
-  );
 
   // interrupts, debug request and time sampled once, so both cores see one value
   always @(posedge clk or negedge rst_n) begin
@@ -691,15 +681,6 @@ module cw_lockstep_pair (
     main_restore_index,
     main_restore_code
   };
-
-  cw_skew #(
-      .WIDTH(CORE_IN_W)
-  ) u_check_skew (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .skew_in (main_in_bus),
-      .skew_out(check_in_bus)
-  );
 
   assign {
     check_cfg_boot_addr,
@@ -874,15 +855,6 @@ module cw_lockstep_pair (
     main_stat_idle
   };
 
-  cw_skew #(
-      .WIDTH(MAIN_OUT_W)
-  ) u_main_skew (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .skew_in (main_out_bus),
-      .skew_out(main_out_d2)
-  );
-
   assign {
     cmp_main_fetch,
     cmp_main_data,
@@ -929,6 +901,27 @@ module cw_lockstep_pair (
     check_stat_wfi,
     check_stat_idle
   };
+
+  // every delay line of the checker, the third core and the vote compares
+  cw_skew_bank #(
+      .IN_W  (CORE_IN_W),
+      .OUT_W (MAIN_OUT_W),
+      .TRIPLE(HAS_TRIPLE)
+  ) u_skew (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_triple       (cfg_triple),
+      .skew_main_in     (main_in_bus),
+      .skew_main_out    (main_out_bus),
+      .skew_check_out   (check_out_bus),
+      .skew_check_rst_n (check_rst_n),
+      .skew_check_in    (check_in_bus),
+      .skew_main_out_d2 (main_out_d2),
+      .skew_third_rst_n (third_rst_n),
+      .skew_third_in    (third_in_bus),
+      .skew_check_out_d2(check_out_d2),
+      .skew_main_out_d4 (main_out_d4)
+  );
 
   assign {
     cmp_ret_valid,
@@ -1202,8 +1195,6 @@ module cw_lockstep_pair (
   // third core in triple-core mode
   generate
     if (HAS_TRIPLE != 0) begin : g_third
-      wire third_rst_n;
-      wire [CORE_IN_W-1:0] third_in_bus;
       wire third_ctl_tap;
 
       // third core inputs, the main inputs four cycles late
@@ -1281,30 +1272,6 @@ module cw_lockstep_pair (
       wire third_stat_wfi;
       wire third_stat_idle;
       wire [CW_XLEN-1:0] third_tap_fold;
-
-      // MODE.TRIPLE reaches cfg_triple only while the functional domain is in reset, so the third
-      // core leaves reset four cycles after the main core in triple-core mode and never otherwise
-      cw_skew #(
-          .WIDTH(1),
-          .DEPTH(THIRD_SKEW)
-      ) u_third_rst (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .skew_in (cfg_triple),
-          .skew_out(third_rst_n)
-      );
-
-      // own delay of the main inputs, sharing no flop with the checker's skew, because a flip in a
-      // shared stage would give two cores the same wrong input and outvote a healthy main core
-      cw_skew #(
-          .WIDTH(CORE_IN_W),
-          .DEPTH(THIRD_SKEW)
-      ) u_third_skew (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .skew_in (main_in_bus),
-          .skew_out(third_in_bus)
-      );
 
       assign {
         third_cfg_boot_addr,
@@ -1441,8 +1408,7 @@ module cw_lockstep_pair (
           .fold_value(third_tap_fold)
       );
 
-      // vote copies: the checker outputs delayed two cycles, the main outputs two more after the
-      // compare delay
+      // third core outputs for the vote
       assign third_out_bus = {
         third_imem_req_valid,
         third_imem_req_addr,
@@ -1479,24 +1445,6 @@ module cw_lockstep_pair (
         third_stat_idle
       };
 
-      cw_skew #(
-          .WIDTH(MAIN_OUT_W)
-      ) u_check_vote_skew (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .skew_in (check_out_bus),
-          .skew_out(check_out_d2)
-      );
-
-      cw_skew #(
-          .WIDTH(MAIN_OUT_W)
-      ) u_main_vote_skew (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .skew_in (main_out_d2),
-          .skew_out(main_out_d4)
-      );
-
       // donor state tap and retire port
       assign donor_tap_valid = (rb_donor_sel == DONOR_THIRD) ? third_ckpt_tap_valid :
           check_ckpt_tap_valid;
@@ -1525,15 +1473,14 @@ module cw_lockstep_pair (
         rb_freeze_check,
         rb_tap_donor,
         rb_donor_sel,
-        check_out_bus
+        third_rst_n,
+        third_in_bus
       };
 
       assign restore_uncorr_third = 1'b0;
       assign check_ctl_freeze = 1'b0;
       assign check_ctl_tap = 1'b0;
       assign third_out_bus = {MAIN_OUT_W{1'b0}};
-      assign check_out_d2 = {MAIN_OUT_W{1'b0}};
-      assign main_out_d4 = {MAIN_OUT_W{1'b0}};
       assign donor_tap_valid = 1'b0;
       assign donor_tap_data = {CW_TAP_W{1'b0}};
       assign donor_ret_valid = 1'b0;

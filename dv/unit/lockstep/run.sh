@@ -49,8 +49,9 @@ verilate cmp_no_periodic cmp_no_periodic -DCW_NO_PERIODIC_SELFTEST -CFLAGS -DCW_
   "${harness[@]}" || status=1
 verilate cmp_no_triple cmp_no_triple -GTRIPLE=0 -CFLAGS -DCW_HARNESS_TRIPLE=0 "${harness[@]}" || status=1
 verilate pair pair -Irtl/include --public-flat-rw --top-module cw_lockstep_pair -f rtl/core.f \
-  rtl/common/cw_secded_dec.v rtl/lockstep/cw_skew.v rtl/lockstep/cw_tap_fold.v rtl/lockstep/cw_cmp_lane.v \
-  rtl/lockstep/cw_cmp_selftest.v rtl/lockstep/cw_cmp.v rtl/lockstep/cw_cmp_pass.v rtl/cw_lockstep_pair.v \
+  rtl/common/cw_secded_dec.v rtl/lockstep/cw_skew.v rtl/lockstep/cw_skew_bank.v rtl/lockstep/cw_tap_fold.v \
+  rtl/lockstep/cw_cmp_lane.v rtl/lockstep/cw_cmp_selftest.v rtl/lockstep/cw_cmp.v rtl/lockstep/cw_cmp_pass.v \
+  rtl/cw_lockstep_pair.v \
   dv/sva/cw_lockstep_chk.sv $here/tb_pair.cpp -o tb_pair || status=1
 # CW_UNIT_ONLY leaves out the top-level smoke builds, for quick reruns of the unit benches
 smoke_builds=("${!build_value[@]}")

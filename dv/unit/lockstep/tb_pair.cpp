@@ -144,20 +144,20 @@ class Bench {
 
 Bus main_bus(Bench &bench) { return read_bus(bench.root()->cw_lockstep_pair__DOT__main_in_bus); }
 Bus check_bus(Bench &bench) { return read_bus(bench.root()->cw_lockstep_pair__DOT__check_in_bus); }
-Bus third_bus(Bench &bench) { return read_bus(bench.root()->cw_lockstep_pair__DOT__g_third__DOT__third_in_bus); }
+Bus third_bus(Bench &bench) { return read_bus(bench.root()->cw_lockstep_pair__DOT__third_in_bus); }
 
 uint32_t *stage_flop(Bench &bench, bool third, int stage) {
   auto *root = bench.root();
   if (third) {
     switch (stage) {
-      case 0: return root->cw_lockstep_pair__DOT__g_third__DOT__u_third_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q.data();
-      case 1: return root->cw_lockstep_pair__DOT__g_third__DOT__u_third_skew__DOT__g_stage__BRA__1__KET____DOT__skew_stage_q.data();
-      case 2: return root->cw_lockstep_pair__DOT__g_third__DOT__u_third_skew__DOT__g_stage__BRA__2__KET____DOT__skew_stage_q.data();
-      default: return root->cw_lockstep_pair__DOT__g_third__DOT__u_third_skew__DOT__g_stage__BRA__3__KET____DOT__skew_stage_q.data();
+      case 0: return root->cw_lockstep_pair__DOT__u_skew__DOT__g_third__DOT__u_third_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q.data();
+      case 1: return root->cw_lockstep_pair__DOT__u_skew__DOT__g_third__DOT__u_third_skew__DOT__g_stage__BRA__1__KET____DOT__skew_stage_q.data();
+      case 2: return root->cw_lockstep_pair__DOT__u_skew__DOT__g_third__DOT__u_third_skew__DOT__g_stage__BRA__2__KET____DOT__skew_stage_q.data();
+      default: return root->cw_lockstep_pair__DOT__u_skew__DOT__g_third__DOT__u_third_skew__DOT__g_stage__BRA__3__KET____DOT__skew_stage_q.data();
     }
   }
-  if (stage == 0) return root->cw_lockstep_pair__DOT__u_check_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q.data();
-  return root->cw_lockstep_pair__DOT__u_check_skew__DOT__g_stage__BRA__1__KET____DOT__skew_stage_q.data();
+  if (stage == 0) return root->cw_lockstep_pair__DOT__u_skew__DOT__u_check_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q.data();
+  return root->cw_lockstep_pair__DOT__u_skew__DOT__u_check_skew__DOT__g_stage__BRA__1__KET____DOT__skew_stage_q.data();
 }
 
 void flip(Bus &bus, int bit) { bus[bit / 32] ^= 1u << (bit % 32); }
@@ -294,7 +294,7 @@ void test_delay(uint64_t seed) {
     check_sig_copies(bench, history);
     uint64_t since = bench.since_release();
     bool check_rst = root->cw_lockstep_pair__DOT__check_rst_n;
-    bool third_rst = root->cw_lockstep_pair__DOT__g_third__DOT__third_rst_n;
+    bool third_rst = root->cw_lockstep_pair__DOT__third_rst_n;
     if (check_rst != (since >= kCheckDepth)) fail("checker reset release not two cycles after the main core's", bench.cycle());
     if (third_rst != (since >= kThirdDepth)) fail("third-core reset release not four cycles after the main core's", bench.cycle());
 
@@ -381,7 +381,7 @@ void test_park(uint64_t seed) {
     for (int i = 0; i < 60; i++) {
       if (i == 20) bench.halt = false;
       bench.drive();
-      bool third_rst = root->cw_lockstep_pair__DOT__g_third__DOT__third_rst_n;
+      bool third_rst = root->cw_lockstep_pair__DOT__third_rst_n;
       bool expected = triple && bench.since_release() >= kThirdDepth;
       if (third_rst != expected) fail(triple ? "third core not released in triple-core mode" : "third core out of reset outside triple-core mode", bench.cycle());
       bench.edge();

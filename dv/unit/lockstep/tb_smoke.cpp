@@ -354,7 +354,7 @@ void inject_alarm(Bench &bench, const std::string &label = "alarm run", std::fun
   // own, so with the rollback path it may end in an escalation instead of a rollback.
   bench.context().assertOn(false);
   bench.safe_expected = !rollback_build || force != nullptr;
-  root->cw_dcls_top__DOT__u_pair__DOT__u_main_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q[kDevWdataWord] ^=
+  root->cw_dcls_top__DOT__u_pair__DOT__u_skew__DOT__u_main_skew__DOT__g_stage__BRA__0__KET____DOT__skew_stage_q[kDevWdataWord] ^=
       1u << kDevWdataBit;
   uint64_t alarm_cycle = 0, safe_cycle = 0;
   int run_cycles = rollback_build ? 3000 : 400;
