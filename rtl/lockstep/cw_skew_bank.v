@@ -54,6 +54,9 @@ module cw_skew_bank (
       .skew_out(skew_check_rst_n)
   );
 
+  // The checker's and the third core's lines take the same inputs, so synthesis would merge
+  // their equal stages into one. Each is kept as its own module to keep them apart.
+  (* keep_hierarchy *)
   cw_skew #(
       .WIDTH(IN_W)
   ) u_check_skew (
@@ -88,6 +91,7 @@ module cw_skew_bank (
 
       // own delay of the main inputs, sharing no flop with the checker's skew, because a flip in a
       // shared stage would give two cores the same wrong input and outvote a healthy main core
+      (* keep_hierarchy *)
       cw_skew #(
           .WIDTH(IN_W),
           .DEPTH(THIRD_SKEW)
