@@ -97,6 +97,7 @@ module cw_apb_slave (
 
   reg [STATE_W-1:0] apb_state_q;
   reg win_valid_q;
+  reg func_live_q;
 
   wire apb_setup;
   wire apb_done;
@@ -122,7 +123,18 @@ module cw_apb_slave (
   assign apb_reg_wdata = apb_pwdata;
   assign apb_reg_strb = apb_pstrb;
 
-  assign win_req_valid = win_valid_q && rst_n;
+  // The request is masked by a flop of the functional domain instead of the reset net, so no path
+  // runs from the reset tree into the tcm. rst_n is released at a clock edge and no request is set
+  // up in that cycle, so the flop's one-cycle lag never masks a request.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_live_q <= 1'b0;
+    end else begin
+      func_live_q <= 1'b1;
+    end
+  end
+
+  assign win_req_valid = win_valid_q && func_live_q;
   assign win_fire = win_req_valid && win_req_ready;
   assign win_inject_clear = win_fire && win_req_write;
 
