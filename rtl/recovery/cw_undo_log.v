@@ -102,6 +102,7 @@ module cw_undo_log (
   output wire fwd_suspect;
 
   reg alive_q;
+  reg active_q;
   reg [POS_W-1:0] head_q;
   reg [POS_W-1:0] tail_q;
   reg [POS_W-1:0] count_q;
@@ -134,7 +135,10 @@ module cw_undo_log (
   wire app_room = app_valid ? (count_q <= POS_ROOM_BUSY) : (count_q <= POS_ROOM_IDLE);
   wire app_write = cfg_active && app_valid && !busy_q && (count_q != POS_DEPTH);
 
-  assign app_ready = alive_q && (!cfg_active || (!busy_q && !unwind_start && app_room));
+  // The ready reads a copy of the mode flag, which keeps the flag's island-wide fanout off the
+  // tcm ready path. The flag changes only in boot hold, where the log is empty and idle and the
+  // ready is high in either mode.
+  assign app_ready = alive_q && (!active_q || (!busy_q && !unwind_start && app_room));
 
   // unwind reads, at most two entries queued or in flight ahead of the tcm
   wire queue_pop = queue_valid_q[0] && tcm_ready;
@@ -231,17 +235,19 @@ module cw_undo_log (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q <= 1'b0;
-      head_q  <= {POS_W{1'b0}};
-      tail_q  <= {POS_W{1'b0}};
-      count_q <= {POS_W{1'b0}};
-      high_q  <= 1'b0;
+      alive_q  <= 1'b0;
+      active_q <= 1'b0;
+      head_q   <= {POS_W{1'b0}};
+      tail_q   <= {POS_W{1'b0}};
+      count_q  <= {POS_W{1'b0}};
+      high_q   <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
-      head_q  <= head_next;
-      tail_q  <= tail_next;
-      count_q <= count_next;
-      high_q  <= cfg_active && (count_next >= POS_HIGH);
+      alive_q  <= 1'b1;
+      active_q <= cfg_active;
+      head_q   <= head_next;
+      tail_q   <= tail_next;
+      count_q  <= count_next;
+      high_q   <= cfg_active && (count_next >= POS_HIGH);
     end
   end
 
