@@ -49,8 +49,24 @@ CW_UTILIZATION_cw_core_wb := 30
 # multiplexers, so it gets a larger die.
 CW_UTILIZATION_cw_core_regfile := 25
 CW_DENSITY_cw_core_regfile := 0.45
+
+# The AXI master and the two recovery logs drive most outputs straight from
+# flops, and the port budget leaves such an output 200 ps after the edge for
+# the unit's own clock tree, the flop and the output buffer. The default tree
+# reaches their flops 145 to 185 ps after the edge at the slow corner. Larger
+# clusters of BUFx16f buffers bring that down to about 110 ps in the AXI
+# master. The logs also leave the macro insertion delay out of the balancing,
+# which brings the undo log to about 135 ps and the replay log to about 150 ps.
+CW_CTS_ARGS_cw_axi_master := -sink_clustering_enable -repair_clock_nets -sink_clustering_size 30 \
+  -sink_clustering_max_diameter 60 -buf_list {BUFx16f_ASAP7_75t_R}
+CW_CTS_ARGS_cw_undo_log := -sink_clustering_enable -repair_clock_nets -sink_clustering_size 25 \
+  -sink_clustering_max_diameter 40 -buf_list {BUFx16f_ASAP7_75t_R} -no_insertion_delay
+CW_CTS_ARGS_cw_replay_log := $(CW_CTS_ARGS_cw_undo_log)
 export CORE_UTILIZATION ?= $(or $(CW_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= $(or $(CW_DENSITY_$(DESIGN_NAME)),0.60)
+ifneq ($(CW_CTS_ARGS_$(DESIGN_NAME)),)
+export CTS_ARGS ?= $(CW_CTS_ARGS_$(DESIGN_NAME))
+endif
 
 # The island and the core are synthesized with every laid-out unit kept as its
 # own module, so that the timing at each unit's ports can be read off the
