@@ -214,8 +214,8 @@ synth:
 # synth (TOP=cw_dcls_top) comes first, and a unit without a budget fails. The largest units are
 # named first, so that they start first.
 CW_BUDGET_DIR ?= $(abspath $(BUILD)/synth/budgets)
-PNR_ISLAND_UNITS := cw_tcm cw_ckpt_shadow cw_cmp cw_gate cw_ckpt_csr cw_rb_ctl cw_undo_log \
-  cw_replay_log cw_regs cw_axi_master cw_fault
+PNR_ISLAND_UNITS := cw_tcm cw_ckpt_shadow cw_skew_bank cw_cmp cw_gate cw_ckpt_csr cw_rb_ctl \
+  cw_undo_log cw_replay_log cw_regs cw_axi_master cw_fault cw_apb_slave cw_wdg
 PNR_CORE_UNITS := cw_core_mul cw_core_csr cw_core_wb cw_core_regfile cw_core_ckpt cw_core_mem \
   cw_core_fetch cw_core_decode cw_core_lsu cw_core_exec cw_core_alu cw_core_pmp cw_core_div \
   cw_core_rvc cw_core_ctrl

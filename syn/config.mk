@@ -41,14 +41,16 @@ CW_DENSITY_cw_cmp := 0.30
 CW_IO_CONSTRAINTS_cw_cmp := $(CW_ROOT)/syn/cw_cmp_pins.tcl
 CW_CTS_ARGS_cw_cmp = $(CW_CTS_ARGS_cw_tcm)
 
-# Some core units have more pins than the perimeter of a die at the shared
+# Some units have more pins than the perimeter of a die at the shared
 # utilization can place (the checkpoint tap unit about 5,500 around 840 um2
-# of cells), so their dies are sized by the pins.
+# of cells, the skew bank about 5,200 around 2,760 um2), so their dies are
+# sized by the pins.
 CW_UTILIZATION_cw_core_ckpt := 4
 CW_DENSITY_cw_core_ckpt := 0.30
 CW_UTILIZATION_cw_core_csr := 18
 CW_UTILIZATION_cw_core_mem := 25
 CW_UTILIZATION_cw_core_wb := 30
+CW_UTILIZATION_cw_skew_bank := 14
 
 # The register file drives its 1,984 state bits to the checkpoint tap, and at
 # the shared utilization its detailed routing does not converge around the read
@@ -105,9 +107,9 @@ endif
 # own module, so that the timing at each unit's ports can be read off the
 # parent. Smaller modules are flattened into their parent.
 CW_LAYOUT_UNITS := cw_rb_ctl cw_undo_log cw_gate cw_cmp cw_replay_log cw_fault cw_ckpt_shadow \
-  cw_ckpt_csr cw_tcm cw_axi_master cw_regs cw_core_alu cw_core_ckpt cw_core_csr cw_core_ctrl \
-  cw_core_decode cw_core_div cw_core_exec cw_core_fetch cw_core_lsu cw_core_mem cw_core_mul \
-  cw_core_pmp cw_core_regfile cw_core_rvc cw_core_wb
+  cw_ckpt_csr cw_tcm cw_axi_master cw_regs cw_skew_bank cw_apb_slave cw_wdg cw_core_alu \
+  cw_core_ckpt cw_core_csr cw_core_ctrl cw_core_decode cw_core_div cw_core_exec cw_core_fetch \
+  cw_core_lsu cw_core_mem cw_core_mul cw_core_pmp cw_core_regfile cw_core_rvc cw_core_wb
 ifneq ($(filter cw_dcls_top_ cw_core_,$(DESIGN_NAME)_$(CW_HIERARCHY)),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
