@@ -86,6 +86,12 @@ CW_CTS_ARGS_cw_undo_log := -sink_clustering_enable -repair_clock_nets -sink_clus
   -sink_clustering_max_diameter 40 -buf_list {BUFx16f_ASAP7_75t_R} -no_insertion_delay
 CW_CTS_ARGS_cw_replay_log := $(CW_CTS_ARGS_cw_undo_log)
 
+# The commit gate, the rollback controller and the register block have the same
+# flop-driven outputs, behind default trees of about 160 ps.
+CW_CTS_ARGS_cw_gate = $(CW_CTS_ARGS_cw_axi_master)
+CW_CTS_ARGS_cw_rb_ctl = $(CW_CTS_ARGS_cw_axi_master)
+CW_CTS_ARGS_cw_regs = $(CW_CTS_ARGS_cw_axi_master)
+
 ifneq ($(CW_DIE_AREA_$(DESIGN_NAME)),)
 export DIE_AREA ?= $(CW_DIE_AREA_$(DESIGN_NAME))
 export CORE_AREA ?= $(CW_CORE_AREA_$(DESIGN_NAME))
