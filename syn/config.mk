@@ -43,14 +43,14 @@ CW_CTS_ARGS_cw_cmp = $(CW_CTS_ARGS_cw_tcm)
 
 # Some units have more pins than the perimeter of a die at the shared
 # utilization can place (the checkpoint tap unit about 5,500 around 840 um2
-# of cells, the skew bank about 5,200 around 2,760 um2), so their dies are
+# of cells, the skew bank about 5,200 around 3,300 um2), so their dies are
 # sized by the pins.
 CW_UTILIZATION_cw_core_ckpt := 4
 CW_DENSITY_cw_core_ckpt := 0.30
 CW_UTILIZATION_cw_core_csr := 18
 CW_UTILIZATION_cw_core_mem := 25
 CW_UTILIZATION_cw_core_wb := 30
-CW_UTILIZATION_cw_skew_bank := 14
+CW_UTILIZATION_cw_skew_bank := 18
 
 # The register file drives its 1,984 state bits to the checkpoint tap, and at
 # the shared utilization its detailed routing does not converge around the read
