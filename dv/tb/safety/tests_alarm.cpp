@@ -62,11 +62,12 @@ std::string &last_flop() {
 // Assertions that a random flip in one core breaks by itself. A flipped flop behind one of the
 // core's ports drives fields that its own port checks require to be zero, consistent or held while
 // a device access waits, and the main core's delayed retire stream carries such fields on. A
-// flipped valid flop sends the TCMs a request at an address of neither. Once the cores' requests differ, the checker core is answered
+// flipped copy of the split mode inputs in execute differs from its source until it reloads in the
+// next cycle. A flipped valid flop sends the TCMs a request at an address of neither. Once the cores' requests differ, the checker core is answered
 // with the main core's responses, so its own count of open TCM accesses is off at its flush.
 std::vector<std::string> broken_by_flip(Bench &bench, int core) {
   std::vector<std::string> names = {"u_top_chk.a_flush_tcm_idle", "u_top_chk.a_itcm_address"};
-  for (const char *name : {"dmem_zero_a", "dev_zero_a", "ret_zero_a", "ret_fields_a", "dev_stable_a"})
+  for (const char *name : {"dmem_zero_a", "dev_zero_a", "ret_zero_a", "ret_fields_a", "dev_stable_a", "split_copy_a"})
     names.push_back(bench.probes().scope[core] + ".u_cw_core_chk." + name);
   if (core == 0) names.push_back("u_recovery_chk.a_late_kind_quiet");
   return names;
