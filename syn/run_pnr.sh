@@ -20,7 +20,19 @@ export TMPDIR=/tmp
 # machine better than one unit with every thread.
 nproc="$(nproc 2>/dev/null || echo 2)"
 export NUM_CORES="${NUM_CORES:-2}"
-jobs_max="${PNR_JOBS:-$(((nproc + NUM_CORES - 1) / NUM_CORES))}"
+# A detailed route of a large unit takes 6 to 8 GB, so by default no more
+# units run at once than the machine's memory holds at PNR_MEMORY_GB each, and
+# a unit starts only while that much is free or when it would run alone.
+memory_min="${PNR_MEMORY_GB:-7}"
+memory_total="$(awk '$1 == "MemTotal:" { print int($2 / 1048576) }' /proc/meminfo)"
+jobs_default=$(((nproc + NUM_CORES - 1) / NUM_CORES))
+if [ "$((memory_total / memory_min))" -lt "$jobs_default" ]; then
+  jobs_default=$((memory_total / memory_min))
+fi
+if [ "$jobs_default" -lt 1 ]; then
+  jobs_default=1
+fi
+jobs_max="${PNR_JOBS:-$jobs_default}"
 if ! [[ "$jobs_max" =~ ^[1-9][0-9]*$ ]]; then
   echo "pnr: PNR_JOBS must be a positive number"
   exit 1
@@ -184,9 +196,6 @@ print_done() {
 for unit in "$@"; do
   rm -f "$build/status/$unit.shown"
 done
-# A detailed route of a large unit takes up to 7 GB, so a unit starts only
-# while the machine has PNR_MEMORY_GB free, or when it would run alone.
-memory_min="${PNR_MEMORY_GB:-8}"
 available_gb() {
   awk '$1 == "MemAvailable:" { print int($2 / 1048576) }' /proc/meminfo
 }
