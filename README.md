@@ -160,20 +160,19 @@ through `FLOW_HOME`, and `make model` runs rumur.
 | `make campaign` | the 20,000-flip fault campaign (outside CI), in triple-core mode with `CAMPAIGN_MODE=triple` |
 | `make model` | Murphi models of the recovery protocol, checked by rumur (apt package `rumur`, outside CI) |
 | `make synth` | ASAP7 synthesis and timing at 2,600 ps of the island with every laid-out unit kept as its own module, and the port budget of each unit read off that timing (`syn/budget.tcl`, written to `build/synth/budgets`, outside CI); `make synth TOP=cw_core` for the core alone |
-| `make pnr` | the OpenROAD flow to routing and final reports, unit by unit (`PNR_UNITS`, outside CI), each unit's ports timed with the budget of `make synth`, which must run first, checking routed nets, router DRC and setup and hold slack at both corners |
-| `make pnr-core` | the same flow and checks for the core's fifteen units (`PNR_CORE_UNITS`, outside CI), because the core is past 40,000 cells |
+| `make pnr` | the OpenROAD flow to routing and final reports of every laid-out unit of the island and the core (`PNR_UNITS`, outside CI), each unit's ports timed with the budget of `make synth`, which must run first, checking routed nets, router DRC and setup and hold slack at both corners; `PNR_JOBS` units at a time (by default half the processors, and no more than one for every `PNR_MEMORY_GB`, 7, of the machine's memory), each with `NUM_CORES` flow threads (2), a unit starting only while `PNR_MEMORY_GB` of memory is free |
 | `make pnr-island` | the island assembled from hardened blocks (three core macros, the TCM pair, the recovery and the bus blocks), each block laid out first (outside CI) |
 | `make gate-xstart`, `make gate-top` | Icarus runs of the synthesized island netlist and of the laid-out units from X through reset, and the `smoke` program on the island netlist (outside CI) |
 | `make coverage-report` | line, branch and cover-point figures of the data that the four suites left (`dv/coverage/run.sh`), failing when a suite left none |
 | `make coverage` | the four suites of `make test` and then `make coverage-report` |
 | `make rtl-xstart` | the smoke program on the RTL of each of the five builds in Icarus Verilog, started from X (outside CI) |
 
-`.ci/run` from a clean clone with an empty HOME, on eight processors that the
-island synthesis and a unit layout shared, passed in 25 minutes (1,510 s) with
-6,364 CPU seconds (user plus system) on commit `4998f8a`: 124 top-level tests,
-100 runs on the four reduced builds, 174 safety tests and model unit tests passed and the 1 listed
+`.ci/run` from a clean clone with an empty HOME, on eight processors shared
+with seven unit layouts of `make pnr`, passed in 82 minutes (4,900 s) with
+11,647 CPU seconds (user plus system) on commit `bb4d88d`: 133 top-level tests,
+76 runs on the four reduced builds, 176 safety tests and model unit tests passed and the 1 listed
 as a known issue failed as listed, every formal task passed, 64 mutants were
-killed with 2 waived, and the coverage report met its targets. Held to two
+killed with 2 waived, and the coverage report met its targets (97.5% of lines, 98.8% of branches, 79 of 79 cover points). It was not run held to two processors on the current tree. Held to two
 processors (`taskset -c 0,1`) on commit `8a7d08b`, beside another CI run on the
 other six, `.ci/run` passed in 56 minutes (3,330 s) with 6,512 CPU seconds,
 inside the limit of 90 minutes. The table gives the CPU seconds of each target in an earlier
@@ -202,18 +201,17 @@ before that.
 | recovery time | 292 cycles from the alarm to the first re-executed instruction with 256 undo entries, seen at the retire port (target at most 400, met), and 290 cycles when the alarm meets the checkpoint copy, which falls back to the older buffer. `LAST_RECOVERY` reads 290 and 288, because the first instruction is a register access whose response wait is not counted. In triple-core mode a forward recovery takes 90 cycles with the third core as donor (checker outvoted, full undo log), 87 with the checker as donor (third core outvoted) and 86 with the third core as donor and the main core outvoted, and a recovery that falls back to a rollback (main core outvoted during a store burst, fallback 5) 292 cycles (target at most 400, met for each) | `make recovery-time` |
 | checkpoint overhead | 0.82% of cycles over 34 programs in lockstep mode and 0.80% over 33 programs in triple-core mode at a 1,024-instruction interval, forced device-access checkpoints included (target at most 3%, met overall in both modes); four programs with frequent device accesses miss it on their own (see Known issues) | `make ckpt-overhead` |
 | device access time | from presentation to retirement, 37,008 cycles over the device accesses of 33 programs in both lockstep and triple-core mode, equal in every program (target: no more in triple-core mode, met) | `make ckpt-overhead`, `make device-time` |
-| island timing | `cw_dcls_top` with the third core and every laid-out unit kept as its own module, on commit `e3cbcc6`, with the TCM and log arrays on fakeram macros, after synthesis, before placement, timed with the port timing of the specification: 116,249 um2. Worst setup slack +31.1 ps at the slow corner (the DTCM's `data_wr_valid` flop into the main core's `dmem_req_addr`) and +781.0 ps at the fast corner (`apb_psel` into `apb_prdata`, also the worst port path at the slow corner with +225.4 ps). The synthesis of commit `04026b4`, which changed only wiring in the recovery unit and was reverted, gave -45.0 ps on the `cfg_split` path (see Known issues). Worst hold slack -19.7 ps (slow) and -61.5 ps (fast), both from the `fault_irq` flop to its output against the hold point of 100 ps, reported but not checked before placement. The flat synthesis of commit `26d9983` gave 396,462 cells, 107,786 um2 and +114.1 ps | `make synth` |
+| island timing | `cw_dcls_top` with the third core and every laid-out unit kept as its own module, on commit `7cc0fe2` (the RTL of the current tree), with the TCM and log arrays on fakeram macros, after synthesis, before placement, timed with the port timing of the specification: 485,970 cells, 117,202 um2. Worst setup slack +267.5 ps at the slow corner and +804.1 ps at the fast corner, both from `apb_penable` into `apb_prdata`, so every path inside the island has at least +267.5 ps. Before the layout repairs (commit `709f370`) the worst path was the DTCM's ready into the main core's operand bypass, address adder and `dmem_req_addr`, with +31.1 ps. Worst hold slack -19.7 ps (slow) and -61.5 ps (fast), both from the `fault_irq` flop to its output against the hold point of 100 ps, reported but not checked before placement. The flat synthesis of commit `26d9983` gave 396,462 cells, 107,786 um2 and +114.1 ps | `make synth` |
 | island timing before the recovery path | 195,740 cells, 79,473 um2, worst setup slack +57.7 ps, hold +67.2 ps (slow) and +23.4 ps (fast) | `make synth` |
 | core timing | `cw_core` after synthesis: worst setup slack +248.5 ps at the slow corner (`dmem_rsp_valid` into the fetch address), 90,215 cells, of which the multiplier takes about 27% (hierarchical synthesis of the core) | `make synth TOP=cw_core` |
 | core CPI, no port stalls | kernel 2.01, alu 1.24, memory 1.76, branch 2.38, muldiv 11.4 | `make test` (core unit tests) |
 | retired stream against Spike | every program of `dv/tests/tests.txt` that completes matches Spike, including trap and interrupt points, with the rolled-back stretch removed (co-simulation for programs with asynchronous events); each split-mode hart matches its own Spike run, co-simulated where its interrupts and debug requests come from the testbench. In triple-core mode the `tri_` tests of the list (fault-free programs, flips in each of the three cores, the corner cases and device accesses outstanding at the alarm) match Spike with the discarded stretch removed, and `make top-triple`, on commit `822b5c7`, ran the other 74 programs of the list in triple-core mode: 72 matched and the 2 listed in `dv/tests/triple_known_issues.txt` failed as listed (11 tests that name their own build and 4 written for another mode were left out) | `make test`, `make top-triple` |
-| unit layouts | each unit's ports are timed with the budget that `make synth` read off the island on commit `a7642d2`, with the hold point of 100 ps. On commit `a7642d2`, with every net routed and 0 router DRC violations: `cw_fault` (1,940 cells, setup +38.9 ps WC, +76.1 ps BC, hold +7.2 ps WC, +14.0 ps BC) and `cw_axi_master` (2,870 cells, setup +7.0 ps WC, +155.4 ps BC, hold +9.2 ps WC, +16.8 ps BC) meet setup and hold at both corners, and `cw_gate` (5,435 cells, setup -40.1 ps WC from `gate_ckpt_done` to `gate_rsp_wait`, +50.8 ps BC, hold +7.9 ps WC, +22.3 ps BC) misses setup at the slow corner. `cw_rb_ctl` is laid out on commit `e3cbcc6` with the budget that `make synth` read off the island on that commit (6,083 cells, every net routed, 0 router DRC violations): setup -11.9 ps WC (total -88.2 ps) on the feedthrough from `rst_code` to `restore_code`, +10.9 ps BC, hold 0.0 ps at both corners, so it misses setup at the slow corner. Its second attempt, on commit `04026b4`, which wires the feedthroughs around the controller, met setup (+6.7 ps WC, +45.7 ps BC) and hold (+5.4 ps WC, +18.2 ps BC), but the island synthesis of that tree missed setup by 45.0 ps and the change was reverted (see Known issues). The other units of `make pnr` have not been laid out with these budgets | `make pnr` |
-| core unit layouts | the core is past 40,000 cells, so it is laid out unit by unit from the same config, SDC and budgets. On commit `a7642d2`, with every net routed and 0 router DRC violations: `cw_core_ctrl` (1,884 cells, setup -36.1 ps WC from `replay_active` to `irq_wake`, +8.5 ps BC, hold +0.6 ps WC, +8.8 ps BC), `cw_core_pmp` (3,444 cells, setup -261.8 ps WC and -141.4 ps BC from `chk_exec` to `chk_fault`, hold met) and `cw_core_alu` (4,044 cells, setup -102.9 ps WC, total -2,286.6 ps, from `alu_b` to `alu_result`, +230.4 ps BC, hold met) miss setup. With the earlier budgets of commit `9a056b2` and a 50 ps hold point, on commit `83ef771`, `cw_core_decode`, `cw_core_div`, `cw_core_fetch` and `cw_core_rvc` met every check, `cw_core_exec` missed setup by 200.0 ps and `cw_core_lsu` stopped in hold repair. `cw_core_wb`, `cw_core_mem`, `cw_core_ckpt`, `cw_core_csr`, `cw_core_regfile` and `cw_core_mul` have not been laid out with budgets. The core's top module, which holds the pipeline wiring, is not laid out by itself | `make pnr-core` |
-| gate-level checks | On the island netlist of the synthesis above, in Icarus from X, `smoke` runs to its end code (cycle 4,438, 35 minutes of simulation on a loaded machine), `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 20 minutes), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block left reset with every control output known and stayed known for 64 cycles, and the netlists of the seven units laid out earlier for 200 cycles, in earlier runs. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last changes to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
+| unit layouts | see Unit layouts below: on the current tree, with the budgets of the island synthesis above, `cw_gate`, `cw_regs`, `cw_core_alu` and `cw_core_pmp` meet every check, and `cw_rb_ctl` and `cw_core_wb` miss setup at the slow corner | `make pnr` |
+| gate-level checks | On the island netlist of the synthesis of commit `e3cbcc6`, before the layout repairs (not run on the current tree), in Icarus from X, `smoke` runs to its end code (cycle 4,438, 35 minutes of simulation on a loaded machine), `rb_slverr_handler`, which takes SLVERR on its device load and runs its handler, passes with its three expected accesses seen (cycle 3,038, 20 minutes), and the netlist leaves reset with every output known and stays known for 200 cycles. The netlist of the laid-out register block left reset with every control output known and stayed known for 64 cycles, and the netlists of the seven units laid out earlier for 200 cycles, in earlier runs. On the RTL of each of the four builds, the same testbench passed `smoke` and `rb_slverr_handler`, and on the default build also `dev_traffic`, in a run before the last changes to the rollback controller | `make gate-top`, `make gate-top GATE_TEST=rb_slverr_handler`, `make gate-xstart`, `make rtl-xstart` |
 | formal proofs | commit gate in lockstep and split mode, with the bus timer held while the AXI master has not taken the request and the split-mode refusal: every property of the `prove`, `no_rollback`, `progress` and `report` tasks (22, 22, 3 and 2) proved unbounded and every cover point reached; gate record and its code, 26 properties proved unbounded, among them a response bound for an access answered from the record; replay log: no event lost, proved unbounded at a depth of 8, hold level reached; rollback sequencing at 4 restored words of 8 bits, an undo log of 8 and a replay log of 4: every property proved unbounded by k-induction, `a_replay_kept` included, and every cover point reached; the record mismatch of the commit gate is a free input of the rollback sequencing proof | `make formal` |
 | recovery protocol models | message model 89,130 states, pipeline model 365,737 states, no error or deadlock | `make model` |
 | mutants | 66 rows across every unit (M01 to M68 without M04 and M33): 64 killed, 2 waived (M08, M16) in the final `.ci/run`. No rows have been drawn yet for the units that triple-core mode changed. M13 runs the top-level test `rb_record_irq_holdoff`, because the gate bench does not compile against it. Each row runs only the named tests that kill it | `make mutants` |
-| code coverage | 97.4% of the RTL's line points and 98.8% of its branch points in the final `.ci/run`, with the triple-core tests, target 90% each, met; all 77 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
+| code coverage | 97.5% of the RTL's line points and 98.8% of its branch points in the final `.ci/run`, with the triple-core tests, target 90% each, met; all 79 cover points hit, with the exclusions of `dv/coverage/exclusions.tsv` | `make coverage-report` at the end of `make ci` |
 
 Synthesis times every path except those through the unbuffered reset nets
 (`func_rst_n`, the checker's and the third core's resets, `por_rst_n`), which
@@ -226,6 +224,66 @@ start and end of its path, and fails on a negative setup slack or a missing
 figure. Hold is reported but not checked, because the clocks are ideal before
 clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 
+The island and the core are past 40,000 cells, so `make pnr` lays them out
+unit by unit, every unit from the same config (`syn/config.mk`) and SDC
+(`syn/constraint.sdc`). The units are the 29 modules of `CW_LAYOUT_UNITS`: the
+core's fifteen, which the three cores share, and the island's fourteen (the
+TCM, the comparator, the skew bank with every delay line of the lockstep pair,
+the commit gate, the register block, the APB slave, the watchdog, the fault
+unit, the AXI master, the undo log, the replay log, the rollback controller,
+and the checkpoint engine's register shadow and CSR buffers). The island
+synthesis keeps each of them as its own module and writes the budget of its
+ports (`syn/budget.tcl`): every wire between two units gets one point in the
+period, and the two ends are checked to add up. A unit with several instances
+is laid out once against the latest arrival and the earliest required time of
+its instances. Units nested in another unit (the ALU in the execute stage, the
+PMP in the fetch and memory stages, the compressed decoder in the decoder and
+the load/store unit in the memory stage) are laid out alone and again inside
+their parent. The logic that the parent modules hold themselves (the
+checkpoint engine's interval and validation control, the pair's input
+registers and compare glue, the reset wrapper and the wiring) is 4,280 um2 of
+the island's 117,202 um2 and is timed only by `make synth`. Unit floorplans
+that differ from the shared settings (die size, placement density, macro and
+pin placement, clock tree) are set per unit in `syn/config.mk`, each with its
+reason.
+
+## Unit layouts
+
+The table gives the last layout of each unit. "Current" means the current
+tree with the budgets of the island synthesis in Measured results (commit
+`7cc0fe2`, the same RTL), from one `make pnr` run that shared the machine with
+`.ci/run` and other layouts. A layout run on another tree used that tree's
+RTL and budgets, so it shows where the unit stood and is not a result of the
+current tree. Every routed unit had every net routed and 0 router DRC
+violations. Slack is in ps, setup and hold at the slow (WC) and fast (BC)
+corners.
+
+| unit | tree | cells | setup WC | setup BC | hold WC | hold BC | result |
+|---|---|---|---|---|---|---|---|
+| `cw_gate` | current | 5,226 | +14.0 | +109.1 | +8.2 | +12.4 | meets every check |
+| `cw_regs` | current | 4,832 | +10.1 | +149.4 | +7.2 | +11.7 | meets every check |
+| `cw_rb_ctl` | current | 5,515 | -61.4 (`cfg_active` to `rb_freeze_third`) | +40.7 | +8.9 | +11.1 | misses setup |
+| `cw_core_wb` | current | 6,779 | -70.8 (`csr_rd_data` to `w_value`) | +66.0 | +14.4 | +20.4 | misses setup |
+| `cw_core_regfile` | current | | | | | | killed for lack of memory in detailed routing; +226.0 setup WC after global routing |
+| `cw_core_mul` | current | | | | | | not finished when this was written; +11.3 setup WC after global routing |
+| `cw_core_csr` | current | | | | | | not finished when this was written; -192.2 setup WC after global routing (`mtime` to `csr_rd_data`, and flop-driven outputs) |
+| `cw_core_alu` | current | 3,336 | +42.8 | +352.5 | +146.1 | +68.1 | meets every check |
+| `cw_core_exec` | current | | -29.3 | | | | not finished when this was written, after global routing; on `d622c17` it missed setup by 44.2 ps (`mw_fwd_value` to `ex_rs2`) |
+| `cw_core_pmp` | current | 3,416 | +63.9 | +520.1 | +85.5 | +40.7 | meets every check |
+| `cw_ckpt_shadow` | `709f370` | 23,358 | +316.1 | +539.3 | +45.2 | +38.9 | met every check on that tree |
+| `cw_fault` | `709f370` | 1,940 | +32.8 | +75.9 | +6.5 | +13.3 | met every check on that tree |
+| `cw_undo_log` | `eb85966`, budgets of `709f370` | 2,518 | +18.6 | +168.2 | +7.6 | +17.2 | met every check |
+| `cw_wdg` | `7d930a8` | 488 | +75.0 | +206.3 | +28.8 | +3.8 | met every check on that tree |
+| `cw_apb_slave` | `7d930a8` | 701 | -1,006.7 (`rst_n` to `win_req_valid`) | -969.8 | 0.0 | 0.0 | missed setup on that tree; the path was taken out in `7ceefd2` |
+| `cw_tcm` | `3315872`, budgets of `709f370` | | -198.7 (`data_wr_valid` flop to `undo_valid`) | -27.3 | +12.7 | +27.6 | after global routing; detailed routing was killed for lack of memory |
+| `cw_cmp` | `3f945b1`, budgets of `709f370` | | -11.7 (`cmp_mask` to `cmp_armed`) | +22.5 | +13.2 | +22.5 | after global routing; detailed routing was killed for lack of memory |
+| `cw_axi_master` | `709f370` | | -24.4 (`axi_wdata`) | | | | after global routing, before the clock tree settings of `e1f7125` |
+| `cw_replay_log` | `709f370` | | -40.1 (`mismatch` flop to its output) | | | | after global routing, before the clock tree settings of `e1f7125` |
+| `cw_ckpt_csr` | `709f370` | | | | -99.7 | | stopped in clock tree synthesis at the flow's limit of hold buffers |
+| `cw_skew_bank` | `7d930a8` | | -324 | | -222.7 | | stopped in clock tree synthesis at the flow's limit of hold buffers |
+| `cw_core_fetch` | `a9de1c7` | | +1.9 | | | | after global routing only |
+| `cw_core_ctrl`, `cw_core_mem`, `cw_core_decode`, `cw_core_lsu`, `cw_core_div`, `cw_core_rvc`, `cw_core_ckpt` | | | | | | | not laid out with the budgets of this or the previous tree |
+
 ## Known issues
 
 | item | reason |
@@ -233,8 +291,9 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | checkpoint overhead of device-heavy programs | a forced checkpoint holds the core for its tap cycle and one cycle of validation wait beyond the access's own compare, and a periodic one for 3 to 5 cycles, so programs with a device access every few dozen instructions exceed 3% on their own: `regs_reset_values` 6.9%, `isa_mem` 6.8%, `isa_mem_backpressure` 4.4%, `dev_traffic` 3.1% (`make ckpt-overhead`); the target stays |
 | fast-corner hold before placement | the island synthesis, with ideal clocks and no hold buffers, reports -19.7 ps at the slow corner and -61.5 ps at the fast corner from the `fault_irq` flop to its output against the 100 ps hold point of the port timing, and `make synth` reports hold without checking it. The island itself has not been laid out, so its hold after clock tree synthesis is not known |
 | self-test busy flag during a step | a periodic step takes four cycles, and `SELFTEST_STATUS.BUSY` is high in the three cycles after the step's issue cycle, so with `SELFTEST_PERIOD` at 4 it reads 0 in one cycle of every four although a step is always in flight. The interface specification does not say which cycles of a step count as in flight, so it is not decided whether the specification or the design changes. Seen by the safety test `reset_pulse_split_periodic` in boot hold, where that test does not check `BUSY` |
-| unit boundary timing and layouts | the unit layouts time every port with a budget read off the island's synthesized timing, so that both ends of every wire meet at one point of the period (setup point split in proportion to each side's share of the path, with 200 ps reserved for the upstream clock tree where the slack allows), with one hold point of 100 ps and the same zero-latency clock at both ends, on the assumption that the island delivers the clock to every unit's clock pin at the same time. On commit `e3cbcc6` the budget script checked 36,939 unit-to-unit wires and found none that fails to add up. Where a wire's slack is below the reserve the upstream side gets all of it, as little as 31.0 ps on the core's tightest wires (`ex_agen` of `cw_core_exec`, `w_rf_write` of `cw_core_wb`) and on the TCM's `data_req_ready` and `undo_valid`, and `cw_core_exec`'s `cfg_split` input gets a negative share (-228.6 ps), because the main core needs it earlier than the checker's copy arrives. On commit `a7642d2` the same script gave the same wire count and -283.1 ps for `cfg_split`. Under these budgets `cw_gate` (-40.1 ps), `cw_core_ctrl` (-36.1 ps), `cw_core_pmp` (-261.8 ps) and `cw_core_alu` (-102.9 ps) miss setup on port-to-port paths after two attempts, and are listed here with those figures (see Measured results). `cw_rb_ctl` misses setup by 11.9 ps on its feedthrough from `rst_code` to `restore_code` under the budget of commit `e3cbcc6`, because a budget gives a wire that passes through a unit only its synthesized delay inside it, with nothing for the layout's port buffers. Taking the feedthroughs out of the controller closed its layout, but the island synthesis of that tree missed setup by 45.0 ps on the path from the register block's `cfg_split` flop into the main core's `dmem_req_addr`, which the change does not touch and which had +31.1 ps on `e3cbcc6` and +5.3 ps on `a7642d2`. The change was reverted, so the controller stays a miss with its best figure on the current RTL, -11.9 ps. Not laid out with the budgets of commit `a7642d2` or `e3cbcc6`: `cw_undo_log`, `cw_cmp`, `cw_replay_log`, `cw_regs`, `cw_ckpt_shadow`, `cw_ckpt_csr`, `cw_tcm` and twelve core units. The TCM's macro clock pins see 420 to 640 ps of insertion, so its inputs must be held far past the hold point; it missed fast-corner hold in its earlier layouts and remains a miss. The glue logic in the parent modules between units is timed only by `make synth`. The island assembly from hardened blocks (`make pnr-island`) has not been run, and its block configs still give each side a fifth of the period |
-| large modules | `cw_lockstep_pair.v` (1,566 lines), `cw_core.v`, `cw_dcls_top.v` and `cw_bus_regs.v` are 904 to 1,214 lines, mostly port lists and instance connections. `cw_rb_ctl.v` holds 864 lines of logic with the forward sequence, past the 600 lines after which a module should be split |
+| unit layouts that miss or did not run | `make pnr` fails on the current tree. `cw_rb_ctl` (-61.4 ps) and `cw_core_wb` (-70.8 ps) miss setup at the slow corner on it, and the other units have their last figures on earlier trees or none (see Unit layouts). The misses come from how the budget divides the island's timing between units, which was not changed because that would move port delays. A flop-driven output has 200 ps after the edge for its own clock tree, the flop and the output buffer, and a unit of more than a few hundred flops reaches its flops 140 to 260 ps after the edge with the default tree on ASAP7 (the AXI master, the logs, the commit gate, the rollback controller, the register block, the TCM and the comparator have shallower trees in `syn/config.mk` for this; the checkpoint CSR buffers and the skew bank, with about 3,900 and 7,800 flops, stop at the flow's limit of hold buffers). A path that only passes through a unit gets its synthesized delay with a share of the slack and nothing for the two port buffers of the layout (`cw_rb_ctl`'s `cfg_active` to its freeze outputs, `cw_core_wb`'s `csr_rd_data` to `w_value`, `cw_core_csr`'s `mtime` to `csr_rd_data`, `cw_cmp`'s `cmp_mask` to `cmp_armed`, `cw_core_ctrl`'s `replay_active` to `irq_wake`). A port takes its required time from the worst load of its whole net, including loads inside its own unit, and a unit with several instances is laid out against the worst of them. Ports that are constant in the island are timed at half the period at both ends, so a path between two such ports gets no time (`cw_core_ckpt`'s tap, by reading its budget, not laid out). The remedies are in the RTL: registering such outputs near their flop or taking the pass-through logic to where it is used, as was done for the commit gate's response wait, the rollback controller's restore code, the undo log's ready and the execute stage's mode bits and operand bypass. The TCM's `undo_valid` path and the checkpoint CSR buffers' hold need a layout again on the current budgets. The logic of the parent modules is timed only by `make synth`, and the island assembly from hardened blocks (`make pnr-island`) has not been run |
+| x-start check of the unit netlists | `make gate-xstart` checks each island unit's routed netlist with a testbench of `dv/gate`, and there is none for `cw_skew_bank`, `cw_apb_slave`, `cw_wdg`, `cw_ckpt_shadow` and `cw_ckpt_csr`, so it fails on them. It was not run on the current tree |
+| large modules | `cw_lockstep_pair.v` (1,513 lines), `cw_core.v`, `cw_dcls_top.v` and `cw_bus_regs.v` are 927 to 1,223 lines, mostly port lists and instance connections. `cw_rb_ctl.v` holds 847 lines of logic with the forward sequence, past the 600 lines after which a module should be split |
 | TCM address fold | 127 of the 16,383 differences between two fold addresses give a zero syndrome; each changes four or more address bits (TCM unit test `fold`) |
 | the comparator checks the checkpoint tap through a 64-bit fold | single and adjacent double differences of the tap cannot cancel (lockstep unit test `fold`), other multi-bit differences can |
 | mutants M08 and M16 waived | both change a reset value that is never observed (`dv/mutants/waivers.tsv`) |
@@ -246,6 +305,6 @@ clock tree synthesis. `make pnr` checks it after clock tree synthesis.
 | escalation cycle of rule 1 | the recovery specification now gives it (an alarm in cycle T escalates in T+1, so `safe_state` is asserted in T+2), and the design follows it. The reference model still places it in T, and the window tests of both modes accept `safe_state` in T+1 or T+2 |
 | recovery window after a forward recovery | the window stays open until a checkpoint from an ordinary tap after the resume is validated, so that a fault hit in every loop iteration escalates (design review TC-4). No checkpoint is requested for that, so the window lasts up to a checkpoint interval or the next device access, and a second, independent fault in that stretch escalates where lockstep mode would roll back a second time (`rb_stream_stop@triple` of `make top-triple`, listed in `dv/tests/triple_known_issues.txt`) |
 | fallback 5 rolls back more than it must | a forward recovery with the main core outvoted falls back to a rollback when a store retired in the recovery cycle or the one before, although those DTCM writes come from requests that had already passed comparison. The outcome is correct but slower: 61 of the first 2,000 triple-core flips rolled back this way |
-| freeze enable timing | the freeze of the checker and the third core is decoded from the alarm flops and sampled by the clock gate's enable flop on the falling edge, so it has half a cycle. The island synthesis times it, and the unit budgets are read off that timing. The rollback controller's layout of commit `e3cbcc6` uses that budget, and its slack on the freeze outputs was not read separately from its worst paths, which are the restore-code feedthroughs |
-| triple-core closure not done | the 20,000-flip campaign in triple-core mode, a formal proof of the forward sequence, mutants in the changed units and the layouts of the changed units have not been run or written yet. The formal rollback sequencing proof builds the recovery units without the forward path |
+| freeze enable timing | the freeze of the checker and the third core is decoded from the alarm flops and sampled by the clock gate's enable flop on the falling edge, so it has half a cycle. The island synthesis times it, and the unit budgets are read off that timing. The rollback controller's layout uses that budget, and its slack on the freeze outputs was not read separately from its worst paths |
+| triple-core closure not done | the 20,000-flip campaign in triple-core mode, a formal proof of the forward sequence, and mutants in the changed units have not been run or written yet. The formal rollback sequencing proof builds the recovery units without the forward path |
 | escalation tests and an instruction in flight | a halted core completes the instructions in execute, memory and writeback, a divide among them, so up to three events can retire after `safe_state`. `alarm_comparator_pair`, its shifted-code variant and the escalation checks of `tests_escalation.cpp` allow at most three retirements after `safe_state` and no trap entry. The escalation checks of the rollback tests (`RollbackRun::expect_escalation`), of the recovery tests and of the alarm tests still accept any retirement up to 10 cycles after `safe_state` and none later, which is looser than the rule |
